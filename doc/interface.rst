@@ -1,0 +1,770 @@
+Hoverfly-BSI interface specification
+====================================
+
+Hoverfly-BSI measures the spectral index of fast-radio-burst candidates. Spectra of 32 beams arrive on a stream and are written to one ring per beam in external DRAM. Candidates from a dedispersion search wait in a priority queue until the rows they need are in the ring. A job then computes the dispersion delay of every channel, reads the dispersed track from the ring, integrates on-pulse and off-pulse sums per channel, masks bad channels, forms subband fluences and variances, takes their logarithms and fits a power law or a running power law. Every candidate that reaches the block ends in exactly one record on the output stream, a result or a drop.
+
+This document specifies what is seen at the ports and registers. The unit boundaries inside the block are described in the microarchitecture document, and the numerical derivations in the design review.
+
+::
+
+   s_axis_spec --> ingest ===== AXI write =====+
+                     | ring pointers           |  external DRAM
+   s_axis_cand --> cand --> delay --> fetch == AXI read
+                     | drops            | beats in issue order
+                     v                  v
+   m_axis_rec <-- out <-- fit <-- log <-- mask <-- integ
+   irq        <--+
+   APB        --> cfg (registers, two table banks, epochs)
+
+Build parameters
+----------------
+
+The block is built for maximum sizes set by four macros. The active sizes are per-bank registers within these maximums.
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro
+     - default
+     - range
+   * - ``HVF_CHANNELS``
+     - 4096
+     - 1024 to 8192, a multiple of 32
+   * - ``HVF_SUBBANDS``
+     - 16
+     - 4 to 64
+   * - ``HVF_MAX_WINDOW``
+     - 1024
+     - 32 to 1024
+   * - ``HVF_AXI_ADDR_WIDTH``
+     - 40
+     - 34 to 48
+
+Three builds are shipped and tested: the default, a narrow build (1,024 channels, 32 subbands, window 32) and a wide build (8,192 channels, 8 subbands, window 1,024). There are always 32 beams and 64 queue entries. Channels per subband are set per bank from 32 to 1,024 in multiples of 32.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk`` (425 MHz target), and one active-low asynchronous reset, ``rst_n``. APB, both streams and the AXI port run on ``clk``. The assertion of ``rst_n`` takes effect at once. Its release is synchronized inside the block by two flops, so the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+
+While the block is in reset every port is idle: ``s_axis_spec_tready``, ``s_axis_cand_tready``, ``pready`` and ``pslverr`` are low, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready`` and ``m_axis_rec_tvalid`` are low, and ``irq`` is low. No transfer is accepted on any port. In the first cycle after reset ends, ``s_axis_spec_tready`` is high, ``s_axis_cand_tready`` is high, ``m_axi_bready`` and ``m_axi_rready`` are high, and an APB access that is in its access phase completes normally. A beat or access presented in that cycle is accepted.
+
+Reset clears every register to the reset value given in the register map, marks both table banks unwritten, makes neither bank active, empties the queue, the ring pointers and the invalid-range table, and sets every generation to zero. Table contents are not cleared. After reset the host must load a bank, switch to it and enable the block.
+
+A reset in mid-traffic abandons every job without a record, discards the partial spectrum packet and candidate in flight, and forgets the ring, so DRAM contents written before the reset are never used. The reset of this block must also reset the AXI interconnect and memory port attached to ``m_axi``, discarding open bursts, W beats not yet sent and pending responses. A system that resets only this block while its memory port holds an open write burst will see that burst completed with the first W beats of the next row. The testbench resets its memory model together with the block.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axis_spec_tvalid``, ``_tready``, ``_tdata``, ``_tlast``
+     - in, out, in, in
+     - 1, 1, 32, 1
+     - spectrum packets
+   * - ``s_axis_cand_tvalid``, ``_tready``, ``_tdata``
+     - in, out, in
+     - 1, 1, 128
+     - candidates, one per beat
+   * - ``m_axi_aw*``
+     - out/in
+     - ``awid`` 2, ``awaddr`` A, ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awlock`` 1, ``awcache`` 4, ``awprot`` 3, ``awqos`` 4, ``awvalid``, ``awready``
+     - write address
+   * - ``m_axi_w*``
+     - out/in
+     - ``wdata`` 256, ``wstrb`` 32, ``wlast``, ``wvalid``, ``wready``
+     - write data
+   * - ``m_axi_b*``
+     - in/out
+     - ``bid`` 2, ``bresp`` 2, ``bvalid``, ``bready``
+     - write response
+   * - ``m_axi_ar*``
+     - out/in
+     - as ``aw*`` with prefix ``ar``
+     - read address
+   * - ``m_axi_r*``
+     - in/out
+     - ``rid`` 2, ``rdata`` 256, ``rresp`` 2, ``rlast``, ``rvalid``, ``rready``
+     - read data
+   * - ``m_axis_rec_tvalid``, ``_tready``, ``_tdata``, ``_tlast``
+     - out, in, out, out
+     - 1, 1, 64, 1
+     - records
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 1, 1, 1, 18, 32, 4, 3
+     - APB4 request
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+A is ``HVF_AXI_ADDR_WIDTH``. Both AXI directions use ``awsize``/``arsize`` 5 (32 bytes), INCR bursts, ``*lock`` 0, ``*cache`` 0011, ``*prot`` 000 and ``*qos`` 0. Writes use ID 0 with ``wstrb`` all ones. Reads use IDs 0 to 3.
+
+``s_axis_spec_tready`` is high in every cycle outside reset. ``m_axi_bready`` and ``m_axi_rready`` are high in every cycle outside reset. ``s_axis_cand_tready`` may be low (see Candidates). Every AXI burst is aligned to and contained in one 256-byte block, so no burst crosses a 4 KiB boundary.
+
+Spectrum packets
+----------------
+
+A packet is two header beats followed by sample beats, with ``tlast`` on its last beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - [31:28]
+     - type, 0xA for a spectrum
+   * - 0
+     - [5:0]
+     - beam, 0 to 31
+   * - 0
+     - [27:6]
+     - ignored
+   * - 1
+     - [31:0]
+     - sequence number
+   * - 2 + i
+     - [8n+7:8n]
+     - sample of channel 4i + n, unsigned 8 bits
+
+A spectrum packet carries exactly C/4 sample beats, C being the ring's channel count (the active bank's channel count when the current ring layout was set). The packet is discarded and counted (``PKT_DISCARD``) when ingest is disabled, when no ring layout has been set since reset, when the type is not 0xA, when the beam is 32 or more, or when ``tlast`` falls on a header beat. A discarded packet changes no ring pointer.
+
+Sequence numbers are 32 bits and wrap. Every comparison of two sequence numbers is made on their difference modulo 2^32 read as a signed number, so ``a`` is older than ``b`` when ``a - b`` is negative.
+
+The ring
+--------
+
+Layout
+~~~~~~
+
+Each beam owns a ring of ``RING_DEPTH`` rows in DRAM. A row is one spectrum of C bytes, one per channel. The ring is laid out subband-major: subband j of the ring's layout (``S`` subbands of ``B`` channels, ``B`` = ``SB_CHANNELS``) owns a region of ``RING_DEPTH`` x ``B`` bytes in which consecutive slots are consecutive. Byte o of subband j of slot t of beam b is at
+
+::
+
+   RING_BASE + b * BEAM_STRIDE + j * (RING_DEPTH * B) + t * B + o
+
+Row r of a beam is held in slot ``(r - gen_start) mod RING_DEPTH``, gen_start being the first row of the beam's current generation. ``RING_DEPTH`` is a multiple of 8 from 8 to 32,768, so every region is a whole number of 256-byte blocks. ``RING_BASE`` and ``BEAM_STRIDE`` must be multiples of 256, and the host must choose ``BEAM_STRIDE`` of at least ``RING_DEPTH`` x C so that beams do not overlap.
+
+Writing rows
+~~~~~~~~~~~~
+
+A row is written when its packet ends with ``tlast`` on exactly its C/4-th sample beat. It is written as one piece per subband, each piece split at every 256-byte boundary into bursts of at most 8 beats. Up to 64 write bursts are outstanding. Rows are written in the order their packets arrived. The row buffer holds four rows, and a row's place is reserved when its sequence beat arrives.
+
+Pointers
+~~~~~~~~
+
+The block keeps five sequence numbers per beam.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pointer
+     - meaning
+   * - expected
+     - next sequence the beam should deliver
+   * - issued
+     - one past the newest row of the current generation whose write has started; it advances before the first AW of the row is presented, and at least one cycle earlier
+   * - committed
+     - one past the newest row of the current generation such that it and every older row of the generation is either written with OKAY responses or recorded invalid
+   * - oldest valid
+     - the oldest row that may still be read; never older than ``issued - RING_DEPTH`` or than gen_start
+   * - gen_start
+     - first row of the beam's current generation
+
+Each beam also has an 8-bit generation number. A beam that has received no packet since reset or since its generation changed is not started. The first packet of a beam that is not started sets expected, issued, committed, oldest valid and gen_start to its sequence number, and is then handled normally.
+
+A row r of a beam is readable when ``oldest valid <= r < committed`` and r lies in no invalid range of the beam.
+
+Sequence rules
+~~~~~~~~~~~~~~
+
+Let s be the sequence of an arriving packet and E the beam's expected sequence, and let d = s - E.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - d = 0
+     - the row is taken, E becomes s + 1
+   * - 0 < d < ``RING_DEPTH``
+     - rows E to s - 1 are recorded as one invalid range, the row is taken and E becomes s + 1
+   * - d < 0 or d >= ``RING_DEPTH``, first such packet
+     - the packet is dropped and counted (``PKT_SEQ``), and s + 1 is remembered as the beam's restart point
+   * - same, and s equals the remembered restart point
+     - the beam restarts at s (see below) and the row is taken
+   * - any other packet
+     - the remembered restart point is cleared
+
+A restart increments the beam's generation, sets expected to s + 1 and issued, committed, oldest valid and gen_start to s, retires the beam's invalid ranges and is counted (``RESTART``). Every job of the beam under the old generation is then dropped with reason GENERATION wherever it is found. A single corrupt sequence number therefore costs one row, and a spectrometer that restarts its counter loses two rows.
+
+A row whose packet is short (``tlast`` before its C/4-th sample beat) or long (no ``tlast`` on it) is recorded invalid, and a long packet is discarded up to its ``tlast``. A packet whose sequence beat finds no free place in the row buffer is discarded and its row recorded invalid. A row with an error response on any of its write bursts is recorded invalid when its last response arrives. In each of these cases E becomes s + 1, and the row counts toward committed once it and every older row are done.
+
+Invalid ranges
+~~~~~~~~~~~~~~
+
+Invalid rows are kept as ranges (beam, first, last) in a table of 32 entries shared by all beams. A range is added for each gap and for each row recorded invalid. When the table is full and a range must be added, the oldest entry is retired, and its beam's oldest valid moves to one past its last row if that is newer. The retirement and the move of oldest valid are one event, seen by every part of the block in the same cycle. An entry whose last row has become older than its beam's oldest valid is retired without moving anything.
+
+Generation
+~~~~~~~~~~
+
+The ring layout (``RING_BASE``, ``BEAM_STRIDE``, ``RING_DEPTH``, and the channel count, subband count and channels per subband of the active bank) is latched at a generation bump. A bump happens at the first switch after reset, at a switch to a bank whose channel count, subband count or channels per subband differ from the latched layout, and when ingest is enabled after a ring geometry register was written. At a bump every beam, in the same cycle, increments its generation and sets gen_start, issued, committed and oldest valid to its expected sequence, and every invalid range is retired. A beam that is not started stays not started. Rows accepted before the bump are still written, in the layout they were accepted under, and are never readable afterwards. Admissions are held from the bump until every beam's new pointers are visible to the whole block, which takes at most 40 cycles.
+
+Candidates
+----------
+
+Candidate beat
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [31:0]
+     - sequence number of the burst's arrival at the top of the band
+   * - [47:32]
+     - DM code, unsigned
+   * - [51:48]
+     - width code, selecting one of 16 window entries
+   * - [57:52]
+     - beam
+   * - [63:58]
+     - reserved, ignored
+   * - [79:64]
+     - S/N, unsigned figure of merit, larger is better
+   * - [95:80]
+     - host tag, returned in the record
+   * - [127:96]
+     - reserved, ignored
+
+``s_axis_cand_tready`` is low while the drop record buffer is full and during the hold that follows a generation bump. Otherwise the block accepts a candidate at least every fourth cycle.
+
+Window and row range
+~~~~~~~~~~~~~~~~~~~~
+
+The width code selects a window entry of the active bank with four lengths: ``on`` (W), ``pre``, ``post`` and ``guard``. The entry is valid when ``1 <= on <= HVF_MAX_WINDOW``, ``pre <= HVF_MAX_WINDOW``, ``post <= HVF_MAX_WINDOW``, ``pre + post >= 2`` and ``guard <= 1023``. N denotes ``pre + post``.
+
+For a candidate at sequence s with DM code m, the largest delay is ``D = (m * C_MAX + 2^19) >> 20``. The job needs rows ``first = s - pre - guard`` to ``last = s + D + on + guard + post - 1``.
+
+Admission
+~~~~~~~~~
+
+At intake the block latches the active bank and its epoch and, in the same cycle, takes a reference on that bank. The candidate is checked in the order below against the active bank and the beam's ring pointers; the first failing check drops it with that reason. The drop record carries the epoch of the latched bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - reason (code)
+     - condition
+   * - 1
+     - DISABLED (1)
+     - ``CTRL.ENABLE`` is 0 or no bank is active
+   * - 2
+     - BAD_PARAM (2)
+     - beam >= 32, or the window entry is not valid
+   * - 3
+     - BAD_DM (3)
+     - D >= ``RING_DEPTH`` or D >= 65,536
+   * - 4
+     - TOO_LONG (4)
+     - ``last - first + 1 > RING_DEPTH - MARGIN``
+   * - 5
+     - GENERATION (7)
+     - the beam is not started, or ``first`` is older than gen_start
+   * - 6
+     - EXPIRED (5)
+     - ``first`` is older than ``oldest valid + MARGIN``
+   * - 7
+     - FUTURE (6)
+     - ``last - committed >= RING_DEPTH``
+   * - 8
+     - QUEUE_FULL (8)
+     - the queue is full and no entry has a priority lower than the candidate's S/N
+
+A candidate that passes is admitted into the queue with the beam's current generation. When the queue is full, the entry with the lowest priority (the newest of equal ones) is dropped with EVICTED (9) to make room, provided its priority is lower than the candidate's S/N.
+
+Queue
+~~~~~
+
+An entry's priority is ``min(65535, S/N + age)``. Its age starts at zero and increments, saturating at 65,535, on every tick of a counter that divides ``clk`` by ``AGE_TICK`` (no aging when ``AGE_TICK`` is 0). An entry is ready when ``last`` is older than committed. It is dropped with GENERATION when its generation differs from its beam's or its ``first`` is older than gen_start, with EXPIRED when ``first`` is older than ``oldest valid + MARGIN``, and with TIMEOUT (10) when it has waited ``TIMEOUT`` cycles or more. These drops are made within 80 cycles of the condition arising.
+
+Dispatch takes the ready entry with the highest priority, the oldest of equal ones, when the job path can take a job. It repeats the generation and expiry checks against the current pointers, dropping the entry with that reason instead of dispatching it. A job carries the epoch and bank latched at intake and its generation. Jobs are processed one after another in dispatch order.
+
+Processing a job
+----------------
+
+Delays
+~~~~~~
+
+For channel k with delay constant ``c_k`` (unsigned, 20 fractional bits), the delay in rows is ``d_k = min(D, (m * c_k + 2^19) >> 20)``. A channel whose unclipped delay exceeds D flags its subband TABLE.
+
+Subband spans
+~~~~~~~~~~~~~
+
+Subband j of the job's bank holds channels ``j*B`` to ``j*B + B - 1``. With ``dmin`` and ``dmax`` the least and greatest ``d_k`` of the subband, the subband reads rows ``s + dmin - pre - guard`` to ``s + dmax + on + guard + post - 1`` of its region.
+
+Reading the ring
+~~~~~~~~~~~~~~~~
+
+Subbands are read in order, and rows in ascending order within a subband. Reads are bursts of at most 8 beats within one 256-byte block, wrapping from the end of the subband's region to its start. Up to 32 read bursts are outstanding, their IDs assigned round robin over 0 to 3. Data may return in any order between IDs and interleaved at beat level, and in order within an ID.
+
+The following checks decide the subband flags. A subband with a flag is excluded from the fit, but its rows still pass through the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - when
+     - condition
+     - outcome
+   * - before the subband's first burst
+     - a row of the span is older than oldest valid, not older than committed, or in an invalid range of the beam
+     - GAP; the subband is not read
+   * - at each burst issue
+     - the beam's generation differs from the job's
+     - the job is dropped with GENERATION, no further burst of the job is issued
+   * - at each burst issue
+     - a row of the burst is older than oldest valid or not older than committed
+     - GAP; the burst is not issued
+   * - at the last beat of each burst
+     - an error response on any beat
+     - RDERR
+   * - at the last beat of each burst
+     - the beam's generation differs from the job's
+     - the job is dropped with GENERATION
+   * - at the last beat of each burst
+     - for the oldest row r of the burst, ``issued - r > RING_DEPTH`` or r is older than oldest valid
+     - RACE
+
+The checks at burst return use the pointers as they are in the cycle the last beat is accepted or later, which can only turn a clean burst into RACE. A job dropped after dispatch produces a drop record with reason GENERATION in place of its result.
+
+Integration
+~~~~~~~~~~~
+
+For channel k, row r and ``p = (r - s) - d_k``, a sample is on-pulse when ``0 <= p < on``, off-pulse in the pre-flank when ``-(guard + pre) <= p < -guard``, and off-pulse in the post-flank when ``on + guard <= p < on + guard + post``. Per channel the block forms the exact sums ``S_on`` of on-pulse samples, ``S_1`` of off-pulse samples and ``S_2`` of their squares. Rows of the span outside a channel's window are ignored.
+
+Masking
+~~~~~~~
+
+For each channel of a subband the variance numerator is ``V_k = N * S_2 - S_1^2`` and the fluence numerator is ``X_k = N * S_on - W * S_1``.
+
+Channels set in the bank's static mask are excluded first. The remaining n0 channels are sorted into 64 bins by V. With ``e = floor(log2 V)`` and h the bit of V below its leading one (0 when e is 0), the bin is ``min(63, max(0, 2e + h - 12))`` for V >= 1 and 0 for V = 0. The median bin is the lowest bin m whose cumulative count reaches ``ceil(n0 / 2)``. Its value is ``M = (2 + b mod 2) * 2^(floor(b / 2) - 1)`` with ``b = m + 12``. A channel is masked when ``256 * V_k > MASK_MULT * M``. The unmasked count is n. A subband with n = 0 is flagged MASKED.
+
+With ``g_k`` the bank's gain of channel k's 64-channel gain group for the job's beam, the subband results are the exact integers
+
+::
+
+   F = sum over unmasked k of g_k * X_k
+   Q = sum over unmasked k of g_k^2 * V_k
+
+F is signed and Q unsigned. The variance of F is ``W * (N + W) / (N - 1) * Q``. The subband's log-frequency ``x`` is the mean of the channels' log-frequency table values over the n unmasked channels, ``floor((2 * L + n) / (2 * n))`` for their sum L, in the table's format (signed, 14 fractional bits). A MASKED subband has x = 0.
+
+Logarithms
+~~~~~~~~~~
+
+log2 takes an unsigned integer of up to 96 bits and returns a signed value with 16 fractional bits, within 2^-15 of the exact logarithm for every input from 1 upward. exp2 takes a signed value with 16 fractional bits and returns an 18-bit mantissa m in [2^17, 2^18) and a signed exponent e, meaning ``m * 2^(e - 17)``, within a relative error of 2^-16.
+
+A subband with F <= 0 or Q = 0 is flagged NEG. For the others
+
+::
+
+   y = log2 F - log2 N - log2 n
+   w = (F ln 2)^2 / (W (N + W) / (N - 1) * Q)
+
+so y is the log2 of the mean fluence per unmasked channel in sample units and w is the inverse variance of y. The weight is formed as ``exp2(2 log2 F - log2 Q - log2 W - log2 (N + W) + log2 (N - 1) + 2 log2 ln 2)``.
+
+Fit
+~~~
+
+The fit uses the subbands without a flag, with abscissa x and ordinate y. In power-law mode (bank ``FIT_MODE`` 0) it fits ``y = a + b x``, and in running-power-law mode (``FIT_MODE`` 1) ``y = a + b x + c x^2``, by weighted least squares with weights w. The moments are accumulated about the weighted means of x and y, and the result is moved back to x = 0, which is the reference frequency (the frequency at which the log-frequency table is zero).
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - definition
+   * - index
+     - b, the slope at x = 0
+   * - index error
+     - the square root of the variance of b from the inverse of the weighted normal matrix
+   * - curvature
+     - c (0 in power-law mode)
+   * - amplitude
+     - a, the fitted y at x = 0
+   * - chi-square
+     - sum of w (y - a - b x - c x^2)^2
+   * - subband count
+     - number of subbands used
+
+The fit is SINGULAR, and nothing is divided, when fewer than 2 (power law) or 3 (running power law) subbands are used, or when the normalized determinant is below ``DET_THRESH`` / 2^32. With weighted central moments ``m_k = sum w (x - mean)^k / sum w``, the normalized determinant is ``m_2`` in power-law mode and ``m_2 m_4 - m_3^2 - m_2^3`` in running-power-law mode. A SINGULAR result reports zeros in index, error, curvature, amplitude and chi-square.
+
+Against a float64 weighted least-squares fit of the same subbands, using y and w computed from the exact F, Q, N, W and n and the block's x, the index is within 0.005, the index error within 2%, the amplitude within 0.005, the curvature within 0.01 plus 1%, and the chi-square within 2% plus 0.01.
+
+Records
+-------
+
+Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word of each record. There are three kinds: a result (5 words), a drop (2 words) and a fluence vector (1 + 3 x subbands words), which follows its result at once when ``CTRL.VECTOR_EN`` is set as the result is formed. Words 0 and 1 have one format for all kinds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [63:60]
+     - type: 1 result, 2 drop, 3 fluence vector
+   * - 0
+     - [59:52]
+     - epoch of the job's bank
+   * - 0
+     - [51:48]
+     - width code
+   * - 0
+     - [47:32]
+     - host tag
+   * - 0
+     - [31:0]
+     - candidate sequence number
+   * - 1
+     - [63:48]
+     - DM code
+   * - 1
+     - [47:42]
+     - beam as received
+   * - 1
+     - [41:38]
+     - drop reason (0 in a result)
+   * - 1
+     - [37:30]
+     - flags
+   * - 1
+     - [29:23]
+     - subband count used by the fit
+   * - 1
+     - [22:16]
+     - reserved, 0
+   * - 1
+     - [15:0]
+     - S/N
+
+A vector record has word 0 only, followed by three words per subband of the job's bank in subband order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word of result
+     - bits
+     - field
+   * - 2
+     - [63:32]
+     - index, signed, 16 fractional bits
+   * - 2
+     - [31:0]
+     - index error, unsigned, 16 fractional bits
+   * - 3
+     - [63:32]
+     - curvature, signed, 16 fractional bits
+   * - 3
+     - [31:0]
+     - amplitude (log2), signed, 16 fractional bits
+   * - 4
+     - [63:32]
+     - chi-square, unsigned, 8 fractional bits, saturating
+   * - 4
+     - [31:0]
+     - reserved, 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - word of subband
+     - bits
+     - field
+   * - 0
+     - [63:0]
+     - F, signed
+   * - 1
+     - [63:0]
+     - Q bits 63 to 0
+   * - 2
+     - [63:48]
+     - Q bits 79 to 64
+   * - 2
+     - [47:40]
+     - subband flags
+   * - 2
+     - [26:16]
+     - unmasked count n
+   * - 2
+     - [15:0]
+     - x, signed, 14 fractional bits
+
+Flags are one bit each: GAP (0), RACE (1), RDERR (2), MASKED (3), NEG (4), TABLE (5), SINGULAR (6). The flags of a result are the OR of its subbands' flags and SINGULAR. Index, error, curvature and amplitude saturate at the limits of their format.
+
+Records are emitted in job completion order with drop records interleaved. Their order relative to candidate arrival is free. A drop record made at intake or in the queue and a result compete at record boundaries and are served alternately when both wait. A vector is never separated from its result.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned addresses. Writes must have ``pstrb`` all ones. A write with any other ``pstrb``, an access to an undefined address, a write to a read-only register, and the other cases listed below complete with ``pslverr`` high and change nothing. Every access completes in at most 4 cycles after its setup phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x48564601
+     -
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [15:0] channels, [23:16] subbands, [31:24] AXI address width
+   * - 0x008
+     - BUILD2
+     - RO
+     - build
+     - [15:0] maximum window
+   * - 0x010
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE, [1] INGEST_EN, [2] VECTOR_EN
+   * - 0x014
+     - STATUS
+     - RO
+     - 0x2
+     - [0] ACTIVE_VALID, [1] ACTIVE_BANK, [2] DRAINING (the other bank still has references), [3] BUMP_BUSY, [15:8] active epoch, [16] bank 0 written, [17] bank 1 written
+   * - 0x018
+     - SWITCH
+     - WO
+     -
+     - [0] write 1 to request a switch
+   * - 0x01C
+     - BANK_REFS
+     - RO
+     - 0
+     - [15:0] references on bank 0, [31:16] on bank 1
+   * - 0x020
+     - RING_BASE_LO
+     - RW
+     - 0
+     - bits 31 to 0; bits 7 to 0 read 0
+   * - 0x024
+     - RING_BASE_HI
+     - RW
+     - 0
+     - bits A-1 to 32
+   * - 0x028
+     - BEAM_STRIDE_LO
+     - RW
+     - 0
+     - bits 31 to 0; bits 7 to 0 read 0
+   * - 0x02C
+     - BEAM_STRIDE_HI
+     - RW
+     - 0
+     - bits A-1 to 32
+   * - 0x030
+     - RING_DEPTH
+     - RW
+     - 32768
+     - [15:0] rows, a multiple of 8 from 8 to 32,768
+   * - 0x034
+     - MARGIN
+     - RW
+     - 16
+     - [15:0] retention margin in rows
+   * - 0x038
+     - AGE_TICK
+     - RW
+     - 0
+     - cycles per age step, 0 for no aging
+   * - 0x03C
+     - TIMEOUT
+     - RW
+     - 0xFFFFFFFF
+     - queue time limit in cycles
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] RECORDS, [1] ERROR, [2] SWITCH_DONE
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits
+   * - 0x048
+     - IRQ_COUNT
+     - RW
+     - 1
+     - [15:0] record count threshold
+   * - 0x04C
+     - IRQ_TIME
+     - RW
+     - 0
+     - coalescing timeout in cycles, 0 for none
+   * - 0x080
+     - COUNTER_CLEAR
+     - WO
+     -
+     - [0] write 1 to clear every counter
+   * - 0x100 + 4i
+     - COUNTER[i]
+     - RO
+     - 0
+     - event counter i, 32 bits, wrapping
+
+A write to RING_BASE_LO/HI, BEAM_STRIDE_LO/HI or RING_DEPTH while ``CTRL.INGEST_EN`` is 1, or of a RING_DEPTH that is not a multiple of 8 from 8 to 32,768, is refused with ``pslverr``.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - counts
+   * - 0
+     - rows committed with OKAY responses
+   * - 1
+     - invalid ranges recorded
+   * - 2, 3
+     - short packets, long packets
+   * - 4
+     - packets refused for lack of row buffer space
+   * - 5
+     - packets dropped by the sequence rules (``PKT_SEQ``)
+   * - 6
+     - beam restarts
+   * - 7
+     - write bursts with an error response
+   * - 8
+     - packets discarded (``PKT_DISCARD``)
+   * - 9, 10, 11
+     - candidates received, admitted, dispatched
+   * - 12, 13
+     - result records, drop records
+   * - 14
+     - read bursts with an error response
+   * - 15, 16, 17
+     - APB accesses refused, switch requests refused, switches completed
+   * - 18, 19
+     - subbands flagged RACE, subbands flagged GAP
+   * - 20
+     - generation bumps
+   * - 20 + r
+     - drop records with reason r, for r from 1 to 10
+
+Two events that hit one counter in the same cycle both count.
+
+Tables and banks
+----------------
+
+Each of the two banks holds its own tables and parameters in a 64 KiB window, bank 0 at 0x20000 and bank 1 at 0x30000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset in bank
+     - content
+   * - 0x0000 + 4k
+     - delay constant of channel k, [23:0], unsigned, 20 fractional bits
+   * - 0x8000 + 4i
+     - log-frequency of channels 2i ([15:0]) and 2i + 1 ([31:16]), signed, 14 fractional bits, log2 of the channel frequency over the reference frequency
+   * - 0xC000 + 4i
+     - gains 2i ([15:0]) and 2i + 1 ([31:16]); gain e applies to beam ``e / G`` and channels ``64 (e mod G)`` to ``64 (e mod G) + 63``, with G = ``HVF_CHANNELS / 64``
+   * - 0xE000 + 4i
+     - static mask of channels 32i to 32i + 31, bit n for channel 32i + n, 1 = masked
+   * - 0xF000
+     - CHANNELS, [15:0], active channel count
+   * - 0xF004
+     - SUBBANDS, [7:0], subband count
+   * - 0xF008
+     - SB_CHANNELS, [15:0], channels per subband
+   * - 0xF00C
+     - C_MAX, [23:0], declared largest delay constant
+   * - 0xF010
+     - FIT_MODE, [0], 0 power law, 1 running power law
+   * - 0xF014
+     - MASK_MULT, [15:0], mask threshold multiple, 8 fractional bits
+   * - 0xF018
+     - DET_THRESH, [31:0], normalized determinant threshold, 32 fractional bits
+   * - 0xF080 + 8w
+     - window entry w: [15:0] on, [31:16] pre
+   * - 0xF084 + 8w
+     - window entry w: [15:0] post, [31:16] guard
+
+Table and parameter entries beyond the build's channel count are undefined addresses. A bank is consistent when SUBBANDS x SB_CHANNELS equals CHANNELS, CHANNELS is at most ``HVF_CHANNELS``, SUBBANDS is from 4 to ``HVF_SUBBANDS`` and SB_CHANNELS is a multiple of 32 from 32 to 1,024.
+
+An access, read or write, to a bank's window is accepted only while that bank is not active and holds no reference. Any other access to a bank window is refused with ``pslverr`` and counted. A bank is marked written by its first accepted write after reset.
+
+Epochs and switching
+~~~~~~~~~~~~~~~~~~~~
+
+One bank is active, and new admissions reference it. Each bank holds a reference count of the candidates that latched it and have not yet retired their record, and the 8-bit epoch it was activated with. A write of 1 to ``SWITCH`` requests a switch to the inactive bank. The switch is accepted when that bank is written, consistent and holds no reference, and no generation bump is in progress. It then makes that bank active at once with the next epoch number (1 after reset, wrapping from 255 to 1) and, when the ring layout changes, starts a generation bump. Otherwise the request is refused with no state change, counted, and raises the ERROR interrupt cause. The APB write itself completes without ``pslverr`` in both cases. The first switch after reset activates bank 0.
+
+The previously active bank keeps serving the jobs that reference it. SWITCH_DONE is raised within 8 cycles of the later of the switch and the retirement of the last record referencing the old bank, and immediately after a switch that finds the old bank without references. The first switch after reset raises SWITCH_DONE too.
+
+Every record retires its reference in the cycle its last word is accepted by the sink. A candidate dropped at intake with DISABLED because no bank is active takes no reference, and its record has epoch 0.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. RECORDS is set when the number of records retired since RECORDS was last cleared reaches ``IRQ_COUNT`` (1 when written 0), or when at least one record has been retired and ``IRQ_TIME`` cycles (when not 0) have passed since the first of them. ERROR is set by a write or read error response, a refused APB access or a refused switch. SWITCH_DONE is set as described above. Writing 1 to a bit clears it and, for RECORDS, restarts the count and the timer.
+
+Same-cycle rules
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - a switch and a candidate intake in the same cycle
+     - the candidate latches the bank that was active before the switch and its reference is counted on that bank
+   * - a switch and a record retirement in the same cycle
+     - the retirement is applied first, so a switch whose target's last reference retires in that cycle is accepted
+   * - an APB table write and a candidate intake in the same cycle
+     - the intake cannot reference the written bank, because a bank is written only while inactive and without references
+   * - a pointer change and a burst issue or return in the same cycle
+     - the check uses the pointers before the change; this is safe because a write to a slot starts at least one cycle after its issued pointer is visible, and a move of oldest valid or a retirement leaves the DRAM contents unchanged
+   * - a generation bump and a burst in flight
+     - the burst's job is dropped with GENERATION at its return
+   * - a drop record and a result ready in the same cycle
+     - served alternately at record boundaries
+   * - two counter events in one cycle
+     - both are counted
+   * - an APB write of ``COUNTER_CLEAR`` and a counter event in the same cycle
+     - the counter is cleared and the event is lost
+   * - a W1C write of ``IRQ_STATUS`` and a new cause in the same cycle
+     - the bit stays set

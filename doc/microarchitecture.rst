@@ -1,0 +1,400 @@
+Hoverfly-BSI microarchitecture
+==============================
+
+The block is ten units on one clock. Jobs flow through them in dispatch order and no unit reorders jobs. The widths below are the localparams of ``rtl/include/hvf_params.vh`` and the packed fields those of ``rtl/include/hvf_defs.vh``. Every unit has ``clk`` and ``rst_n``, the latter already synchronized in ``hvf_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - prefix
+     - takes
+     - gives
+   * - hvf_cfg
+     - ``cfg_``
+     - APB4, references, bump status
+     - registers, bank parameters, table read data
+   * - hvf_ingest
+     - ``ing_``
+     - spectrum stream
+     - AXI writes, ring broadcast
+   * - hvf_ring_view
+     - ``rv_``
+     - ring broadcast
+     - a local copy of every beam's pointers and the invalid-range table
+   * - hvf_cand
+     - ``cnd_``
+     - candidate stream, broadcast
+     - jobs in priority order, drop records
+   * - hvf_delay
+     - ``dly_``
+     - jobs, delay constants
+     - spans, delay RAM reads, slot descriptors
+   * - hvf_fetch
+     - ``fch_``
+     - spans, broadcast, mask credits
+     - AXI reads, beats in issue order
+   * - hvf_integ
+     - ``int_``
+     - beats, delays
+     - final channel words, slot release
+   * - hvf_mask
+     - ``msk_``
+     - final words, gains, masks, log-frequencies
+     - subband results, mask credits
+   * - hvf_log
+     - ``log_``
+     - subband results
+     - log-domain subbands
+   * - hvf_fit
+     - ``fit_``
+     - log-domain subbands
+     - results, fluence vectors
+   * - hvf_out
+     - ``out_``
+     - drop records, results, vectors, events
+     - record stream, reference release, counters, ``irq``
+
+Conventions
+-----------
+
+Valid/ready interfaces transfer when both are high, and valid and payload hold until the transfer. Interfaces marked valid-only have no ready and must be taken in the cycle they are offered. Table read ports have a fixed latency of ``HVF_TBL_LAT`` cycles from the cycle the address is presented. Event outputs (``*_evt``) are one-cycle pulses indexed by ``HVF_EVT_*``, one bit per counter. A job descriptor is the packed ``HVF_JOB_W``-bit bus of ``hvf_defs.vh``; its ``DROP`` field holds a drop reason once one is known and its ``REF`` bit tells whether the job holds a bank reference.
+
+Ring broadcast
+--------------
+
+hvf_ingest owns the ring pointers and the invalid-range table. It announces every change of a beam as one event carrying that beam's whole state after the change, at most one event per cycle. Consumers keep copies through ``hvf_ring_view``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``ing_bc_valid``
+     - 1
+     - an event this cycle (valid-only)
+   * - ``ing_bc_beam``
+     - ``HVF_BEAM_W``
+     - beam
+   * - ``ing_bc_started``
+     - 1
+     - the beam is started
+   * - ``ing_bc_issued``, ``ing_bc_committed``, ``ing_bc_oldest``, ``ing_bc_gen_start``
+     - ``HVF_SEQ_W`` each
+     - pointers after the change
+   * - ``ing_bc_issued_slot``
+     - ``HVF_DEPTH_W``
+     - ring slot of ``issued``, ``(issued - gen_start) mod depth``
+   * - ``ing_bc_gen``
+     - ``HVF_GEN_W``
+     - generation
+   * - ``ing_bc_range_op``
+     - ``HVF_RANGE_OP_W``
+     - none, add or retire of one invalid-range entry
+   * - ``ing_bc_range_idx``
+     - ``HVF_RANGE_W``
+     - entry index
+   * - ``ing_bc_range_first``, ``ing_bc_range_last``
+     - ``HVF_SEQ_W`` each
+     - rows of the added entry (beam is ``ing_bc_beam``)
+   * - ``ing_bump_busy``
+     - 1
+     - a generation bump is being announced
+
+The slot of a readable row r is ``issued_slot - (issued - r)``, plus the depth when negative. hvf_ingest presents the first AW of a row no earlier than the cycle after the event that advanced ``issued`` past it. A generation bump marks all 32 beams changed and holds ``ing_bump_busy`` until each has been announced.
+
+hvf_ring_view presents, for each of the 32 beams, ``rv_started``, ``rv_issued``, ``rv_committed``, ``rv_oldest``, ``rv_gen_start``, ``rv_issued_slot`` and ``rv_gen`` as flat buses (beam b in the b-th slice), and for each of the 32 range entries ``rv_range_valid``, ``rv_range_beam``, ``rv_range_first`` and ``rv_range_last``. Its outputs are registered and reflect every event up to the previous cycle.
+
+hvf_cfg
+-------
+
+APB4 slave ports as at the top, plus:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``cfg_enable``, ``cfg_ingest_en``, ``cfg_vector_en``
+     - out
+     - 1
+     - CTRL fields
+   * - ``cfg_ring_base``, ``cfg_beam_stride``
+     - out
+     - ``HVF_AXI_AW``
+     - ring geometry registers
+   * - ``cfg_ring_depth``
+     - out
+     - ``HVF_DEPTH_W``
+     - RING_DEPTH
+   * - ``cfg_margin``
+     - out
+     - 16
+     - MARGIN
+   * - ``cfg_age_tick``, ``cfg_timeout``
+     - out
+     - 32
+     - AGE_TICK, TIMEOUT
+   * - ``cfg_active_valid``, ``cfg_active_bank``
+     - out
+     - 1
+     - the active bank
+   * - ``cfg_bank_param``
+     - out
+     - ``2*HVF_BP_W``
+     - both banks' parameter bundles, bank b in slice b
+   * - ``cfg_bank_win``
+     - out
+     - ``2*HVF_WCODES*HVF_WENT_W``
+     - both banks' window entries, bank b entry w in slice ``b*HVF_WCODES + w``
+   * - ``cfg_gen_bump``
+     - out
+     - 1
+     - pulse: bump the ring generation, latching geometry and the active bank's layout this cycle
+   * - ``cfg_intake_hold``
+     - out
+     - 1
+     - admissions must wait (bump pending or announced)
+   * - ``ing_bump_busy``
+     - in
+     - 1
+     - from hvf_ingest
+   * - ``cnd_ref_take``
+     - in
+     - 1
+     - pulse: a candidate latched ``cfg_active_bank`` this cycle
+   * - ``out_ref_release``, ``out_ref_bank``
+     - in
+     - 1, 1
+     - pulse: a record referencing that bank retired
+   * - ``dly_const_rd_en``, ``dly_const_rd_bank``, ``dly_const_rd_addr``
+     - in
+     - 1, 1, ``HVF_CH_W-2``
+     - delay constants of channels 4a to 4a+3
+   * - ``cfg_const_rd_data``
+     - out
+     - ``4*HVF_CONST_W``
+     - channel 4a + i in slice i
+   * - ``msk_tbl_rd_en``, ``msk_tbl_rd_bank``, ``msk_tbl_rd_addr``, ``msk_tbl_rd_beam``
+     - in
+     - 1, 1, ``HVF_CH_W-3``, ``HVF_BEAM_W``
+     - tables of channels 8a to 8a+7
+   * - ``cfg_lf_rd_data``
+     - out
+     - ``8*HVF_LF_W``
+     - log-frequencies, channel 8a + i in slice i
+   * - ``cfg_mask_rd_data``
+     - out
+     - 8
+     - static mask bits
+   * - ``cfg_gain_rd_data``
+     - out
+     - ``HVF_GAIN_W``
+     - gain of the beam's 64-channel group holding channel 8a
+   * - ``cfg_ob_wr``, ``cfg_ob_rd``, ``cfg_ob_addr``, ``cfg_ob_wdata``
+     - out
+     - 1, 1, 7, 32
+     - forwarded access to offsets 0x040 to 0x1FC (word address bits [8:2])
+   * - ``out_ob_rdata``
+     - in
+     - 32
+     - read data, the cycle after ``cfg_ob_rd``
+   * - ``cfg_evt``
+     - out
+     - ``HVF_EVT_W``
+     - APB_REFUSED, SWITCH_REFUSED, SWITCH_DONE, GEN_BUMP
+
+hvf_ingest
+----------
+
+Inputs: ``s_axis_spec_*``, ``cfg_ingest_en``, ``cfg_ring_base``, ``cfg_beam_stride``, ``cfg_ring_depth``, ``cfg_active_bank``, ``cfg_bank_param``, ``cfg_gen_bump``, and the AXI write response channel. Outputs: the AXI write address and data channels (``m_axi_aw*``, ``m_axi_w*``, ``m_axi_bready``), the ring broadcast, ``ing_bump_busy`` and ``ing_evt``.
+
+hvf_cand
+--------
+
+Inputs: ``s_axis_cand_*``, ``cfg_enable``, ``cfg_active_valid``, ``cfg_active_bank``, ``cfg_bank_param``, ``cfg_bank_win``, ``cfg_ring_depth``, ``cfg_margin``, ``cfg_age_tick``, ``cfg_timeout``, ``cfg_intake_hold`` and the ring broadcast. Outputs: ``cnd_ref_take``, ``cnd_evt`` and two valid/ready streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - payload
+   * - ``cnd_job_valid``/``_ready``
+     - ``cnd_job`` (``HVF_JOB_W``), a dispatched job with ``FIRST`` and ``LAST`` set
+   * - ``cnd_drop_valid``/``_ready``
+     - ``cnd_drop_job`` (``HVF_JOB_W``), with ``DROP`` holding the reason
+
+hvf_delay
+---------
+
+Inputs: the job stream from hvf_cand, ``cfg_bank_param``, ``cfg_const_rd_data``, the delay RAM read port from hvf_integ, and ``int_slot_free``/``int_slot_free_id`` (pulse when a slot's job-end beat has left hvf_integ). Outputs: ``dly_const_rd_*``, ``dly_slot_job`` (``2*HVF_JOB_W``, the descriptor of each slot), ``dly_rd_data`` and the span stream.
+
+The delay RAM has two slots of ``HVF_GROUPS_MAX`` words of ``HVF_DWORD_W`` bits, word g holding the delays of channels 32g to 32g + 31 (channel 32g + i in slice i). ``int_dly_rd_en``, ``int_dly_rd_slot`` and ``int_dly_rd_group`` (``HVF_GROUP_W``) give ``dly_rd_data`` one cycle later. A span is released only after every delay word of its subband is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - span field
+     - width
+     - meaning
+   * - ``dly_span_valid``/``_ready``
+     - 1
+     - handshake
+   * - ``dly_span_slot``
+     - 1
+     - delay slot of the job
+   * - ``dly_span_sb``
+     - ``HVF_SB_W``
+     - subband index
+   * - ``dly_span_first``, ``dly_span_last``
+     - ``HVF_ROWOFF_W`` each
+     - span rows as signed offsets from the job's sequence number
+   * - ``dly_span_flags``
+     - ``HVF_FLAGS_W``
+     - TABLE when a delay of the subband was clipped
+   * - ``dly_span_sb_last``
+     - 1
+     - last subband of the job
+   * - ``dly_span_job``
+     - ``HVF_JOB_W``
+     - descriptor
+
+hvf_fetch
+---------
+
+Inputs: the span stream, the ring broadcast, ``cfg_ring_base``, ``cfg_beam_stride``, ``cfg_ring_depth``, ``cfg_bank_param``, the AXI read data channel, and the mask credit return ``msk_credit_valid``/``msk_credit_words`` (``HVF_POOLCNT_W``). Outputs: the AXI read address channel, ``m_axi_rready``, ``fch_evt`` and the beat interface (valid-only).
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat field
+     - width
+     - meaning
+   * - ``fch_bt_valid``
+     - 1
+     - a beat this cycle
+   * - ``fch_bt_slot``
+     - 1
+     - delay slot of the job
+   * - ``fch_bt_sb``
+     - ``HVF_SB_W``
+     - subband
+   * - ``fch_bt_row``
+     - ``HVF_ROWOFF_W``
+     - row as a signed offset from the job's sequence number
+   * - ``fch_bt_group``
+     - ``HVF_SBGRP_W``
+     - channel group within the subband
+   * - ``fch_bt_chgroup``
+     - ``HVF_GROUP_W``
+     - channel group within the row (delay RAM word)
+   * - ``fch_bt_first``, ``fch_bt_last``
+     - 1, 1
+     - first and last row of the subband's span
+   * - ``fch_bt_sb_end``
+     - 1
+     - last beat of the subband
+   * - ``fch_bt_token``
+     - 1
+     - a data-less beat standing for the whole subband (``first``, ``last`` and ``sb_end`` also set)
+   * - ``fch_bt_flags``
+     - ``HVF_FLAGS_W``
+     - the subband's flags so far
+   * - ``fch_bt_drop``
+     - ``HVF_REASON_W``
+     - GENERATION once the job is known to be dropped
+   * - ``fch_bt_job_end``
+     - 1
+     - last beat of the job
+   * - ``fch_bt_data``
+     - ``HVF_BEAT_W``
+     - channel ``32 * chgroup + i`` in byte i
+
+Beats of a subband come row by row, and within a row in group order. Every subband of every job passes: a subband that is not read, or every subband after a job is known to be dropped, passes as one token beat. A burst that is not issued because of a GAP found at issue is still released as beats with zero data, so a subband is either one token or every row of its span. The fetch takes ``B/32`` credits before it releases the first beat of a subband's last row and never holds more than ``HVF_POOL_WORDS``.
+
+hvf_integ
+---------
+
+Inputs: the beat interface, ``dly_rd_data`` and ``dly_slot_job``. Outputs: ``int_dly_rd_*``, ``int_slot_free``/``int_slot_free_id`` and the final word interface (valid-only).
+
+.. list-table::
+   :header-rows: 1
+
+   * - final word field
+     - width
+     - meaning
+   * - ``int_fw_valid``
+     - 1
+     - a word this cycle
+   * - ``int_fw_data``
+     - ``HVF_WORD_W``
+     - channel i of the group in slice i, each ``{S_2, S_1, S_on}`` from the most significant end (``HVF_SQS_W``, ``HVF_OFS_W``, ``HVF_ONS_W``)
+   * - ``int_fw_sb``, ``int_fw_group``
+     - ``HVF_SB_W``, ``HVF_SBGRP_W``
+     - subband and group within it
+   * - ``int_fw_sb_end``
+     - 1
+     - last word of the subband
+   * - ``int_fw_token``
+     - 1
+     - the subband is a token (no data)
+   * - ``int_fw_flags``, ``int_fw_drop``
+     - ``HVF_FLAGS_W``, ``HVF_REASON_W``
+     - subband flags and job drop reason
+   * - ``int_fw_job_end``
+     - 1
+     - last word of the job
+   * - ``int_fw_job``
+     - ``HVF_JOB_W``
+     - descriptor
+
+hvf_mask
+--------
+
+Inputs: the final word interface, ``cfg_bank_param``, ``cfg_lf_rd_data``, ``cfg_mask_rd_data``, ``cfg_gain_rd_data``. Outputs: ``msk_tbl_rd_*``, ``msk_credit_valid``/``msk_credit_words`` (returned when pass two of a subband ends) and the subband stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - subband field
+     - width
+     - meaning
+   * - ``msk_sb_valid``/``_ready``
+     - 1
+     - handshake
+   * - ``msk_sb_f``, ``msk_sb_q``
+     - ``HVF_F_W``, ``HVF_Q_W``
+     - F (signed) and Q
+   * - ``msk_sb_x``
+     - ``HVF_LF_W``
+     - mean log-frequency
+   * - ``msk_sb_count``
+     - ``HVF_SBCH_W``
+     - unmasked count n
+   * - ``msk_sb_flags``, ``msk_sb_drop``
+     - ``HVF_FLAGS_W``, ``HVF_REASON_W``
+     - flags (MASKED added) and job drop reason
+   * - ``msk_sb_idx``, ``msk_sb_last``
+     - ``HVF_SB_W``, 1
+     - subband index, last subband of the job
+   * - ``msk_sb_job``
+     - ``HVF_JOB_W``
+     - descriptor
+
+hvf_log
+-------
+
+Takes the subband stream and gives ``log_sb_*`` with the same fields plus ``log_sb_y`` (``HVF_LOG_W``), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined.
+
+hvf_fit
+-------
+
+Takes ``log_sb_*``, ``cfg_bank_param`` and ``cfg_vector_en``. Gives the result stream ``fit_res_valid``/``_ready`` with ``fit_res_job``, ``fit_res_index``, ``fit_res_err``, ``fit_res_curv``, ``fit_res_amp``, ``fit_res_chi2`` (``HVF_RES_W`` each), ``fit_res_count`` (7 bits), ``fit_res_flags``, ``fit_res_drop`` and ``fit_res_vec`` (a vector follows), and the vector stream ``fit_vec_valid``/``_ready`` with ``fit_vec_data`` (64 bits, the subband words of the vector record) and ``fit_vec_last``. The fit has its own instances of the log2 and exp2 cores for the square root, so it never waits on hvf_log.
+
+hvf_out
+-------
+
+Takes the drop stream from hvf_cand, the result and vector streams from hvf_fit, every unit's ``*_evt`` and the forwarded register access. Gives ``m_axis_rec_*``, ``out_ref_release``/``out_ref_bank``, ``out_ob_rdata`` and ``irq``.
