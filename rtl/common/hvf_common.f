@@ -1,0 +1,5 @@
+rtl/common/hvf_reset_sync.v
+rtl/common/hvf_fifo.v
+rtl/common/hvf_skid.v
+rtl/common/hvf_ram_1p.v
+rtl/common/hvf_ram_1r1w.v
