@@ -101,19 +101,20 @@ module hvf_ram_1r1w #(
       localparam integer ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
       localparam integer PAD_ADDR_WIDTH = TILE_ADDR_WIDTH + ROW_WIDTH;
       localparam integer PAD_WIDTH = COLS * TILE_WIDTH;
+      localparam integer MUX_ROWS = 1 << ROW_WIDTH;
 
-      wire [ PAD_ADDR_WIDTH-1:0] ram_waddr_pad;
-      wire [ PAD_ADDR_WIDTH-1:0] ram_raddr_pad;
-      wire [      PAD_WIDTH-1:0] ram_wdata_pad;
-      wire [      ROW_WIDTH-1:0] ram_wrow;
-      wire [      ROW_WIDTH-1:0] ram_rrow;
-      wire [TILE_ADDR_WIDTH-1:0] ram_tile_waddr;
-      wire [TILE_ADDR_WIDTH-1:0] ram_tile_raddr;
-      reg  [      ROW_WIDTH-1:0] ram_rrow_q;
+      wire [    PAD_ADDR_WIDTH-1:0] ram_waddr_pad;
+      wire [    PAD_ADDR_WIDTH-1:0] ram_raddr_pad;
+      wire [         PAD_WIDTH-1:0] ram_wdata_pad;
+      wire [         ROW_WIDTH-1:0] ram_wrow;
+      wire [         ROW_WIDTH-1:0] ram_rrow;
+      wire [   TILE_ADDR_WIDTH-1:0] ram_tile_waddr;
+      wire [   TILE_ADDR_WIDTH-1:0] ram_tile_raddr;
+      reg  [         ROW_WIDTH-1:0] ram_rrow_q;
 
       // the padding bits of the last column are written as zero and never read
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [ ROWS*PAD_WIDTH-1:0] ram_rd_tiles;
+      wire [MUX_ROWS*PAD_WIDTH-1:0] ram_rd_tiles;
       /* verilator lint_on UNUSEDSIGNAL */
 
       if (PAD_ADDR_WIDTH > ADDR_WIDTH) begin : g_addr_pad
@@ -138,6 +139,10 @@ module hvf_ram_1r1w #(
       // tiles
       genvar row;
       genvar col;
+      for (row = ROWS; row < MUX_ROWS; row = row + 1) begin : g_mux_pad
+        assign ram_rd_tiles[row*PAD_WIDTH+:PAD_WIDTH] = {PAD_WIDTH{1'b0}};
+      end
+
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         localparam [ROW_WIDTH-1:0] ROW_ID = row;
         wire ram_wen = wen & (ram_wrow == ROW_ID);
