@@ -66,7 +66,7 @@ module hvf_common_skid_chk #(
   else $error("%m: s_ready low with %0d words held", occupancy);
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_ready && !m_valid)
+  assert property (@(posedge clk) !rst_n |-> !s_ready && !m_valid)
   else $error("%m: transfer possible during reset");
 
 endmodule

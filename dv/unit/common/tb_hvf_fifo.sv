@@ -15,7 +15,7 @@ module tb_hvf_fifo;
   localparam int RANDOM_CYCLES = 6000;
 
   logic                   clk = 1'b0;
-  logic                   rst_n = 1'b0;
+  logic                   rst_n;
   logic                   push_req = 1'b0;
   logic                   pop_req = 1'b0;
   logic [      WIDTH-1:0] push_data = '0;
@@ -106,7 +106,10 @@ module tb_hvf_fifo;
     #4 rst_n = 1'b1;
   endtask
 
+  // a falling edge before the first clock edge starts every asynchronous reset
   initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #4 rst_n = 1'b1;
 

@@ -3,7 +3,7 @@ module tb_hvf_reset_sync;
   localparam int PULSES = 300;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
   logic rst_sync_n;
   int   errors = 0;
 
@@ -40,7 +40,10 @@ module tb_hvf_reset_sync;
     if (rst_sync_n !== 1'b1) fail("output not released after two edges");
   endtask
 
+  // a falling edge before the first clock edge starts every asynchronous reset
   initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     if (rst_sync_n !== 1'b0) fail("output released at start");
     @(negedge clk);

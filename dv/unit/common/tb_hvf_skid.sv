@@ -6,7 +6,7 @@ module tb_hvf_skid;
   localparam real THROUGHPUT_MIN = 0.99;
 
   logic             clk = 1'b0;
-  logic             rst_n = 1'b0;
+  logic             rst_n;
   logic             s_valid = 1'b0;
   logic [WIDTH-1:0] s_data = '0;
   logic             s_ready;
@@ -96,7 +96,10 @@ module tb_hvf_skid;
     end
   endtask
 
+  // a falling edge before the first clock edge starts every asynchronous reset
   initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #4 rst_n = 1'b1;
 
