@@ -1,0 +1,123 @@
+Verification
+============
+
+The block is verified by self-checking testbenches at two levels. Unit tests
+in ``dv/unit/<unit>`` drive one unit, and top-level tests in ``dv/top`` drive
+``hvf_top``. Every test runs in the simulator and in Verilator, which also
+measures coverage. Protocol and invariant assertions sit in checkers under
+``dv/checkers``, which are bound to the RTL and are active in every test.
+
+Running the tests
+-----------------
+
+The make targets below are run from the repository root. Results go to
+``build`` unless ``BUILD`` names another folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Runs
+   * - ``make test``
+     - every unit and top-level test in the simulator
+   * - ``make test-NAME``
+     - one test in the simulator
+   * - ``make test-verilator``
+     - every test in Verilator
+   * - ``make test-verilator-NAME``
+     - one test in Verilator
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on each build
+   * - ``make elab``
+     - synthesis lint of each build
+   * - ``make ci``
+     - ``lint``, ``test`` and ``elab``
+   * - ``make model``
+     - the protocol models in ``dv/protocol``
+
+Tests run in parallel, as many at a time as ``nproc`` reports unless
+``JOBS`` is set. ``SEED`` sets the seed of every test (default 1).
+``RANDOM_INIT=1`` starts every register and memory from a random value
+instead of X: Verilator builds with ``--x-initial unique --x-assign unique``
+and runs with ``+verilator+rand+reset+2``, and the simulator randomizes the
+state of the module under test. Such runs keep their results apart, in
+``build/sim-random-init`` and ``build/verilator-random-init``.
+
+Each target ends with a summary of its checks and the closing line
+``N passed, N failed``, and exits non-zero if any check failed. A check that
+cannot run fails: a missing tool, a missing file, a crash or a time-out is
+reported as a failure with its reason. The log of each check is kept next
+to its verdict, for example ``build/sim/tb_hvf_fifo/log``. The simulator and
+synthesis commands are set in ``tools/tools.mk``.
+
+Test convention
+---------------
+
+Every file ``dv/unit/<unit>/<name>.f`` is one unit test, and every file
+``dv/top/<name>.f`` is one top-level test. No other ``.f`` file may be
+placed in those folders, and no two tests may share a name. Paths inside a
+``.f`` file are relative to the repository root, and a ``.f`` file may
+include another with ``-f``.
+
+The top module of a test is the part of ``<name>`` before the first ``__``.
+``tb_hvf_fetch.f`` and ``tb_hvf_fetch__narrow.f`` both run the module
+``tb_hvf_fetch``, the second with the defines that its own ``.f`` file adds.
+A testbench is named ``tb_<module>`` after the module it tests, and
+instantiates that module as ``dut``. Random initial state is applied to the
+module named by the testbench.
+
+A test passes when the simulator exits with 0, the log holds the line
+``TEST PASSED``, and no line of the log reports an error, a fatal error or a
+failed assertion. Testbenches report a mismatch with ``$error`` and print
+``TEST PASSED`` only at the end of a run without one. They must not print
+other lines that begin with ``ERROR`` or ``Error:``.
+
+The testbench drives ``rst_n`` high at time 0 and low at 1 ns, so every
+asynchronous reset sees a falling edge before the first clock edge, also
+from a random initial state. No file sets a timescale; both simulators are
+run with 1 ns units and 1 ps precision.
+
+Figures
+-------
+
+A test reports a measured figure as a line ``FIGURE <name> <value>``, for
+example ``FIGURE read_data_use 0.91``. ``make test`` collects the figures of
+all tests into ``build/figures.txt`` as ``<test> <name> <value>`` and prints
+them before the closing line. A figure is only reported. The test itself
+compares it with its target and fails when the target is missed.
+
+Known issues
+------------
+
+``dv/known_issues.txt`` lists tests that are known to fail, one per line,
+with the reason after a ``#``::
+
+   tb_hvf_unit__variant  # what fails and why
+
+A listed test still runs. If it fails, it is reported as ``KNOWN-FAIL`` and
+does not fail the run. If it passes, it is reported as ``KNOWN-PASS`` and
+should leave the list. Known issues are counted on their own line before the
+closing line.
+
+Lint
+----
+
+Lint runs on the three shipped builds, ``rtl/hvf.f`` (4,096 channels, 16
+subbands, window 1,024), ``rtl/hvf_narrow.f`` (1,024 channels, 32 subbands,
+window 32) and ``rtl/hvf_wide.f`` (8,192 channels, 8 subbands, window
+1,024), for every top in ``LINT_TOPS``. A Verilator waiver is either a
+``/* verilator lint_off RULE */`` comment in the source with its reason next
+to it, or a line in ``rtl/lint_waivers.vlt`` under a comment that gives the
+reason.
+
+``make elab`` reads the same builds with the ASAP7 macros selected, as
+synthesis does, and refuses latches, combinational loops, and undriven or
+multiply driven nets. The macro models are read as trusted cells there.
+
+Protocol models
+---------------
+
+``make model`` runs every Murphi model ``dv/protocol/*.m`` through rumur,
+compiles the checker with ``-O2 -mcx16`` and runs it for at most five
+minutes. It fails if rumur is missing or no model is found. It is not part
+of ``make ci``.

@@ -1,0 +1,2 @@
++incdir+rtl/include
+-f rtl/common/hvf_common.f
