@@ -1,0 +1,39 @@
+HVF_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= hvf_top
+export DESIGN_NICKNAME ?= hvf
+
+# sources
+export VERILOG_FILES = $(filter-out $(HVF_ROOT)/rtl/common/macros/%, \
+  $(sort $(wildcard $(HVF_ROOT)/rtl/*/*.v)))
+export VERILOG_INCLUDE_DIRS = $(HVF_ROOT)/rtl/include
+export VERILOG_DEFINES = -D HVF_ASAP7_MACROS
+export SDC_FILE = $(HVF_ROOT)/syn/hvf.sdc
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# every macro that the RAM wrappers select in the three builds
+HVF_MACROS = \
+  fakeram7_256x256 \
+  fakeram7_128x64 \
+  fakeram7_256x32 \
+  fakeram_256x128 \
+  fakeram_512x8 \
+  fakeregfile_128x64 \
+  fakeregfile_64x64 \
+  fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(HVF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HVF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# the macros have no GDS in the platform
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
