@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f rtl/common/hvf_common.f
+-f rtl/fetch/fetch.f
+-f dv/checkers/hvf_checkers.f
+dv/checkers/hvf_fetch_ring_view_chk.sv
+dv/checkers/hvf_fetch_bind.sv
+dv/unit/fetch/tb_hvf_ring_view.sv

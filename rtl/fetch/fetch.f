@@ -1,0 +1,1 @@
+rtl/fetch/hvf_ring_view.v
