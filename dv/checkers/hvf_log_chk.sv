@@ -1,0 +1,156 @@
+module hvf_log_chk (
+    clk,
+    rst_n,
+    msk_sb_valid,
+    msk_sb_ready,
+    msk_sb_f,
+    msk_sb_q,
+    msk_sb_x,
+    msk_sb_count,
+    msk_sb_flags,
+    msk_sb_drop,
+    msk_sb_idx,
+    msk_sb_last,
+    msk_sb_job,
+    log_sb_valid,
+    log_sb_ready,
+    log_sb_y,
+    log_sb_wm,
+    log_sb_we,
+    log_sb_f,
+    log_sb_q,
+    log_sb_x,
+    log_sb_count,
+    log_sb_flags,
+    log_sb_drop,
+    log_sb_idx,
+    log_sb_last,
+    log_sb_job
+);
+
+  `include "hvf_params.vh"
+  `include "hvf_defs.vh"
+
+  localparam int QUEUE_DEPTH = 16;
+  localparam int SIDE_W = HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
+      HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic msk_sb_valid;
+  input logic msk_sb_ready;
+  input logic [HVF_F_W-1:0] msk_sb_f;
+  input logic [HVF_Q_W-1:0] msk_sb_q;
+  input logic [HVF_LF_W-1:0] msk_sb_x;
+  input logic [HVF_SBCH_W-1:0] msk_sb_count;
+  input logic [HVF_FLAGS_W-1:0] msk_sb_flags;
+  input logic [HVF_REASON_W-1:0] msk_sb_drop;
+  input logic [HVF_SB_W-1:0] msk_sb_idx;
+  input logic msk_sb_last;
+  input logic [HVF_JOB_W-1:0] msk_sb_job;
+  input logic log_sb_valid;
+  input logic log_sb_ready;
+  input logic [HVF_LOG_W-1:0] log_sb_y;
+  input logic [HVF_WM_W-1:0] log_sb_wm;
+  input logic [HVF_WE_W-1:0] log_sb_we;
+  input logic [HVF_F_W-1:0] log_sb_f;
+  input logic [HVF_Q_W-1:0] log_sb_q;
+  input logic [HVF_LF_W-1:0] log_sb_x;
+  input logic [HVF_SBCH_W-1:0] log_sb_count;
+  input logic [HVF_FLAGS_W-1:0] log_sb_flags;
+  input logic [HVF_REASON_W-1:0] log_sb_drop;
+  input logic [HVF_SB_W-1:0] log_sb_idx;
+  input logic log_sb_last;
+  input logic [HVF_JOB_W-1:0] log_sb_job;
+
+  // handshakes
+  hvf_hs_chk #(
+      .WIDTH(SIDE_W)
+  ) u_in_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(msk_sb_valid),
+      .ready(msk_sb_ready),
+      .data({
+        msk_sb_f,
+        msk_sb_q,
+        msk_sb_x,
+        msk_sb_count,
+        msk_sb_flags,
+        msk_sb_drop,
+        msk_sb_idx,
+        msk_sb_last,
+        msk_sb_job
+      })
+  );
+
+  hvf_hs_chk #(
+      .WIDTH(SIDE_W + HVF_LOG_W + HVF_WM_W + HVF_WE_W)
+  ) u_out_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(log_sb_valid),
+      .ready(log_sb_ready),
+      .data({
+        log_sb_f,
+        log_sb_q,
+        log_sb_x,
+        log_sb_count,
+        log_sb_flags,
+        log_sb_drop,
+        log_sb_idx,
+        log_sb_last,
+        log_sb_job,
+        log_sb_y,
+        log_sb_wm,
+        log_sb_we
+      })
+  );
+
+  // subbands inside the unit
+  int held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 0;
+    end else begin
+      held <= held + int'(msk_sb_valid && msk_sb_ready) - int'(log_sb_valid && log_sb_ready);
+    end
+  end
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held >= 0 && held <= QUEUE_DEPTH)
+  else $error("%m: %0d subbands held", held);
+
+  a_no_output_from_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) log_sb_valid |-> held > 0)
+  else $error("%m: output with no subband held");
+
+  a_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !msk_sb_ready && !log_sb_valid)
+  else $error("%m: handshake active in reset");
+
+  // flag rules
+  a_neg_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) log_sb_valid && ($signed(
+      log_sb_f
+  ) <= 0 || log_sb_q == 0) |-> log_sb_flags[HVF_FLAG_NEG])
+  else $error("%m: nonpositive fluence or zero variance without NEG");
+
+  a_flagged_no_weight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_sb_valid && (log_sb_flags != 0) |-> log_sb_y == 0 && log_sb_wm == 0 && log_sb_we == 0)
+  else $error("%m: flagged subband carries a weight");
+
+  a_weight_normal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_sb_valid && (log_sb_flags == 0) |-> log_sb_wm[HVF_WM_W-1])
+  else $error("%m: weight mantissa not normalized");
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) held == QUEUE_DEPTH);
+
+  c_neg :
+  cover property (@(posedge clk) disable iff (!rst_n) log_sb_valid && log_sb_flags[HVF_FLAG_NEG]);
+
+endmodule

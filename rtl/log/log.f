@@ -1,0 +1,5 @@
+rtl/log/hvf_log2_rom.v
+rtl/log/hvf_exp2_rom.v
+rtl/log/hvf_log2.v
+rtl/log/hvf_exp2.v
+rtl/log/hvf_log.v
