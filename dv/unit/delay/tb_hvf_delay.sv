@@ -1,0 +1,561 @@
+module tb_hvf_delay;
+
+  `include "hvf_params.vh"
+  `include "hvf_defs.vh"
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int MAX_JOBS = 64;
+
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b1;
+
+  logic                     cnd_job_valid = 1'b0;
+  logic                     cnd_job_ready;
+  logic [    HVF_JOB_W-1:0] cnd_job = '0;
+  logic [   2*HVF_BP_W-1:0] cfg_bank_param;
+  logic                     dly_const_rd_en;
+  logic                     dly_const_rd_bank;
+  logic [     HVF_CH_W-3:0] dly_const_rd_addr;
+  logic [4*HVF_CONST_W-1:0] cfg_const_rd_data;
+  logic                     int_dly_rd_en = 1'b0;
+  logic                     int_dly_rd_slot = 1'b0;
+  logic [  HVF_GROUP_W-1:0] int_dly_rd_group = '0;
+  logic [  HVF_DWORD_W-1:0] dly_rd_data;
+  logic                     int_slot_free = 1'b0;
+  logic                     int_slot_free_id = 1'b0;
+  logic [  2*HVF_JOB_W-1:0] dly_slot_job;
+  logic                     dly_span_valid;
+  logic                     dly_span_ready = 1'b0;
+  logic                     dly_span_slot;
+  logic [     HVF_SB_W-1:0] dly_span_sb;
+  logic [ HVF_ROWOFF_W-1:0] dly_span_first;
+  logic [ HVF_ROWOFF_W-1:0] dly_span_last;
+  logic [  HVF_FLAGS_W-1:0] dly_span_flags;
+  logic                     dly_span_sb_last;
+  logic [    HVF_JOB_W-1:0] dly_span_job;
+
+  always #5 clk = ~clk;
+
+  hvf_delay dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cnd_job_valid    (cnd_job_valid),
+      .cnd_job_ready    (cnd_job_ready),
+      .cnd_job          (cnd_job),
+      .cfg_bank_param   (cfg_bank_param),
+      .dly_const_rd_en  (dly_const_rd_en),
+      .dly_const_rd_bank(dly_const_rd_bank),
+      .dly_const_rd_addr(dly_const_rd_addr),
+      .cfg_const_rd_data(cfg_const_rd_data),
+      .int_dly_rd_en    (int_dly_rd_en),
+      .int_dly_rd_slot  (int_dly_rd_slot),
+      .int_dly_rd_group (int_dly_rd_group),
+      .dly_rd_data      (dly_rd_data),
+      .int_slot_free    (int_slot_free),
+      .int_slot_free_id (int_slot_free_id),
+      .dly_slot_job     (dly_slot_job),
+      .dly_span_valid   (dly_span_valid),
+      .dly_span_ready   (dly_span_ready),
+      .dly_span_slot    (dly_span_slot),
+      .dly_span_sb      (dly_span_sb),
+      .dly_span_first   (dly_span_first),
+      .dly_span_last    (dly_span_last),
+      .dly_span_flags   (dly_span_flags),
+      .dly_span_sb_last (dly_span_sb_last),
+      .dly_span_job     (dly_span_job)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  // banks: tables and parameters
+  logic [HVF_CONST_W-1:0] const_tbl[2][HVF_CH_MAX];
+  int bank_subbands[2];
+  int bank_sbch[2];
+  int bank_cmax[2];
+  int bank_epoch[2];
+
+  function automatic logic [HVF_BP_W-1:0] bank_bundle(input int bank);
+    logic [HVF_BP_W-1:0] bundle;
+    bundle = '0;
+    bundle[HVF_BP_VALID_LSB] = 1'b1;
+    bundle[HVF_BP_EPOCH_LSB+:HVF_EPOCH_W] = HVF_EPOCH_W'(bank_epoch[bank]);
+    bundle[HVF_BP_CHANNELS_LSB+:HVF_CHCNT_W] = HVF_CHCNT_W'(bank_subbands[bank] * bank_sbch[bank]);
+    bundle[HVF_BP_SUBBANDS_LSB+:HVF_SBCNT_W] = HVF_SBCNT_W'(bank_subbands[bank]);
+    bundle[HVF_BP_SBCH_LSB+:HVF_SBCH_W] = HVF_SBCH_W'(bank_sbch[bank]);
+    bundle[HVF_BP_CMAX_LSB+:HVF_CONST_W] = HVF_CONST_W'(bank_cmax[bank]);
+    return bundle;
+  endfunction
+
+  logic [HVF_BP_W-1:0] bank_param_q[2];
+  assign cfg_bank_param = {bank_param_q[1], bank_param_q[0]};
+
+  // table read port, HVF_TBL_LAT cycles
+  logic tbl_en_q  [HVF_TBL_LAT];
+  logic tbl_bank_q[HVF_TBL_LAT];
+  int   tbl_addr_q[HVF_TBL_LAT];
+
+  always @(posedge clk) begin
+    tbl_en_q[0]   <= dly_const_rd_en;
+    tbl_bank_q[0] <= dly_const_rd_bank;
+    tbl_addr_q[0] <= int'(dly_const_rd_addr);
+    for (int i = 1; i < HVF_TBL_LAT; i++) begin
+      tbl_en_q[i]   <= tbl_en_q[i-1];
+      tbl_bank_q[i] <= tbl_bank_q[i-1];
+      tbl_addr_q[i] <= tbl_addr_q[i-1];
+    end
+    if (rst_n && dly_const_rd_en && (dly_const_rd_addr >= (HVF_CH_MAX / 4)))
+      fail($sformatf("constant read beyond the table, quad %0d", dly_const_rd_addr));
+  end
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      if (tbl_en_q[HVF_TBL_LAT-1] === 1'b1)
+        cfg_const_rd_data[i*HVF_CONST_W+:HVF_CONST_W] =
+            const_tbl[tbl_bank_q[HVF_TBL_LAT-1]][4*tbl_addr_q[HVF_TBL_LAT-1]+i];
+      else cfg_const_rd_data[i*HVF_CONST_W+:HVF_CONST_W] = 'x;
+    end
+  end
+
+  // reference delays
+  function automatic longint unsigned raw_delay(input int m, input int c);
+    longint unsigned product;
+    product = longint'(m) * longint'(c) + (64'd1 << (HVF_CONST_FRAC - 1));
+    return product >> HVF_CONST_FRAC;
+  endfunction
+
+  // jobs in flight
+  typedef struct {
+    logic [HVF_JOB_W-1:0] desc;
+    int bank;
+    int m;
+    int dmax;
+    int rows_before;
+    int rows_after;
+    int subbands;
+    int sbch;
+    int slot;
+    int spans;
+  } job_t;
+
+  job_t to_send[$];
+  job_t accepted[$];
+  int sent_jobs = 0;
+  int checked_spans = 0;
+  int checked_words = 0;
+  int clipped_spans = 0;
+  int jobs_done = 0;
+
+  function automatic job_t make_job(input int bank, input int m, input logic [31:0] seq,
+                                    input int on, input int pre, input int post, input int guard);
+    job_t job;
+    logic [HVF_WENT_W-1:0] win;
+    logic [31:0] last;
+    job.bank = bank;
+    job.m = m;
+    job.dmax = int'(raw_delay(m, bank_cmax[bank]));
+    job.rows_before = pre + guard;
+    job.rows_after = on + guard + post - 1;
+    job.subbands = bank_subbands[bank];
+    job.sbch = bank_sbch[bank];
+    job.slot = -1;
+    job.spans = 0;
+    win = '0;
+    win[HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(on);
+    win[HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(pre);
+    win[HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
+    win[HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = HVF_GUARD_W'(guard);
+    last = seq + 32'(job.dmax) + 32'(job.rows_after);
+    job.desc = '0;
+    job.desc[HVF_JOB_BEAM_LSB+:HVF_JOB_BEAM_W] = HVF_JOB_BEAM_W'($urandom_range(0, 31));
+    job.desc[HVF_JOB_SEQ_LSB+:HVF_SEQ_W] = seq;
+    job.desc[HVF_JOB_DM_LSB+:HVF_DM_W] = HVF_DM_W'(m);
+    job.desc[HVF_JOB_WCODE_LSB+:HVF_WCODE_W] = HVF_WCODE_W'($urandom_range(0, 15));
+    job.desc[HVF_JOB_TAG_LSB+:HVF_TAG_W] = HVF_TAG_W'($urandom);
+    job.desc[HVF_JOB_SNR_LSB+:HVF_SNR_W] = HVF_SNR_W'($urandom);
+    job.desc[HVF_JOB_EPOCH_LSB+:HVF_EPOCH_W] = HVF_EPOCH_W'(bank_epoch[bank]);
+    job.desc[HVF_JOB_BANK_LSB] = 1'(bank);
+    job.desc[HVF_JOB_GEN_LSB+:HVF_GEN_W] = HVF_GEN_W'($urandom);
+    job.desc[HVF_JOB_WIN_LSB+:HVF_WENT_W] = win;
+    job.desc[HVF_JOB_FIRST_LSB+:HVF_SEQ_W] = seq - 32'(job.rows_before);
+    job.desc[HVF_JOB_LAST_LSB+:HVF_SEQ_W] = last;
+    job.desc[HVF_JOB_REF_LSB] = 1'b1;
+    return job;
+  endfunction
+
+  function automatic int job_delay(input job_t job, input int channel, output bit clipped);
+    longint unsigned raw;
+    raw = raw_delay(job.m, int'(const_tbl[job.bank][channel]));
+    clipped = raw > longint'(job.dmax);
+    return clipped ? job.dmax : int'(raw);
+  endfunction
+
+  // job source
+  int valid_percent = 100;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnd_job_valid <= 1'b0;
+    end else begin
+      if (cnd_job_valid && cnd_job_ready) begin
+        job_t job;
+        job = to_send.pop_front();
+        if (job.desc !== cnd_job) fail("job source out of step");
+        accepted.push_back(job);
+        sent_jobs++;
+      end
+      if (!cnd_job_valid || cnd_job_ready) begin
+        if (to_send.size() > 0 && ($urandom % 100) < valid_percent) begin
+          cnd_job_valid <= 1'b1;
+          cnd_job       <= to_send[0].desc;
+        end else begin
+          cnd_job_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // span sink
+  int ready_percent = 100;
+  int slot_owner[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dly_span_ready <= 1'b0;
+    end else begin
+      dly_span_ready <= ($urandom % 100) < ready_percent;
+      if (dly_span_valid && dly_span_ready) check_span();
+    end
+  end
+
+  task automatic check_span();
+    int index;
+    int sb;
+    int dmin;
+    int dmax;
+    bit table_flag;
+    logic [HVF_FLAGS_W-1:0] flags;
+    logic [HVF_ROWOFF_W-1:0] first;
+    logic [HVF_ROWOFF_W-1:0] last;
+    index = -1;
+    for (int i = 0; i < accepted.size(); i++) begin
+      if (accepted[i].spans < accepted[i].subbands) begin
+        index = i;
+        break;
+      end
+    end
+    if (index < 0) begin
+      fail("span with no job waiting for one");
+      return;
+    end
+    sb = accepted[index].spans;
+    if (accepted[index].slot < 0) begin
+      if (slot_owner[dly_span_slot] >= 0)
+        fail($sformatf("job %0d given slot %0d that is not free", index, dly_span_slot));
+      accepted[index].slot = int'(dly_span_slot);
+      slot_owner[dly_span_slot] = 1;
+    end
+    if (int'(dly_span_slot) != accepted[index].slot)
+      fail($sformatf("span slot %0d, job holds slot %0d", dly_span_slot, accepted[index].slot));
+    if (int'(dly_span_sb) != sb) fail($sformatf("span subband %0d, expected %0d", dly_span_sb, sb));
+    if (dly_span_sb_last !== (sb == accepted[index].subbands - 1))
+      fail($sformatf(
+           "sb_last %b on subband %0d of %0d", dly_span_sb_last, sb, accepted[index].subbands));
+    if (dly_span_job !== accepted[index].desc) fail("span descriptor differs from the job");
+    if (dly_slot_job[dly_span_slot*HVF_JOB_W+:HVF_JOB_W] !== accepted[index].desc)
+      fail("slot descriptor differs from the job");
+    dmin = 1 << 30;
+    dmax = -1;
+    table_flag = 0;
+    for (int k = sb * accepted[index].sbch; k < (sb + 1) * accepted[index].sbch; k++) begin
+      bit clipped;
+      int d;
+      d = job_delay(accepted[index], k, clipped);
+      table_flag |= clipped;
+      if (d < dmin) dmin = d;
+      if (d > dmax) dmax = d;
+    end
+    first = HVF_ROWOFF_W'(dmin - accepted[index].rows_before);
+    last = HVF_ROWOFF_W'(dmax + accepted[index].rows_after);
+    flags = '0;
+    flags[HVF_FLAG_TABLE] = table_flag;
+    if (dly_span_first !== first || dly_span_last !== last)
+      fail($sformatf(
+           "job %0d subband %0d span %0d..%0d, expected %0d..%0d",
+           index,
+           sb,
+           $signed(
+               dly_span_first
+           ),
+           $signed(
+               dly_span_last
+           ),
+           $signed(
+               first
+           ),
+           $signed(
+               last
+           )
+           ));
+    if (dly_span_flags !== flags)
+      fail($sformatf("job %0d subband %0d flags %b, expected %b", index, sb, dly_span_flags, flags
+           ));
+    clipped_spans += table_flag;
+    accepted[index].spans++;
+    checked_spans++;
+  endtask
+
+  // integration model: reads each subband once its span is out, then frees the slot
+  int   read_gap_percent = 20;
+  int   free_delay_max = 20;
+  int   rd_job = 0;
+  int   rd_sb = 0;
+  int   rd_group = 0;
+  int   free_wait = -1;
+  int   rd_issue_job;
+  logic rd_check_q = 1'b0;
+  int   rd_check_job;
+  int   rd_check_group;
+
+  always @(posedge clk) begin
+    int_slot_free <= 1'b0;
+    int_dly_rd_en <= 1'b0;
+    if (!rst_n) begin
+      rd_job <= 0;
+      rd_sb <= 0;
+      rd_group <= 0;
+      free_wait <= -1;
+      rd_check_q <= 1'b0;
+    end else begin
+      // read data of the previous cycle
+      rd_check_q <= int_dly_rd_en;
+      rd_check_job <= rd_issue_job;
+      rd_check_group <= int'(int_dly_rd_group);
+      if (rd_check_q) check_word(rd_check_job, rd_check_group);
+      if (rd_job < accepted.size()) begin
+        job_t job;
+        int   groups_per_sb;
+        job = accepted[rd_job];
+        groups_per_sb = job.sbch / HVF_LANES;
+        if (free_wait > 0) begin
+          free_wait <= free_wait - 1;
+        end else if (free_wait == 0) begin
+          int_slot_free <= 1'b1;
+          int_slot_free_id <= 1'(job.slot);
+          slot_owner[job.slot] = -1;
+          rd_job <= rd_job + 1;
+          rd_sb <= 0;
+          rd_group <= 0;
+          free_wait <= -1;
+          jobs_done++;
+        end else if (rd_sb < job.spans && ($urandom % 100) >= read_gap_percent) begin
+          int_dly_rd_en <= 1'b1;
+          int_dly_rd_slot <= 1'(job.slot);
+          int_dly_rd_group <= HVF_GROUP_W'(rd_sb * groups_per_sb + rd_group);
+          rd_issue_job <= rd_job;
+          if (rd_group == groups_per_sb - 1) begin
+            rd_group <= 0;
+            rd_sb <= rd_sb + 1;
+            if (rd_sb == job.subbands - 1) free_wait <= $urandom_range(1, free_delay_max);
+          end else begin
+            rd_group <= rd_group + 1;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic check_word(input int index, input int group);
+    for (int i = 0; i < HVF_LANES; i++) begin
+      bit clipped;
+      int d;
+      d = job_delay(accepted[index], group * HVF_LANES + i, clipped);
+      if (dly_rd_data[i*HVF_DELAY_W+:HVF_DELAY_W] !== HVF_DELAY_W'(d)) begin
+        fail($sformatf(
+             "job %0d channel %0d delay %0d, expected %0d",
+             index,
+             group * HVF_LANES + i,
+             dly_rd_data[i*HVF_DELAY_W+:HVF_DELAY_W],
+             d
+             ));
+        break;
+      end
+    end
+    checked_words++;
+  endtask
+
+  // slots in use never exceed two
+  always @(posedge clk) begin
+    if (rst_n && (accepted.size() - jobs_done > 2))
+      fail($sformatf("%0d jobs hold slots", accepted.size() - jobs_done));
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: no progress after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // stimulus helpers
+  task automatic set_bank(input int bank, input int subbands, input int sbch, input int cmax,
+                          input int clip_percent);
+    bank_subbands[bank] = subbands;
+    bank_sbch[bank] = sbch;
+    bank_cmax[bank] = cmax;
+    bank_epoch[bank] = (bank_epoch[bank] % 255) + 1;
+    for (int k = 0; k < HVF_CH_MAX; k++) begin
+      int pick;
+      pick = $urandom % 100;
+      if (pick < clip_percent)
+        const_tbl[bank][k] = HVF_CONST_W'($urandom_range(cmax, (1 << HVF_CONST_W) - 1));
+      else if (pick < clip_percent + 3) const_tbl[bank][k] = HVF_CONST_W'(cmax);
+      else if (pick < clip_percent + 6) const_tbl[bank][k] = '0;
+      else const_tbl[bank][k] = HVF_CONST_W'($urandom_range(0, cmax));
+    end
+    bank_param_q[bank] = bank_bundle(bank);
+  endtask
+
+  task automatic random_layout(input int bank, input int cmax, input int clip_percent);
+    int subbands;
+    int sbch;
+    do begin
+      subbands = $urandom_range(4, HVF_SB_MAX);
+      sbch = HVF_LANES * $urandom_range(1, HVF_SBCH_MAX / HVF_LANES);
+    end while (subbands * sbch > HVF_CH_MAX);
+    set_bank(bank, subbands, sbch, cmax, clip_percent);
+  endtask
+
+  function automatic int window_max();
+    return HVF_WIN_MAX;
+  endfunction
+
+  task automatic queue_job(input int bank, input int m);
+    int on;
+    int pre;
+    int post;
+    int guard;
+    logic [31:0] seq;
+    on = $urandom_range(1, window_max());
+    pre = $urandom_range(0, window_max());
+    post = $urandom_range((pre >= 2) ? 0 : 2 - pre, window_max());
+    guard = $urandom_range(0, 1023);
+    seq = ($urandom % 4 == 0) ? 32'hFFFF_FF00 + 32'($urandom_range(0, 511)) : 32'($urandom);
+    to_send.push_back(make_job(bank, m, seq, on, pre, post, guard));
+  endtask
+
+  // largest DM code whose D stays below 65,536 for this C_MAX
+  function automatic int dm_limit(input int cmax);
+    int m;
+    m = 65535;
+    while (m > 0 && raw_delay(m, cmax) >= 65536) m = m - 1;
+    return m;
+  endfunction
+
+  task automatic drain(input int limit);
+    int waited;
+    waited = 0;
+    while ((to_send.size() > 0 || jobs_done < accepted.size() || cnd_job_valid) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("jobs not done after %0d cycles", limit));
+  endtask
+
+  task automatic reset_models();
+    to_send.delete();
+    accepted.delete();
+    jobs_done = 0;
+    slot_owner[0] = -1;
+    slot_owner[1] = -1;
+  endtask
+
+  int busy_cycles;
+
+  initial begin
+    slot_owner[0] = -1;
+    slot_owner[1] = -1;
+    bank_epoch[0] = 0;
+    bank_epoch[1] = 0;
+    set_bank(0, 4, HVF_LANES, 1 << 18, 0);
+    set_bank(1, 4, HVF_LANES, 1 << 18, 0);
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // DM 0 and the largest DM, constants up to C_MAX
+    set_bank(0, HVF_SB_MAX, HVF_CH_MAX / HVF_SB_MAX, (1 << 20) - 1, 0);
+    queue_job(0, 0);
+    queue_job(0, dm_limit((1 << 20) - 1));
+    queue_job(0, 65535);
+    drain(20000);
+
+    // clipping against a C_MAX below some constants
+    set_bank(1, 4, HVF_CH_MAX / 4 > HVF_SBCH_MAX ? HVF_SBCH_MAX : HVF_CH_MAX / 4, 700000, 10);
+    for (int i = 0; i < 4; i++) queue_job(1, $urandom_range(0, dm_limit(700000)));
+    queue_job(1, dm_limit(700000));
+    drain(40000);
+
+    // back-to-back short jobs on four wide subbands, slots freed at once
+    set_bank(0, 4, HVF_CH_MAX / 4 > HVF_SBCH_MAX ? HVF_SBCH_MAX : HVF_CH_MAX / 4, 1 << 19, 2);
+    read_gap_percent = 0;
+    free_delay_max = 1;
+    busy_cycles = cycle;
+    for (int i = 0; i < 8; i++) queue_job(0, $urandom_range(0, 2000));
+    drain(40000);
+    busy_cycles = cycle - busy_cycles;
+    $display("FIGURE wide_subband_cycles_per_job %0d", busy_cycles / 8);
+
+    // random layouts on both banks with backpressure everywhere
+    for (int phase = 0; phase < 4; phase++) begin
+      random_layout(0, $urandom_range(1, 1 << 20), $urandom_range(0, 5));
+      random_layout(1, $urandom_range(1, (1 << HVF_CONST_W) - 1), $urandom_range(0, 5));
+      valid_percent = $urandom_range(30, 100);
+      ready_percent = $urandom_range(20, 100);
+      read_gap_percent = $urandom_range(0, 60);
+      free_delay_max = $urandom_range(1, 300);
+      for (int i = 0; i < 6; i++) begin
+        int bank;
+        bank = $urandom_range(0, 1);
+        queue_job(bank, $urandom_range(0, dm_limit(bank_cmax[bank])));
+      end
+      drain(200000);
+    end
+
+    // reset with jobs in flight, a job offered in the first cycle after it
+    valid_percent = 100;
+    ready_percent = 60;
+    read_gap_percent = 30;
+    free_delay_max = 50;
+    set_bank(0, 4, HVF_LANES * 2, 1 << 19, 0);
+    for (int i = 0; i < 4; i++) queue_job(0, $urandom_range(0, 30000));
+    repeat (150) @(posedge clk);
+    #1 rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    reset_models();
+    queue_job(0, 1234);
+    queue_job(0, 0);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    if (cnd_job_ready !== 1'b1) fail("job not taken in the first cycle after reset");
+    drain(20000);
+
+    if (checked_spans < 60) fail($sformatf("only %0d spans checked", checked_spans));
+    if (checked_words < 200) fail($sformatf("only %0d delay words checked", checked_words));
+    if (clipped_spans == 0) fail("no clipped subband was seen");
+    $display("jobs %0d spans %0d words %0d clipped %0d", sent_jobs, checked_spans, checked_words,
+             clipped_spans);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/delay/hvf_delay.v
