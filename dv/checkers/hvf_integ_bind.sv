@@ -1,0 +1,31 @@
+bind hvf_integ hvf_integ_chk #(
+    .SB_W     (HVF_SB_W),
+    .SBGRP_W  (HVF_SBGRP_W),
+    .SBGRP_MAX(HVF_SBGRP_MAX),
+    .WORD_W   (HVF_WORD_W)
+) u_hvf_integ_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fch_bt_valid  (fch_bt_valid),
+    .fch_bt_slot   (fch_bt_slot),
+    .fch_bt_group  (fch_bt_group),
+    .fch_bt_first  (fch_bt_first),
+    .fch_bt_last   (fch_bt_last),
+    .fch_bt_sb_end (fch_bt_sb_end),
+    .fch_bt_token  (fch_bt_token),
+    .fch_bt_job_end(fch_bt_job_end),
+    .int_dly_rd_en (int_dly_rd_en),
+    .int_slot_free (int_slot_free),
+    .int_fw_valid  (int_fw_valid),
+    .int_fw_data   (int_fw_data),
+    .int_fw_group  (int_fw_group),
+    .int_fw_sb_end (int_fw_sb_end),
+    .int_fw_token  (int_fw_token),
+    .int_fw_job_end(int_fw_job_end),
+    .ram_wen       (int_wr_s6),
+    .ram_ren       (int_ram_ren),
+    .ram_raddr     (int_group_s4),
+    .ram_waddr     (int_group_s6),
+    .fwd1          (int_fwd1_s5),
+    .fwd2          (int_fwd2_s5)
+);

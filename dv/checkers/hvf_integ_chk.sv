@@ -1,0 +1,162 @@
+module hvf_integ_chk #(
+    parameter int SB_W      = 4,
+    parameter int SBGRP_W   = 5,
+    parameter int SBGRP_MAX = 32,
+    parameter int WORD_W    = 2048
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               fch_bt_valid,
+    input logic               fch_bt_slot,
+    input logic [SBGRP_W-1:0] fch_bt_group,
+    input logic               fch_bt_first,
+    input logic               fch_bt_last,
+    input logic               fch_bt_sb_end,
+    input logic               fch_bt_token,
+    input logic               fch_bt_job_end,
+    input logic               int_dly_rd_en,
+    input logic               int_slot_free,
+    input logic               int_fw_valid,
+    input logic [ WORD_W-1:0] int_fw_data,
+    input logic [SBGRP_W-1:0] int_fw_group,
+    input logic               int_fw_sb_end,
+    input logic               int_fw_token,
+    input logic               int_fw_job_end,
+    input logic               ram_wen,
+    input logic               ram_ren,
+    input logic [SBGRP_W-1:0] ram_raddr,
+    input logic [SBGRP_W-1:0] ram_waddr,
+    input logic               fwd1,
+    input logic               fwd2
+);
+
+  // beat protocol
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fch_bt_valid))
+  else $error("%m: fch_bt_valid is unknown");
+
+  a_beat_ctl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fch_bt_valid |-> !$isunknown(
+      {
+        fch_bt_slot,
+        fch_bt_group,
+        fch_bt_first,
+        fch_bt_last,
+        fch_bt_sb_end,
+        fch_bt_token,
+        fch_bt_job_end
+      }
+  ))
+  else $error("%m: beat control unknown");
+
+  a_token_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fch_bt_valid && fch_bt_token |-> fch_bt_first && fch_bt_last && fch_bt_sb_end)
+  else $error("%m: token beat without first, last and sb_end");
+
+  a_sb_end_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fch_bt_valid && fch_bt_sb_end |-> fch_bt_last)
+  else $error("%m: sb_end on a beat that is not in the last row");
+
+  a_job_end_sb_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fch_bt_valid && fch_bt_job_end |-> fch_bt_sb_end)
+  else $error("%m: job_end on a beat that does not end its subband");
+
+  // a word is initialized by its first row before any other row touches it
+  logic [SBGRP_MAX-1:0] open_q;
+  logic [  SBGRP_W-1:0] next_group_q;
+  logic                 in_sb_q;
+  logic                 slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q       <= '0;
+      next_group_q <= '0;
+      in_sb_q      <= 1'b0;
+      slot_q       <= 1'b0;
+    end else if (fch_bt_valid && !fch_bt_token) begin
+      if (fch_bt_first) open_q[fch_bt_group] <= 1'b1;
+      if (fch_bt_last) open_q[fch_bt_group] <= 1'b0;
+      next_group_q <= fch_bt_group + 1'b1;
+      in_sb_q      <= !fch_bt_sb_end;
+      slot_q       <= fch_bt_slot;
+    end
+  end
+
+  a_row_touches_open_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fch_bt_valid && !fch_bt_token && !fch_bt_first |-> open_q[fch_bt_group])
+  else $error("%m: group %0d continued before its first row", fch_bt_group);
+
+  a_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fch_bt_valid && !fch_bt_token && in_sb_q && fch_bt_group != 0 |->
+      fch_bt_group == next_group_q)
+  else $error("%m: group %0d out of order", fch_bt_group);
+
+  a_no_token_inside_subband :
+  assert property (@(posedge clk) disable iff (!rst_n) fch_bt_valid && fch_bt_token |-> !in_sb_q)
+  else $error("%m: token inside an open subband");
+
+  a_one_slot_per_subband :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fch_bt_valid && in_sb_q |-> fch_bt_slot == slot_q)
+  else $error("%m: slot changed inside a subband");
+
+  // delay and state ram use
+  a_delay_read_per_data_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) int_dly_rd_en == $past(
+      rst_n && fch_bt_valid && !fch_bt_token
+  ))
+  else $error("%m: delay read does not follow the data beats");
+
+  // the ram returns the old word on a read of the word being written
+  a_collision_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_ren && ram_wen && ram_raddr == ram_waddr |=> fwd1 || fwd2)
+  else $error("%m: read of word %0d during its write was not forwarded", $past(ram_raddr));
+
+  a_ram_read_known_address :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_ren |-> !$isunknown(ram_raddr))
+  else $error("%m: state read address unknown");
+
+  // final words
+  a_fw_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({int_fw_valid, int_slot_free}))
+  else $error("%m: word valid or slot free unknown");
+
+  a_fw_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid |-> !$isunknown(int_fw_data))
+  else $error("%m: final word data unknown");
+
+  a_token_word_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && int_fw_token |-> int_fw_data == '0 && int_fw_group == '0 && int_fw_sb_end)
+  else $error("%m: token word carries data or no sb_end");
+
+  a_no_write_of_sent_word :
+  assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid |-> !ram_wen)
+  else $error("%m: a final word was also written back");
+
+  a_free_with_job_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_slot_free |-> int_fw_valid && int_fw_job_end)
+  else $error("%m: slot freed without the job-end word");
+
+  a_job_end_frees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && int_fw_job_end |-> int_slot_free)
+  else $error("%m: job-end word left without freeing its slot");
+
+  c_forward_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) fwd1);
+
+  c_forward_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) fwd2 && !fwd1);
+
+  c_token :
+  cover property (@(posedge clk) disable iff (!rst_n) int_fw_valid && int_fw_token);
+
+endmodule

@@ -1,0 +1,516 @@
+module tb_hvf_integ;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hvf_params.vh"
+  `include "hvf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int RANDOM_JOBS = 60;
+  localparam int JOBS_BEFORE_RESET = 25;
+
+  typedef struct {
+    logic                    slot;
+    logic [HVF_SB_W-1:0]     sb;
+    logic [HVF_ROWOFF_W-1:0] row;
+    logic [HVF_SBGRP_W-1:0]  group;
+    logic [HVF_GROUP_W-1:0]  chgroup;
+    logic                    first;
+    logic                    last;
+    logic                    sb_end;
+    logic                    token;
+    logic [HVF_FLAGS_W-1:0]  flags;
+    logic [HVF_REASON_W-1:0] drop;
+    logic                    job_end;
+    logic [HVF_BEAT_W-1:0]   data;
+    int                      job;
+  } beat_t;
+
+  typedef struct {
+    logic [HVF_WORD_W-1:0]   data;
+    logic [HVF_SB_W-1:0]     sb;
+    logic [HVF_SBGRP_W-1:0]  group;
+    logic                    sb_end;
+    logic                    token;
+    logic [HVF_FLAGS_W-1:0]  flags;
+    logic [HVF_REASON_W-1:0] drop;
+    logic                    job_end;
+    logic [HVF_JOB_W-1:0]    job;
+    logic                    slot;
+  } word_t;
+
+  typedef struct {
+    logic [HVF_JOB_W-1:0] desc;
+    int                   delay[HVF_CH_MAX];
+    logic                 slot;
+  } job_t;
+
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b1;
+
+  logic                    fch_bt_valid = 1'b0;
+  logic                    fch_bt_slot = 1'b0;
+  logic [    HVF_SB_W-1:0] fch_bt_sb = '0;
+  logic [HVF_ROWOFF_W-1:0] fch_bt_row = '0;
+  logic [ HVF_SBGRP_W-1:0] fch_bt_group = '0;
+  logic [ HVF_GROUP_W-1:0] fch_bt_chgroup = '0;
+  logic                    fch_bt_first = 1'b0;
+  logic                    fch_bt_last = 1'b0;
+  logic                    fch_bt_sb_end = 1'b0;
+  logic                    fch_bt_token = 1'b0;
+  logic [ HVF_FLAGS_W-1:0] fch_bt_flags = '0;
+  logic [HVF_REASON_W-1:0] fch_bt_drop = '0;
+  logic                    fch_bt_job_end = 1'b0;
+  logic [  HVF_BEAT_W-1:0] fch_bt_data = '0;
+  logic [ 2*HVF_JOB_W-1:0] dly_slot_job = '0;
+  logic [ HVF_DWORD_W-1:0] dly_rd_data = '0;
+  wire                     int_dly_rd_en;
+  wire                     int_dly_rd_slot;
+  wire  [ HVF_GROUP_W-1:0] int_dly_rd_group;
+  wire                     int_slot_free;
+  wire                     int_slot_free_id;
+  wire                     int_fw_valid;
+  wire  [  HVF_WORD_W-1:0] int_fw_data;
+  wire  [    HVF_SB_W-1:0] int_fw_sb;
+  wire  [ HVF_SBGRP_W-1:0] int_fw_group;
+  wire                     int_fw_sb_end;
+  wire                     int_fw_token;
+  wire  [ HVF_FLAGS_W-1:0] int_fw_flags;
+  wire  [HVF_REASON_W-1:0] int_fw_drop;
+  wire                     int_fw_job_end;
+  wire  [   HVF_JOB_W-1:0] int_fw_job;
+
+  hvf_integ dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fch_bt_valid    (fch_bt_valid),
+      .fch_bt_slot     (fch_bt_slot),
+      .fch_bt_sb       (fch_bt_sb),
+      .fch_bt_row      (fch_bt_row),
+      .fch_bt_group    (fch_bt_group),
+      .fch_bt_chgroup  (fch_bt_chgroup),
+      .fch_bt_first    (fch_bt_first),
+      .fch_bt_last     (fch_bt_last),
+      .fch_bt_sb_end   (fch_bt_sb_end),
+      .fch_bt_token    (fch_bt_token),
+      .fch_bt_flags    (fch_bt_flags),
+      .fch_bt_drop     (fch_bt_drop),
+      .fch_bt_job_end  (fch_bt_job_end),
+      .fch_bt_data     (fch_bt_data),
+      .dly_slot_job    (dly_slot_job),
+      .dly_rd_data     (dly_rd_data),
+      .int_dly_rd_en   (int_dly_rd_en),
+      .int_dly_rd_slot (int_dly_rd_slot),
+      .int_dly_rd_group(int_dly_rd_group),
+      .int_slot_free   (int_slot_free),
+      .int_slot_free_id(int_slot_free_id),
+      .int_fw_valid    (int_fw_valid),
+      .int_fw_data     (int_fw_data),
+      .int_fw_sb       (int_fw_sb),
+      .int_fw_group    (int_fw_group),
+      .int_fw_sb_end   (int_fw_sb_end),
+      .int_fw_token    (int_fw_token),
+      .int_fw_flags    (int_fw_flags),
+      .int_fw_drop     (int_fw_drop),
+      .int_fw_job_end  (int_fw_job_end),
+      .int_fw_job      (int_fw_job)
+  );
+
+  always #5 clk = ~clk;
+
+  int    errors = 0;
+  int    cycle = 0;
+  int    words_checked = 0;
+  int    tokens_checked = 0;
+  int    forwards_near = 0;
+  int    frees_seen = 0;
+  int    jobs_made = 0;
+  beat_t beats[$];
+  word_t expected[$];
+  job_t  jobs[int];
+  logic  slot_busy[2] = '{1'b0, 1'b0};
+  int    slot_delay[2][HVF_CH_MAX];
+  logic  in_reset = 1'b0;
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: %0d cycles, %0d beats and %0d words left", cycle, beats.size(),
+             expected.size());
+      $finish;
+    end
+  end
+
+  // delay ram of hvf_delay: one cycle, junk when not read
+  always @(posedge clk) begin
+    if (int_dly_rd_en) begin
+      for (int lane = 0; lane < HVF_LANES; lane++) begin
+        dly_rd_data[lane*HVF_DELAY_W+:HVF_DELAY_W] <=
+            HVF_DELAY_W'(slot_delay[int_dly_rd_slot][int'(int_dly_rd_group)*HVF_LANES+lane]);
+      end
+    end else begin
+      for (int part = 0; part < HVF_DWORD_W / 32; part++) dly_rd_data[part*32+:32] <= $urandom;
+    end
+  end
+
+  function automatic logic [HVF_JOB_W-1:0] random_desc();
+    logic [HVF_JOB_W+31:0] bits;
+    for (int part = 0; part <= HVF_JOB_W / 32; part++) bits[part*32+:32] = $urandom;
+    return bits[HVF_JOB_W-1:0];
+  endfunction
+
+  // one job of beats as the fetch releases them, and its expected words
+  task automatic make_job(input int groups_per_sb, input int subbands, input int on, input int pre,
+                          input int post, input int guard, input int delay_base,
+                          input int delay_spread, input int token_pct, input int drop_at,
+                          input int flag_pct, input bit full_scale);
+    job_t                    job;
+    int                      index = jobs_made;
+    logic [  HVF_WENT_W-1:0] win;
+    logic [ HVF_FLAGS_W-1:0] sb_flags;
+    logic [HVF_REASON_W-1:0] drop_now;
+    logic [HVF_REASON_W-1:0] drop_seen;
+    jobs_made++;
+    job.slot = index[0];
+    job.desc = random_desc();
+    win = '0;
+    win[HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(on);
+    win[HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(pre);
+    win[HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
+    win[HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = HVF_GUARD_W'(guard);
+    job.desc[HVF_JOB_WIN_LSB+:HVF_WENT_W] = win;
+    for (int ch = 0; ch < HVF_CH_MAX; ch++) begin
+      job.delay[ch] = delay_base + ((delay_spread > 0) ? int'($urandom % (delay_spread + 1)) : 0);
+    end
+    drop_seen = '0;
+    for (int sb = 0; sb < subbands; sb++) begin
+      longint son            [HVF_SBGRP_MAX][HVF_LANES];
+      longint s1             [HVF_SBGRP_MAX][HVF_LANES];
+      longint s2             [HVF_SBGRP_MAX][HVF_LANES];
+      int     dmin = 1 << 30;
+      int     dmax = 0;
+      int     first_row;
+      int     last_row;
+      bit     token;
+      drop_now = (drop_at >= 0 && sb >= drop_at) ? HVF_DROP_GENERATION : HVF_DROP_NONE;
+      token = (drop_at >= 0 && sb > drop_at) || (int'($urandom % 100) < token_pct);
+      sb_flags = '0;
+      for (int g = 0; g < groups_per_sb; g++) begin
+        for (int lane = 0; lane < HVF_LANES; lane++) begin
+          int d = job.delay[(sb*groups_per_sb+g)*HVF_LANES+lane];
+          son[g][lane] = 0;
+          s1[g][lane]  = 0;
+          s2[g][lane]  = 0;
+          if (d < dmin) dmin = d;
+          if (d > dmax) dmax = d;
+        end
+      end
+      first_row = dmin - pre - guard;
+      last_row  = dmax + on + guard + post - 1;
+      if (token) begin
+        beat_t b;
+        word_t w;
+        b.slot = job.slot;
+        b.sb = HVF_SB_W'(sb);
+        b.row = '0;
+        b.group = '0;
+        b.chgroup = HVF_GROUP_W'(sb * groups_per_sb);
+        b.first = 1'b1;
+        b.last = 1'b1;
+        b.sb_end = 1'b1;
+        b.token = 1'b1;
+        b.flags = (drop_now == HVF_DROP_NONE) ? HVF_FLAGS_W'(1 << HVF_FLAG_GAP) : '0;
+        b.drop = drop_now;
+        b.job_end = (sb == subbands - 1);
+        for (int part = 0; part < HVF_BEAT_W / 32; part++) b.data[part*32+:32] = $urandom;
+        b.job = index;
+        beats.push_back(b);
+        if (drop_seen == '0) drop_seen = b.drop;
+        w.data = '0;
+        w.sb = b.sb;
+        w.group = '0;
+        w.sb_end = 1'b1;
+        w.token = 1'b1;
+        w.flags = b.flags;
+        w.drop = drop_seen;
+        w.job_end = b.job_end;
+        w.job = job.desc;
+        w.slot = job.slot;
+        expected.push_back(w);
+        continue;
+      end
+      for (int row = first_row; row <= last_row; row++) begin
+        for (int g = 0; g < groups_per_sb; g++) begin
+          beat_t b;
+          b.slot = job.slot;
+          b.sb = HVF_SB_W'(sb);
+          b.row = HVF_ROWOFF_W'(row);
+          b.group = HVF_SBGRP_W'(g);
+          b.chgroup = HVF_GROUP_W'(sb * groups_per_sb + g);
+          b.first = (row == first_row);
+          b.last = (row == last_row);
+          b.sb_end = b.last && (g == groups_per_sb - 1);
+          b.token = 1'b0;
+          b.flags = (int'($urandom % 1000) < flag_pct) ? HVF_FLAGS_W'(1 << ($urandom % 3)) : '0;
+          b.drop = drop_now;
+          b.job_end = b.sb_end && (sb == subbands - 1);
+          for (int part = 0; part < HVF_BEAT_W / 32; part++) b.data[part*32+:32] = $urandom;
+          if (full_scale) b.data = '1;
+          b.job = index;
+          beats.push_back(b);
+          sb_flags |= b.flags;
+          if (drop_seen == '0) drop_seen = b.drop;
+          for (int lane = 0; lane < HVF_LANES; lane++) begin
+            int d = job.delay[(sb*groups_per_sb+g)*HVF_LANES+lane];
+            int p = row - d;
+            longint x = longint'(b.data[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W]);
+            if (p >= 0 && p < on) son[g][lane] += x;
+            else if ((p >= -(guard + pre) && p < -guard) ||
+                     (p >= on + guard && p < on + guard + post)) begin
+              s1[g][lane] += x;
+              s2[g][lane] += x * x;
+            end
+          end
+          if (b.last) begin
+            word_t w;
+            for (int lane = 0; lane < HVF_LANES; lane++) begin
+              w.data[lane*HVF_STATE_W+:HVF_STATE_W] = {
+                HVF_SQS_W'(s2[g][lane]), HVF_OFS_W'(s1[g][lane]), HVF_ONS_W'(son[g][lane])
+              };
+            end
+            w.sb = b.sb;
+            w.group = b.group;
+            w.sb_end = b.sb_end;
+            w.token = 1'b0;
+            w.flags = sb_flags;
+            w.drop = drop_seen;
+            w.job_end = b.job_end;
+            w.job = job.desc;
+            w.slot = job.slot;
+            expected.push_back(w);
+          end
+        end
+      end
+    end
+    jobs[index] = job;
+  endtask
+
+  task automatic make_random_job();
+    int groups_choice[3] = '{1, 2, 8};
+    int groups = groups_choice[$urandom%3];
+    int subbands = 1 + int'($urandom % 4);
+    int on = 1 + int'($urandom % 6);
+    int pre = int'($urandom % 5);
+    int post = int'($urandom % 5);
+    int guard = int'($urandom % 3);
+    int base = int'($urandom % 40);
+    int spread = int'($urandom % 5);
+    int drop_at = -1;
+    int token_pct = (($urandom % 4) == 0) ? 40 : 0;
+    if (pre + post < 2) post = 2 - pre;
+    if (($urandom % 8) == 0) drop_at = int'($urandom % subbands);
+    // a far delay now and then, to reach the top of the row range
+    if (($urandom % 10) == 0) base = 60000 + int'($urandom % 5000);
+    make_job(groups, subbands, on, pre, post, guard, base, spread, token_pct, drop_at, 30, 1'b0);
+  endtask
+
+  // driver: waits for the slot of each job, then releases its beats with random gaps
+  int idle_pct = 20;
+  int current_job = -1;
+
+  task automatic drive_clear();
+    fch_bt_valid   <= 1'b0;
+    fch_bt_token   <= 1'b0;
+    fch_bt_job_end <= 1'b0;
+  endtask
+
+  task automatic drive_one(input beat_t b);
+    fch_bt_valid   <= 1'b1;
+    fch_bt_slot    <= b.slot;
+    fch_bt_sb      <= b.sb;
+    fch_bt_row     <= b.row;
+    fch_bt_group   <= b.group;
+    fch_bt_chgroup <= b.chgroup;
+    fch_bt_first   <= b.first;
+    fch_bt_last    <= b.last;
+    fch_bt_sb_end  <= b.sb_end;
+    fch_bt_token   <= b.token;
+    fch_bt_flags   <= b.flags;
+    fch_bt_drop    <= b.drop;
+    fch_bt_job_end <= b.job_end;
+    fch_bt_data    <= b.data;
+  endtask
+
+  // a slot's descriptor and delays hold from the job's first beat until its slot is freed
+  function automatic bit try_start(input int index);
+    logic slot = jobs[index].slot;
+    if (slot_busy[slot]) return 1'b0;
+    slot_busy[slot] = 1'b1;
+    dly_slot_job[slot*HVF_JOB_W+:HVF_JOB_W] = jobs[index].desc;
+    for (int ch = 0; ch < HVF_CH_MAX; ch++) slot_delay[slot][ch] = jobs[index].delay[ch];
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      drive_clear();
+    end else if (beats.size() > 0 && (int'($urandom % 100) >= idle_pct)) begin
+      if (beats[0].job != current_job) begin
+        if (try_start(beats[0].job)) begin
+          current_job = beats[0].job;
+          drive_one(beats.pop_front());
+        end else begin
+          drive_clear();
+        end
+      end else begin
+        drive_one(beats.pop_front());
+      end
+    end else begin
+      drive_clear();
+    end
+  end
+
+  // monitor
+  always @(posedge clk) begin
+    if (rst_n && !in_reset) begin
+      if (int_slot_free) begin
+        frees_seen++;
+        if (!(int_fw_valid && int_fw_job_end)) begin
+          errors++;
+          $error("slot %0d freed without a job-end word", int_slot_free_id);
+        end
+        if (!slot_busy[int_slot_free_id]) begin
+          errors++;
+          $error("slot %0d freed while not in use", int_slot_free_id);
+        end
+        slot_busy[int_slot_free_id] = 1'b0;
+        // a freed slot may be reloaded at once
+        dly_slot_job[int_slot_free_id*HVF_JOB_W+:HVF_JOB_W] <= random_desc();
+      end
+      if (int_fw_valid) begin
+        if (expected.size() == 0) begin
+          errors++;
+          $error("unexpected word sb %0d group %0d", int_fw_sb, int_fw_group);
+        end else begin
+          word_t w;
+          w = expected.pop_front();
+          words_checked++;
+          if (w.token) tokens_checked++;
+          if (int_fw_data !== w.data) begin
+            errors++;
+            $error("word sb %0d group %0d: data differs", w.sb, w.group);
+            for (int lane = 0; lane < HVF_LANES; lane++) begin
+              if (int_fw_data[lane*HVF_STATE_W+:HVF_STATE_W] !==
+                  w.data[lane*HVF_STATE_W+:HVF_STATE_W]) begin
+                $display("  lane %0d: got %h expected %h", lane,
+                         int_fw_data[lane*HVF_STATE_W+:HVF_STATE_W],
+                         w.data[lane*HVF_STATE_W+:HVF_STATE_W]);
+              end
+            end
+          end
+          if ({int_fw_sb, int_fw_group, int_fw_sb_end, int_fw_token, int_fw_job_end} !==
+              {w.sb, w.group, w.sb_end, w.token, w.job_end}) begin
+            errors++;
+            $error(
+                "word tags sb %0d group %0d end %b token %b job_end %b, expected %0d %0d %b %b %b",
+                int_fw_sb, int_fw_group, int_fw_sb_end, int_fw_token, int_fw_job_end, w.sb,
+                w.group, w.sb_end, w.token, w.job_end);
+          end
+          if (int_fw_flags !== w.flags || int_fw_drop !== w.drop) begin
+            errors++;
+            $error("word sb %0d group %0d: flags %h drop %0d, expected %h %0d", w.sb, w.group,
+                   int_fw_flags, int_fw_drop, w.flags, w.drop);
+          end
+          if (int_fw_job !== w.job) begin
+            errors++;
+            $error("word sb %0d group %0d: job descriptor differs", w.sb, w.group);
+          end
+          if (int_fw_job_end && int_slot_free_id !== w.slot) begin
+            errors++;
+            $error("job end on slot %0d, expected %0d", int_slot_free_id, w.slot);
+          end
+        end
+      end
+    end
+  end
+
+  // back-to-back hits on one state word
+  always @(posedge clk) begin
+    if (dut.int_fwd1_s5 || dut.int_fwd2_s5) forwards_near++;
+  end
+
+  task automatic wait_drained(input int limit);
+    int waited = 0;
+    while ((beats.size() > 0 || expected.size() > 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  initial begin
+    static int groups_choice[3] = '{1, 2, 8};
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // every subband width at back-to-back rows, no gaps
+    idle_pct = 0;
+    for (int index = 0; index < 3; index++) begin
+      make_job(groups_choice[index], 3, 2, 2, 1, 1, 5, 3, 0, -1, 0, 1'b0);
+    end
+    wait_drained(200000);
+
+    // random streams, before a reset in mid-traffic
+    idle_pct = 20;
+    for (int index = 0; index < JOBS_BEFORE_RESET; index++) begin
+      if (index % 5 == 0) idle_pct = int'($urandom % 60);
+      make_random_job();
+    end
+    while (beats.size() > 100) @(posedge clk);
+    @(negedge clk);
+    in_reset = 1'b1;
+    rst_n = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    beats.delete();
+    expected.delete();
+    slot_busy   = '{1'b0, 1'b0};
+    current_job = -1;
+    // the first beat after reset is sampled at the first edge with rst_n high
+    make_job(1, 2, 3, 2, 2, 0, 4, 2, 0, -1, 0, 1'b0);
+    void'(try_start(beats[0].job));
+    current_job = beats[0].job;
+    drive_one(beats.pop_front());
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    for (int index = JOBS_BEFORE_RESET; index < RANDOM_JOBS; index++) begin
+      if (index % 5 == 0) idle_pct = int'($urandom % 60);
+      make_random_job();
+    end
+    wait_drained(1000000);
+
+    // the largest window at full scale fills every sum
+    idle_pct = 0;
+    make_job(1, 2, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 3, 10, 4, 0, -1, 0, 1'b1);
+    make_job(2, 1, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 0, 0, 0, 0, -1, 0, 1'b1);
+    wait_drained(1000000);
+
+    if (beats.size() != 0 || expected.size() != 0) begin
+      errors++;
+      $error("%0d beats and %0d words left over", beats.size(), expected.size());
+    end
+    if (tokens_checked == 0 || forwards_near == 0 || frees_seen == 0) begin
+      errors++;
+      $error("coverage hole: %0d tokens, %0d forwarded reads, %0d slot frees", tokens_checked,
+             forwards_near, frees_seen);
+    end
+    $display("%0d words checked, %0d tokens, %0d forwarded reads, %0d jobs", words_checked,
+             tokens_checked, forwards_near, jobs_made);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,425 @@
+module hvf_integ (
+    clk,
+    rst_n,
+    fch_bt_valid,
+    fch_bt_slot,
+    fch_bt_sb,
+    fch_bt_row,
+    fch_bt_group,
+    fch_bt_chgroup,
+    fch_bt_first,
+    fch_bt_last,
+    fch_bt_sb_end,
+    fch_bt_token,
+    fch_bt_flags,
+    fch_bt_drop,
+    fch_bt_job_end,
+    fch_bt_data,
+    dly_slot_job,
+    dly_rd_data,
+    int_dly_rd_en,
+    int_dly_rd_slot,
+    int_dly_rd_group,
+    int_slot_free,
+    int_slot_free_id,
+    int_fw_valid,
+    int_fw_data,
+    int_fw_sb,
+    int_fw_group,
+    int_fw_sb_end,
+    int_fw_token,
+    int_fw_flags,
+    int_fw_drop,
+    int_fw_job_end,
+    int_fw_job
+);
+
+  // shared include files, not every constant is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hvf_params.vh"
+  `include "hvf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // window offsets and row bounds
+  localparam integer OFFSET_W = ((HVF_WIN_W > HVF_GUARD_W) ? HVF_WIN_W : HVF_GUARD_W) + 2;
+  localparam integer BOUND_W = HVF_ROWOFF_W + 2;
+  localparam integer SQ_W = 2 * HVF_SAMPLE_W;
+  localparam integer ONS_LSB = 0;
+  localparam integer OFS_LSB = HVF_ONS_W;
+  localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fch_bt_valid;
+  input wire fch_bt_slot;
+  input wire [HVF_SB_W-1:0] fch_bt_sb;
+  input wire [HVF_ROWOFF_W-1:0] fch_bt_row;
+  input wire [HVF_SBGRP_W-1:0] fch_bt_group;
+  input wire [HVF_GROUP_W-1:0] fch_bt_chgroup;
+  input wire fch_bt_first;
+  input wire fch_bt_last;
+  input wire fch_bt_sb_end;
+  input wire fch_bt_token;
+  input wire [HVF_FLAGS_W-1:0] fch_bt_flags;
+  input wire [HVF_REASON_W-1:0] fch_bt_drop;
+  input wire fch_bt_job_end;
+  input wire [HVF_BEAT_W-1:0] fch_bt_data;
+  input wire [2*HVF_JOB_W-1:0] dly_slot_job;
+  input wire [HVF_DWORD_W-1:0] dly_rd_data;
+  output wire int_dly_rd_en;
+  output wire int_dly_rd_slot;
+  output wire [HVF_GROUP_W-1:0] int_dly_rd_group;
+  output wire int_slot_free;
+  output wire int_slot_free_id;
+  output wire int_fw_valid;
+  output wire [HVF_WORD_W-1:0] int_fw_data;
+  output wire [HVF_SB_W-1:0] int_fw_sb;
+  output wire [HVF_SBGRP_W-1:0] int_fw_group;
+  output wire int_fw_sb_end;
+  output wire int_fw_token;
+  output wire [HVF_FLAGS_W-1:0] int_fw_flags;
+  output wire [HVF_REASON_W-1:0] int_fw_drop;
+  output wire int_fw_job_end;
+  output wire [HVF_JOB_W-1:0] int_fw_job;
+
+  // beat control along the pipeline
+  localparam integer CTL_FIRST = 0;
+  localparam integer CTL_LAST = 1;
+  localparam integer CTL_SB_END = 2;
+  localparam integer CTL_TOKEN = 3;
+  localparam integer CTL_JOB_END = 4;
+  localparam integer CTL_SLOT = 5;
+  localparam integer CTL_W = 6;
+  localparam integer TAG_W = HVF_SB_W + HVF_SBGRP_W + HVF_FLAGS_W + HVF_REASON_W;
+
+  // stage 1: registered beat, delay read
+  reg                    int_valid_s1;
+  reg [       CTL_W-1:0] int_ctl_s1;
+  reg [       TAG_W-1:0] int_tag_s1;
+  reg [HVF_ROWOFF_W-1:0] int_row_s1;
+  reg [ HVF_GROUP_W-1:0] int_chgroup_s1;
+  reg [  HVF_BEAT_W-1:0] int_data_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_valid_s1 <= 1'b0;
+    end else begin
+      int_valid_s1 <= fch_bt_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    int_ctl_s1[CTL_FIRST]   <= fch_bt_first;
+    int_ctl_s1[CTL_LAST]    <= fch_bt_last;
+    int_ctl_s1[CTL_SB_END]  <= fch_bt_sb_end;
+    int_ctl_s1[CTL_TOKEN]   <= fch_bt_token;
+    int_ctl_s1[CTL_JOB_END] <= fch_bt_job_end;
+    int_ctl_s1[CTL_SLOT]    <= fch_bt_slot;
+    int_tag_s1              <= {fch_bt_sb, fch_bt_group, fch_bt_flags, fch_bt_drop};
+    int_row_s1              <= fch_bt_row;
+    int_chgroup_s1          <= fch_bt_chgroup;
+    int_data_s1             <= fch_bt_data;
+  end
+
+  assign int_dly_rd_en    = int_valid_s1 & ~int_ctl_s1[CTL_TOKEN];
+  assign int_dly_rd_slot  = int_ctl_s1[CTL_SLOT];
+  assign int_dly_rd_group = int_chgroup_s1;
+
+  // window of the beat's job
+  wire [HVF_WENT_W-1:0] int_win_s1 = int_ctl_s1[CTL_SLOT] ?
+      dly_slot_job[HVF_JOB_W+HVF_JOB_WIN_LSB+:HVF_WENT_W] :
+      dly_slot_job[HVF_JOB_WIN_LSB+:HVF_WENT_W];
+  wire [OFFSET_W-1:0] int_on_s1 = {
+    {(OFFSET_W - HVF_WIN_W) {1'b0}}, int_win_s1[HVF_WENT_ON_LSB+:HVF_WIN_W]
+  };
+  wire [OFFSET_W-1:0] int_pre_s1 = {
+    {(OFFSET_W - HVF_WIN_W) {1'b0}}, int_win_s1[HVF_WENT_PRE_LSB+:HVF_WIN_W]
+  };
+  wire [OFFSET_W-1:0] int_post_s1 = {
+    {(OFFSET_W - HVF_WIN_W) {1'b0}}, int_win_s1[HVF_WENT_POST_LSB+:HVF_WIN_W]
+  };
+  wire [OFFSET_W-1:0] int_guard_s1 = {
+    {(OFFSET_W - HVF_GUARD_W) {1'b0}}, int_win_s1[HVF_WENT_GUARD_LSB+:HVF_GUARD_W]
+  };
+
+  // stage 2: window offsets, delay word arrives
+  reg int_valid_s2;
+  reg [CTL_W-1:0] int_ctl_s2;
+  reg [TAG_W-1:0] int_tag_s2;
+  reg [HVF_ROWOFF_W-1:0] int_row_s2;
+  reg [HVF_BEAT_W-1:0] int_data_s2;
+  reg [OFFSET_W-1:0] int_on_s2;
+  reg [OFFSET_W-1:0] int_guard_s2;
+  reg [OFFSET_W-1:0] int_guard_pre_s2;
+  reg [OFFSET_W-1:0] int_on_guard_s2;
+  reg [OFFSET_W-1:0] int_on_guard_post_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_valid_s2 <= 1'b0;
+    end else begin
+      int_valid_s2 <= int_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    int_ctl_s2           <= int_ctl_s1;
+    int_tag_s2           <= int_tag_s1;
+    int_row_s2           <= int_row_s1;
+    int_data_s2          <= int_data_s1;
+    int_on_s2            <= int_on_s1;
+    int_guard_s2         <= int_guard_s1;
+    int_guard_pre_s2     <= int_guard_s1 + int_pre_s1;
+    int_on_guard_s2      <= int_on_s1 + int_guard_s1;
+    int_on_guard_post_s2 <= int_on_s1 + int_guard_s1 + int_post_s1;
+  end
+
+  // row bounds on the delay: on-pulse when on_lo < d <= on_hi, likewise for both flanks
+  wire signed [BOUND_W-1:0] int_row_ext_s2 = {
+    {(BOUND_W - HVF_ROWOFF_W) {int_row_s2[HVF_ROWOFF_W-1]}}, int_row_s2
+  };
+  wire signed [BOUND_W-1:0] int_on_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_on_s2};
+  wire signed [BOUND_W-1:0] int_guard_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_guard_s2};
+  wire signed [BOUND_W-1:0] int_guard_pre_ext_s2 = {
+    {(BOUND_W - OFFSET_W) {1'b0}}, int_guard_pre_s2
+  };
+  wire signed [BOUND_W-1:0] int_on_guard_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_on_guard_s2};
+  wire signed [BOUND_W-1:0] int_on_guard_post_ext_s2 = {
+    {(BOUND_W - OFFSET_W) {1'b0}}, int_on_guard_post_s2
+  };
+
+  // stage 3: bounds and delays registered
+  reg int_valid_s3;
+  reg [CTL_W-1:0] int_ctl_s3;
+  reg [TAG_W-1:0] int_tag_s3;
+  reg [HVF_BEAT_W-1:0] int_data_s3;
+  reg [HVF_DWORD_W-1:0] int_delay_s3;
+  reg signed [BOUND_W-1:0] int_on_hi_s3;
+  reg signed [BOUND_W-1:0] int_on_lo_s3;
+  reg signed [BOUND_W-1:0] int_pre_hi_s3;
+  reg signed [BOUND_W-1:0] int_pre_lo_s3;
+  reg signed [BOUND_W-1:0] int_post_hi_s3;
+  reg signed [BOUND_W-1:0] int_post_lo_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_valid_s3 <= 1'b0;
+    end else begin
+      int_valid_s3 <= int_valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    int_ctl_s3     <= int_ctl_s2;
+    int_tag_s3     <= int_tag_s2;
+    int_data_s3    <= int_data_s2;
+    int_delay_s3   <= dly_rd_data;
+    int_on_hi_s3   <= int_row_ext_s2;
+    int_on_lo_s3   <= int_row_ext_s2 - int_on_ext_s2;
+    int_pre_hi_s3  <= int_row_ext_s2 + int_guard_pre_ext_s2;
+    int_pre_lo_s3  <= int_row_ext_s2 + int_guard_ext_s2;
+    int_post_hi_s3 <= int_row_ext_s2 - int_on_guard_ext_s2;
+    int_post_lo_s3 <= int_row_ext_s2 - int_on_guard_post_ext_s2;
+  end
+
+  // stage 4: lane classes, state read
+  reg                    int_valid_s4;
+  reg  [      CTL_W-1:0] int_ctl_s4;
+  reg  [      TAG_W-1:0] int_tag_s4;
+  reg  [ HVF_BEAT_W-1:0] int_data_s4;
+  reg  [  HVF_LANES-1:0] int_on_s4;
+  reg  [  HVF_LANES-1:0] int_off_s4;
+  wire [  HVF_LANES-1:0] int_on_s3;
+  wire [  HVF_LANES-1:0] int_off_s3;
+  wire [HVF_SBGRP_W-1:0] int_group_s4 = int_tag_s4[HVF_FLAGS_W+HVF_REASON_W+:HVF_SBGRP_W];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_class
+      wire signed [BOUND_W-1:0] int_d_s3 = {
+        {(BOUND_W - HVF_DELAY_W) {1'b0}}, int_delay_s3[lane*HVF_DELAY_W+:HVF_DELAY_W]
+      };
+      wire int_in_on_s3 = (int_d_s3 <= int_on_hi_s3) & (int_d_s3 > int_on_lo_s3);
+      wire int_in_pre_s3 = (int_d_s3 <= int_pre_hi_s3) & (int_d_s3 > int_pre_lo_s3);
+      wire int_in_post_s3 = (int_d_s3 <= int_post_hi_s3) & (int_d_s3 > int_post_lo_s3);
+      assign int_on_s3[lane]  = int_in_on_s3;
+      assign int_off_s3[lane] = int_in_pre_s3 | int_in_post_s3;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_valid_s4 <= 1'b0;
+    end else begin
+      int_valid_s4 <= int_valid_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    int_ctl_s4  <= int_ctl_s3;
+    int_tag_s4  <= int_tag_s3;
+    int_data_s4 <= int_data_s3;
+    int_on_s4   <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_on_s3;
+    int_off_s4  <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_off_s3;
+  end
+
+  // stage 5: lane increments and forwarding selects
+  reg int_valid_s5;
+  reg [CTL_W-1:0] int_ctl_s5;
+  reg [TAG_W-1:0] int_tag_s5;
+  reg [HVF_LANES*HVF_SAMPLE_W-1:0] int_on_add_s5;
+  reg [HVF_LANES*HVF_SAMPLE_W-1:0] int_off_add_s5;
+  reg [HVF_LANES*SQ_W-1:0] int_sq_add_s5;
+  reg int_fwd1_s5;
+  reg int_fwd2_s5;
+  wire [HVF_LANES*HVF_SAMPLE_W-1:0] int_on_add_s4;
+  wire [HVF_LANES*HVF_SAMPLE_W-1:0] int_off_add_s4;
+  wire [HVF_LANES*SQ_W-1:0] int_sq_add_s4;
+  wire [HVF_SBGRP_W-1:0] int_group_s5 = int_tag_s5[HVF_FLAGS_W+HVF_REASON_W+:HVF_SBGRP_W];
+
+  generate
+    for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_incr
+      wire [HVF_SAMPLE_W-1:0] int_x_s4 = int_data_s4[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W];
+      wire [SQ_W-1:0] int_sq_s4 = int_x_s4 * int_x_s4;
+      assign int_on_add_s4[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W] = int_on_s4[lane] ? int_x_s4 :
+          {HVF_SAMPLE_W{1'b0}};
+      assign int_off_add_s4[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W] = int_off_s4[lane] ? int_x_s4 :
+          {HVF_SAMPLE_W{1'b0}};
+      assign int_sq_add_s4[lane*SQ_W+:SQ_W] = int_off_s4[lane] ? int_sq_s4 : {SQ_W{1'b0}};
+    end
+  endgenerate
+
+  // state words, one per channel group of the subband
+  wire int_ram_ren = int_valid_s4 & ~int_ctl_s4[CTL_TOKEN] & ~int_ctl_s4[CTL_FIRST];
+  wire [HVF_WORD_W-1:0] int_ram_rdata;
+  reg int_valid_s6;
+  reg [CTL_W-1:0] int_ctl_s6;
+  reg [TAG_W-1:0] int_tag_s6;
+  reg [HVF_WORD_W-1:0] int_state_s6;
+  reg [HVF_WORD_W-1:0] int_state_s7;
+  wire [HVF_SBGRP_W-1:0] int_group_s6 = int_tag_s6[HVF_FLAGS_W+HVF_REASON_W+:HVF_SBGRP_W];
+  wire int_wr_s5 = int_valid_s5 & ~int_ctl_s5[CTL_TOKEN] & ~int_ctl_s5[CTL_LAST];
+  wire int_wr_s6 = int_valid_s6 & ~int_ctl_s6[CTL_TOKEN] & ~int_ctl_s6[CTL_LAST];
+
+  hvf_ram_1r1w #(
+      .WIDTH(HVF_WORD_W),
+      .DEPTH(HVF_SBGRP_MAX)
+  ) u_state_ram (
+      .clk  (clk),
+      .wen  (int_wr_s6),
+      .waddr(int_group_s6),
+      .wdata(int_state_s6),
+      .ren  (int_ram_ren),
+      .raddr(int_group_s4),
+      .rdata(int_ram_rdata)
+  );
+
+  // the word read at stage 4 misses writes of the two beats ahead of it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_valid_s5 <= 1'b0;
+      int_fwd1_s5  <= 1'b0;
+      int_fwd2_s5  <= 1'b0;
+    end else begin
+      int_valid_s5 <= int_valid_s4;
+      int_fwd1_s5  <= int_valid_s4 & int_wr_s5 & (int_group_s4 == int_group_s5);
+      int_fwd2_s5  <= int_valid_s4 & int_wr_s6 & (int_group_s4 == int_group_s6);
+    end
+  end
+
+  always @(posedge clk) begin
+    int_ctl_s5     <= int_ctl_s4;
+    int_tag_s5     <= int_tag_s4;
+    int_on_add_s5  <= int_on_add_s4;
+    int_off_add_s5 <= int_off_add_s4;
+    int_sq_add_s5  <= int_sq_add_s4;
+  end
+
+  // stage 5: read, update
+  reg [HVF_WORD_W-1:0] int_base_s5;
+  always @(*) begin
+    if (int_ctl_s5[CTL_FIRST] | int_ctl_s5[CTL_TOKEN]) begin
+      int_base_s5 = {HVF_WORD_W{1'b0}};
+    end else if (int_fwd1_s5) begin
+      int_base_s5 = int_state_s6;
+    end else if (int_fwd2_s5) begin
+      int_base_s5 = int_state_s7;
+    end else begin
+      int_base_s5 = int_ram_rdata;
+    end
+  end
+
+  wire [HVF_WORD_W-1:0] int_state_s5;
+  generate
+    for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_update
+      wire [HVF_STATE_W-1:0] int_old_s5 = int_base_s5[lane*HVF_STATE_W+:HVF_STATE_W];
+      wire [HVF_ONS_W-1:0] int_ons_s5 = int_old_s5[ONS_LSB+:HVF_ONS_W] + {
+        {(HVF_ONS_W - HVF_SAMPLE_W) {1'b0}}, int_on_add_s5[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W]
+      };
+      wire [HVF_OFS_W-1:0] int_ofs_s5 = int_old_s5[OFS_LSB+:HVF_OFS_W] + {
+        {(HVF_OFS_W - HVF_SAMPLE_W) {1'b0}}, int_off_add_s5[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W]
+      };
+      wire [HVF_SQS_W-1:0] int_sqs_s5 = int_old_s5[SQS_LSB+:HVF_SQS_W] + {
+        {(HVF_SQS_W - SQ_W) {1'b0}}, int_sq_add_s5[lane*SQ_W+:SQ_W]
+      };
+      assign int_state_s5[lane*HVF_STATE_W+:HVF_STATE_W] = {int_sqs_s5, int_ofs_s5, int_ons_s5};
+    end
+  endgenerate
+
+  // subband flags and job drop reason so far
+  reg [HVF_FLAGS_W-1:0] int_flags_acc;
+  reg [HVF_REASON_W-1:0] int_drop_acc;
+  wire [HVF_FLAGS_W-1:0] int_flags_s5 = int_flags_acc | int_tag_s5[HVF_REASON_W+:HVF_FLAGS_W];
+  wire [HVF_REASON_W-1:0] int_beat_drop_s5 = int_tag_s5[0+:HVF_REASON_W];
+  wire [HVF_REASON_W-1:0] int_drop_s5 = (int_drop_acc != {HVF_REASON_W{1'b0}}) ? int_drop_acc :
+      int_beat_drop_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_flags_acc <= {HVF_FLAGS_W{1'b0}};
+      int_drop_acc  <= {HVF_REASON_W{1'b0}};
+    end else if (int_valid_s5) begin
+      int_flags_acc <= int_ctl_s5[CTL_SB_END] ? {HVF_FLAGS_W{1'b0}} : int_flags_s5;
+      int_drop_acc  <= int_ctl_s5[CTL_JOB_END] ? {HVF_REASON_W{1'b0}} : int_drop_s5;
+    end
+  end
+
+  // the slot descriptor holds until the job-end word has left
+  wire [HVF_JOB_W-1:0] int_job_s5 = int_ctl_s5[CTL_SLOT] ? dly_slot_job[HVF_JOB_W+:HVF_JOB_W] :
+      dly_slot_job[0+:HVF_JOB_W];
+
+  // stage 6: write back or send
+  reg [HVF_JOB_W-1:0] int_job_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_valid_s6 <= 1'b0;
+    end else begin
+      int_valid_s6 <= int_valid_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    int_ctl_s6 <= int_ctl_s5;
+    int_tag_s6 <= {
+      int_tag_s5[HVF_FLAGS_W+HVF_REASON_W+:HVF_SB_W+HVF_SBGRP_W], int_flags_s5, int_drop_s5
+    };
+    int_state_s6 <= int_state_s5;
+    int_state_s7 <= int_state_s6;
+    int_job_s6 <= int_job_s5;
+  end
+
+  assign int_fw_valid     = int_valid_s6 & (int_ctl_s6[CTL_LAST] | int_ctl_s6[CTL_TOKEN]);
+  assign int_fw_data      = int_state_s6;
+  assign int_fw_sb        = int_tag_s6[HVF_SBGRP_W+HVF_FLAGS_W+HVF_REASON_W+:HVF_SB_W];
+  assign int_fw_group     = int_group_s6;
+  assign int_fw_sb_end    = int_ctl_s6[CTL_SB_END];
+  assign int_fw_token     = int_ctl_s6[CTL_TOKEN];
+  assign int_fw_flags     = int_tag_s6[HVF_REASON_W+:HVF_FLAGS_W];
+  assign int_fw_drop      = int_tag_s6[0+:HVF_REASON_W];
+  assign int_fw_job_end   = int_ctl_s6[CTL_JOB_END];
+  assign int_fw_job       = int_job_s6;
+  assign int_slot_free    = int_valid_s6 & int_ctl_s6[CTL_JOB_END];
+  assign int_slot_free_id = int_ctl_s6[CTL_SLOT];
+
+endmodule

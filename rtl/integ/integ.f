@@ -1,0 +1,1 @@
+rtl/integ/hvf_integ.v
