@@ -3,5 +3,7 @@
 -f rtl/fetch/fetch.f
 -f dv/checkers/hvf_checkers.f
 dv/checkers/hvf_fetch_ring_view_chk.sv
+dv/checkers/hvf_fetch_chk.sv
+dv/checkers/hvf_fetch_rob_chk.sv
 dv/checkers/hvf_fetch_bind.sv
 dv/unit/fetch/tb_hvf_ring_view.sv

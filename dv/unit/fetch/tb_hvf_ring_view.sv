@@ -7,7 +7,7 @@ module tb_hvf_ring_view;
   localparam int WATCHDOG_CYCLES = 200000;
 
   logic                                     clk = 1'b0;
-  logic                                     rst_n = 1'b0;
+  logic                                     rst_n = 1'b1;
   logic                                     ing_bc_valid = 1'b0;
   logic [                   HVF_BEAM_W-1:0] ing_bc_beam = '0;
   logic                                     ing_bc_started = 1'b0;
@@ -51,7 +51,7 @@ module tb_hvf_ring_view;
   int                                       checks = 0;
   int                                       cycles = 0;
 
-  always #1 clk = ~clk;
+  always #2 clk = ~clk;
 
   hvf_ring_view dut (
       .clk               (clk),
@@ -184,6 +184,7 @@ module tb_hvf_ring_view;
 
   initial begin
     model_reset();
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
