@@ -1,0 +1,161 @@
+module hvf_mask_chk #(
+    parameter int POOL_WORDS = 64,
+    parameter int POOL_W     = 6,
+    parameter int POOLCNT_W  = 7,
+    parameter int SBGRP_W    = 5,
+    parameter int SBGRPCNT_W = 6,
+    parameter int CNT_W      = 11,
+    parameter int F_W        = 56,
+    parameter int Q_W        = 80,
+    parameter int OUT_W      = 400,
+    parameter int MID_DEPTH  = 4,
+    parameter int RES_DEPTH  = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  int_fw_valid,
+    input logic                  int_fw_token,
+    input logic                  int_fw_sb_end,
+    input logic [   SBGRP_W-1:0] int_fw_group,
+    input logic                  msk_credit_valid,
+    input logic [ POOLCNT_W-1:0] msk_credit_words,
+    input logic                  msk_sb_valid,
+    input logic                  msk_sb_ready,
+    input logic [     OUT_W-1:0] msk_sb_payload,
+    input logic [     CNT_W-1:0] msk_sb_count,
+    input logic [       F_W-1:0] msk_sb_f,
+    input logic [       Q_W-1:0] msk_sb_q,
+    input logic                  pool_wen,
+    input logic [    POOL_W-1:0] pool_waddr,
+    input logic                  p1_ren,
+    input logic [    POOL_W-1:0] p1_word,
+    input logic [           1:0] p1_quarter,
+    input logic                  p2_read,
+    input logic [    POOL_W-1:0] p2_word,
+    input logic [           1:0] p2_quarter,
+    input logic [    POOL_W-1:0] p2_base,
+    input logic [SBGRPCNT_W-1:0] p2_words,
+    input logic                  desc_push,
+    input logic                  desc_full,
+    input logic                  job_push,
+    input logic                  job_full,
+    input logic                  ctx2_empty,
+    input logic                  job_empty,
+    input int                    mid_cnt,
+    input int                    res_cnt
+);
+
+  hvf_hs_chk #(
+      .WIDTH(OUT_W)
+  ) u_out_hs_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(msk_sb_valid),
+      .ready(msk_sb_ready),
+      .data (msk_sb_payload)
+  );
+
+  // words of a subband arrive in group order
+  logic [SBGRP_W-1:0] next_group_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) next_group_q <= '0;
+    else if (int_fw_valid) next_group_q <= int_fw_sb_end ? '0 : int_fw_group + 1'b1;
+  end
+
+  a_input_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(int_fw_valid))
+  else $error("%m: int_fw_valid is unknown");
+
+  a_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && !int_fw_token |-> int_fw_group == next_group_q)
+  else $error("%m: word of group %0d, expected group %0d", int_fw_group, next_group_q);
+
+  a_token_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && int_fw_token |-> int_fw_sb_end && next_group_q == '0)
+  else $error("%m: token word inside a subband");
+
+  // pool words are live from their write until their credit returns
+  logic [POOL_WORDS-1:0] live_q;
+  logic [POOL_WORDS-1:0] freed;
+  int                    occupancy_q;
+
+  always_comb begin
+    freed = '0;
+    if (msk_credit_valid) begin
+      for (int word = 0; word < POOL_WORDS; word++) begin
+        if (((word - int'(p2_base)) & (POOL_WORDS - 1)) < int'(p2_words)) freed[word] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q      <= '0;
+      occupancy_q <= 0;
+    end else begin
+      live_q <= (live_q & ~freed) | (pool_wen ? (POOL_WORDS'(1) << pool_waddr) : '0);
+      occupancy_q <= occupancy_q + int'(pool_wen) - (msk_credit_valid ? int'(msk_credit_words) : 0);
+    end
+  end
+
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_wen |-> !live_q[pool_waddr])
+  else $error("%m: pool word %0d written while still live", pool_waddr);
+
+  a_pass1_reads_live :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_ren |-> live_q[p1_word])
+  else $error("%m: pass one read free pool word %0d", p1_word);
+
+  a_pass2_reads_live :
+  assert property (@(posedge clk) disable iff (!rst_n) p2_read |-> live_q[p2_word])
+  else $error("%m: pass two read free pool word %0d", p2_word);
+
+  a_credit_frees_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_credit_valid |-> (freed & ~live_q) == '0 && int'(msk_credit_words) == int'(p2_words))
+  else $error("%m: credit of %0d words returns words that are not live", msk_credit_words);
+
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occupancy_q >= 0 && occupancy_q <= POOL_WORDS && occupancy_q == $countones(
+      live_q
+  ))
+  else $error("%m: pool occupancy %0d, %0d words live", occupancy_q, $countones(live_q));
+
+  a_one_reader_per_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_ren && p2_read |-> p1_quarter != p2_quarter)
+  else $error("%m: both passes read pool quarter %0d", p1_quarter);
+
+  // queues
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> !desc_full)
+  else $error("%m: subband queue overflow (token subbands are not credited)");
+
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> !job_full)
+  else $error("%m: job queue overflow");
+
+  a_stage_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mid_cnt >= 0 && mid_cnt <= MID_DEPTH && res_cnt >= 0 && res_cnt <= RES_DEPTH)
+  else $error("%m: stage counts %0d, %0d out of range", mid_cnt, res_cnt);
+
+  a_result_has_context :
+  assert property (@(posedge clk) disable iff (!rst_n) msk_sb_valid |-> !ctx2_empty && !job_empty)
+  else $error("%m: result without its subband context or job");
+
+  a_empty_subband_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid && msk_sb_count == '0 |-> msk_sb_f == '0 && msk_sb_q == '0)
+  else $error("%m: subband without unmasked channels has F or Q");
+
+  c_pool_full :
+  cover property (@(posedge clk) disable iff (!rst_n) occupancy_q == POOL_WORDS);
+
+  c_collision :
+  cover property (@(posedge clk) disable iff (!rst_n) p1_ren && p2_read);
+
+endmodule

@@ -1,0 +1,644 @@
+module tb_hvf_mask;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hvf_params.vh"
+  `include "hvf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int ROW_LANES = 8;
+  localparam int TBL_AW = HVF_CH_W - 3;
+  localparam int GAIN_GROUPS = HVF_GAINS_PER_BEAM;
+  // token subbands are not credited, so the test keeps their number in flight bounded
+  localparam int TOKENS_IN_FLIGHT_MAX = 48;
+
+  typedef struct {
+    logic [HVF_WORD_W-1:0]   data;
+    logic [HVF_SB_W-1:0]     sb;
+    logic [HVF_SBGRP_W-1:0]  group;
+    logic                    sb_end;
+    logic                    token;
+    logic [HVF_FLAGS_W-1:0]  flags;
+    logic [HVF_REASON_W-1:0] drop;
+    logic                    job_end;
+    logic [HVF_JOB_W-1:0]    job;
+    int                      words;
+  } word_t;
+
+  typedef struct {
+    longint                  f;
+    logic [127:0]            q;
+    int                      x;
+    int                      count;
+    logic [HVF_FLAGS_W-1:0]  flags;
+    logic [HVF_REASON_W-1:0] drop;
+    logic [HVF_SB_W-1:0]     idx;
+    logic                    last;
+    logic [HVF_JOB_W-1:0]    job;
+    bit                      token;
+  } result_t;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b1;
+  logic                          int_fw_valid = 1'b0;
+  logic [        HVF_WORD_W-1:0] int_fw_data = '0;
+  logic [          HVF_SB_W-1:0] int_fw_sb = '0;
+  logic [       HVF_SBGRP_W-1:0] int_fw_group = '0;
+  logic                          int_fw_sb_end = 1'b0;
+  logic                          int_fw_token = 1'b0;
+  logic [       HVF_FLAGS_W-1:0] int_fw_flags = '0;
+  logic [      HVF_REASON_W-1:0] int_fw_drop = '0;
+  logic                          int_fw_job_end = 1'b0;
+  logic [         HVF_JOB_W-1:0] int_fw_job = '0;
+  logic [        2*HVF_BP_W-1:0] cfg_bank_param = '0;
+  wire                           msk_tbl_rd_en;
+  wire                           msk_tbl_rd_bank;
+  wire  [            TBL_AW-1:0] msk_tbl_rd_addr;
+  wire  [        HVF_BEAM_W-1:0] msk_tbl_rd_beam;
+  wire  [ROW_LANES*HVF_LF_W-1:0] cfg_lf_rd_data;
+  wire  [         ROW_LANES-1:0] cfg_mask_rd_data;
+  wire  [        HVF_GAIN_W-1:0] cfg_gain_rd_data;
+  wire                           msk_credit_valid;
+  wire  [     HVF_POOLCNT_W-1:0] msk_credit_words;
+  wire                           msk_sb_valid;
+  logic                          msk_sb_ready = 1'b0;
+  wire  [           HVF_F_W-1:0] msk_sb_f;
+  wire  [           HVF_Q_W-1:0] msk_sb_q;
+  wire  [          HVF_LF_W-1:0] msk_sb_x;
+  wire  [        HVF_SBCH_W-1:0] msk_sb_count;
+  wire  [       HVF_FLAGS_W-1:0] msk_sb_flags;
+  wire  [      HVF_REASON_W-1:0] msk_sb_drop;
+  wire  [          HVF_SB_W-1:0] msk_sb_idx;
+  wire                           msk_sb_last;
+  wire  [         HVF_JOB_W-1:0] msk_sb_job;
+
+  hvf_mask dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .int_fw_valid    (int_fw_valid),
+      .int_fw_data     (int_fw_data),
+      .int_fw_sb       (int_fw_sb),
+      .int_fw_group    (int_fw_group),
+      .int_fw_sb_end   (int_fw_sb_end),
+      .int_fw_token    (int_fw_token),
+      .int_fw_flags    (int_fw_flags),
+      .int_fw_drop     (int_fw_drop),
+      .int_fw_job_end  (int_fw_job_end),
+      .int_fw_job      (int_fw_job),
+      .cfg_bank_param  (cfg_bank_param),
+      .msk_tbl_rd_en   (msk_tbl_rd_en),
+      .msk_tbl_rd_bank (msk_tbl_rd_bank),
+      .msk_tbl_rd_addr (msk_tbl_rd_addr),
+      .msk_tbl_rd_beam (msk_tbl_rd_beam),
+      .cfg_lf_rd_data  (cfg_lf_rd_data),
+      .cfg_mask_rd_data(cfg_mask_rd_data),
+      .cfg_gain_rd_data(cfg_gain_rd_data),
+      .msk_credit_valid(msk_credit_valid),
+      .msk_credit_words(msk_credit_words),
+      .msk_sb_valid    (msk_sb_valid),
+      .msk_sb_ready    (msk_sb_ready),
+      .msk_sb_f        (msk_sb_f),
+      .msk_sb_q        (msk_sb_q),
+      .msk_sb_x        (msk_sb_x),
+      .msk_sb_count    (msk_sb_count),
+      .msk_sb_flags    (msk_sb_flags),
+      .msk_sb_drop     (msk_sb_drop),
+      .msk_sb_idx      (msk_sb_idx),
+      .msk_sb_last     (msk_sb_last),
+      .msk_sb_job      (msk_sb_job)
+  );
+
+  always #5 clk = ~clk;
+
+  // bank tables
+  logic signed [  HVF_LF_W-1:0] tbl_lf                    [2] [           HVF_CH_MAX];
+  logic                         tbl_mask                  [2] [           HVF_CH_MAX];
+  logic        [HVF_GAIN_W-1:0] tbl_gain                  [2] [HVF_BEAMS*GAIN_GROUPS];
+  int                           bank_mult                 [2];
+
+  int                           errors = 0;
+  int                           cycle = 0;
+  int                           credits = HVF_POOL_WORDS;
+  int                           tokens_in_flight = 0;
+  int                           results_checked = 0;
+  int                           masked_seen = 0;
+  int                           thresh_masked = 0;
+  int                           negative_x = 0;
+  int                           stalls_with_pool_full = 0;
+  int                           ready_pct = 80;
+  int                           idle_pct = 10;
+  logic                         in_reset = 1'b0;
+  word_t                        words                     [$];
+  result_t                      expected                  [$];
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: %0d cycles, %0d words to send, %0d results expected", cycle, words.size(),
+             expected.size());
+      $finish;
+    end
+  end
+
+  // table read port of hvf_cfg, junk when not read
+  logic [ROW_LANES*HVF_LF_W+ROW_LANES+HVF_GAIN_W-1:0] tbl_pipe[HVF_TBL_LAT];
+  always @(posedge clk) begin
+    logic [ROW_LANES*HVF_LF_W+ROW_LANES+HVF_GAIN_W-1:0] value;
+    if (msk_tbl_rd_en) begin
+      int bank;
+      int ch0;
+      bank = int'(msk_tbl_rd_bank);
+      ch0  = int'(msk_tbl_rd_addr) * ROW_LANES;
+      for (int lane = 0; lane < ROW_LANES; lane++) begin
+        value[lane*HVF_LF_W+:HVF_LF_W] = tbl_lf[bank][ch0+lane];
+        value[ROW_LANES*HVF_LF_W+lane] = tbl_mask[bank][ch0+lane];
+      end
+      value[ROW_LANES*HVF_LF_W+ROW_LANES+:HVF_GAIN_W] =
+          tbl_gain[bank][int'(msk_tbl_rd_beam)*GAIN_GROUPS+ch0/HVF_GAIN_GRP];
+    end else begin
+      for (int part = 0; part < ($bits(value) + 31) / 32; part++) begin
+        value[part*32+:32] = $urandom;
+      end
+    end
+    tbl_pipe[0] <= value;
+    for (int stage = 1; stage < HVF_TBL_LAT; stage++) tbl_pipe[stage] <= tbl_pipe[stage-1];
+  end
+
+  assign cfg_lf_rd_data   = tbl_pipe[HVF_TBL_LAT-1][0+:ROW_LANES*HVF_LF_W];
+  assign cfg_mask_rd_data = tbl_pipe[HVF_TBL_LAT-1][ROW_LANES*HVF_LF_W+:ROW_LANES];
+  assign cfg_gain_rd_data = tbl_pipe[HVF_TBL_LAT-1][ROW_LANES*HVF_LF_W+ROW_LANES+:HVF_GAIN_W];
+
+  function automatic void set_mult(input int bank, input int mult);
+    bank_mult[bank] = mult;
+    cfg_bank_param[bank*HVF_BP_W+HVF_BP_MULT_LSB+:HVF_MULT_W] = HVF_MULT_W'(mult);
+  endfunction
+
+  function automatic void fill_tables(input int mask_pct);
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int ch = 0; ch < HVF_CH_MAX; ch++) begin
+        tbl_lf[bank][ch]   = HVF_LF_W'($urandom);
+        tbl_mask[bank][ch] = (int'($urandom % 100) < mask_pct);
+      end
+      for (int e = 0; e < HVF_BEAMS * GAIN_GROUPS; e++) begin
+        case ($urandom % 8)
+          0: tbl_gain[bank][e] = '1;
+          1: tbl_gain[bank][e] = HVF_GAIN_W'($urandom % 4);
+          default: tbl_gain[bank][e] = HVF_GAIN_W'($urandom);
+        endcase
+      end
+    end
+  endfunction
+
+  // reference model of one subband
+  function automatic int bin_of(input longint v);
+    int lead;
+    int below;
+    int raw;
+    if (v <= 0) return 0;
+    lead = 0;
+    for (int bit_index = 0; bit_index < 63; bit_index++) if (v[bit_index]) lead = bit_index;
+    below = (lead > 0) ? int'(v[lead-1]) : 0;
+    raw   = 2 * lead + below - HVF_HIST_OFFSET;
+    if (raw < 0) raw = 0;
+    if (raw > HVF_HIST_BINS - 1) raw = HVF_HIST_BINS - 1;
+    return raw;
+  endfunction
+
+  function automatic longint floor_div(input longint num, input longint den);
+    longint quotient = num / den;
+    if ((num % den != 0) && (num < 0)) quotient = quotient - 1;
+    return quotient;
+  endfunction
+
+  // one channel's sums from a real set of samples: k samples of a and the rest b
+  function automatic void make_sums(input int count, input int kind, output longint sum,
+                                    output longint sum_sq);
+    int k = int'($urandom % (count + 1));
+    int a;
+    int b;
+    case (kind)
+      0: begin
+        a = int'($urandom % 256);
+        b = a;
+      end
+      1: begin
+        a = 60 + int'($urandom % 60);
+        b = a + int'($urandom % 6);
+      end
+      2: begin
+        a = int'($urandom % 40);
+        b = 200 + int'($urandom % 56);
+        k = count / 2;
+      end
+      default: begin
+        a = 255;
+        b = 0;
+        k = count / 2;
+      end
+    endcase
+    if (b > 255) b = 255;
+    sum = longint'(k) * a + longint'(count - k) * b;
+    sum_sq = longint'(k) * a * a + longint'(count - k) * b * b;
+  endfunction
+
+  task automatic make_subband(input logic [HVF_JOB_W-1:0] job, input int sb, input int sb_ch,
+                              input bit token, input logic [HVF_FLAGS_W-1:0] flags,
+                              input logic [HVF_REASON_W-1:0] drop, input bit job_end,
+                              input int noisy_pct, input int full_pct);
+    int      bank = int'(job[HVF_JOB_BANK_LSB]);
+    int      beam = int'(job[HVF_JOB_BEAM_LSB+:HVF_BEAM_W]);
+    int      on = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    int      pre = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]);
+    int      post = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
+    int      n_off = pre + post;
+    int      groups = sb_ch / HVF_LANES;
+    int      ch0 = sb * sb_ch;
+    longint  son                                                            [];
+    longint  s1                                                             [];
+    longint  s2                                                             [];
+    longint  v                                                              [];
+    int      hist                                                           [HVF_HIST_BINS];
+    int      n0 = 0;
+    int      target;
+    int      cum = 0;
+    int      median = HVF_HIST_BINS - 1;
+    longint  m_value;
+    longint  threshold;
+    result_t r;
+    longint  lsum = 0;
+    r.f = 0;
+    r.q = '0;
+    r.x = 0;
+    r.count = 0;
+    r.flags = flags;
+    r.drop = drop;
+    r.idx = HVF_SB_W'(sb);
+    r.last = job_end;
+    r.job = job;
+    r.token = token;
+    if (token) begin
+      word_t w;
+      w.data = '0;
+      w.sb = HVF_SB_W'(sb);
+      w.group = '0;
+      w.sb_end = 1'b1;
+      w.token = 1'b1;
+      w.flags = flags;
+      w.drop = drop;
+      w.job_end = job_end;
+      w.job = job;
+      w.words = 0;
+      words.push_back(w);
+      expected.push_back(r);
+      return;
+    end
+    son = new[sb_ch];
+    s1  = new[sb_ch];
+    s2  = new[sb_ch];
+    v   = new[sb_ch];
+    foreach (hist[bin]) hist[bin] = 0;
+    for (int ch = 0; ch < sb_ch; ch++) begin
+      int     kind = (int'($urandom % 100) < noisy_pct) ? 2 : 1;
+      longint on_sq;
+      if (int'($urandom % 100) < full_pct) kind = 3;
+      if (($urandom % 20) == 0) kind = 0;
+      make_sums(n_off, kind, s1[ch], s2[ch]);
+      make_sums(on, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
+      if (kind == 3) son[ch] = longint'(on) * 255;
+      v[ch] = longint'(n_off) * s2[ch] - s1[ch] * s1[ch];
+      if (!tbl_mask[bank][ch0+ch]) begin
+        n0++;
+        hist[bin_of(v[ch])]++;
+      end
+    end
+    target = (n0 + 1) / 2;
+    for (int bin = 0; bin < HVF_HIST_BINS; bin++) begin
+      cum += hist[bin];
+      if (cum >= target) begin
+        median = bin;
+        break;
+      end
+    end
+    m_value = longint'(2 + (median + HVF_HIST_OFFSET) % 2) << ((median + HVF_HIST_OFFSET) / 2 - 1);
+    threshold = longint'(bank_mult[bank]) * m_value;
+    for (int ch = 0; ch < sb_ch; ch++) begin
+      longint gain = longint'(tbl_gain[bank][beam*GAIN_GROUPS+(ch0+ch)/HVF_GAIN_GRP]);
+      longint x = longint'(n_off) * son[ch] - longint'(on) * s1[ch];
+      if (tbl_mask[bank][ch0+ch]) continue;
+      if (256 * v[ch] > threshold) begin
+        thresh_masked++;
+        continue;
+      end
+      r.count++;
+      r.f += gain * x;
+      r.q += 128'(gain * gain) * 128'(v[ch]);
+      lsum += longint'(tbl_lf[bank][ch0+ch]);
+    end
+    if (r.count == 0) begin
+      r.flags[HVF_FLAG_MASKED] = 1'b1;
+    end else begin
+      r.x = int'(floor_div(2 * lsum + r.count, 2 * r.count));
+    end
+    for (int g = 0; g < groups; g++) begin
+      word_t w;
+      for (int lane = 0; lane < HVF_LANES; lane++) begin
+        int ch = g * HVF_LANES + lane;
+        w.data[lane*HVF_STATE_W+:HVF_STATE_W] = {
+          HVF_SQS_W'(s2[ch]), HVF_OFS_W'(s1[ch]), HVF_ONS_W'(son[ch])
+        };
+      end
+      w.sb = HVF_SB_W'(sb);
+      w.group = HVF_SBGRP_W'(g);
+      w.sb_end = (g == groups - 1);
+      w.token = 1'b0;
+      w.flags = flags;
+      w.drop = drop;
+      w.job_end = job_end && w.sb_end;
+      w.job = job;
+      w.words = groups;
+      words.push_back(w);
+    end
+    expected.push_back(r);
+  endtask
+
+  function automatic logic [HVF_JOB_W-1:0] make_desc(input int bank, input int beam, input int on,
+                                                     input int pre, input int post);
+    logic [HVF_JOB_W+31:0] bits;
+    for (int part = 0; part <= HVF_JOB_W / 32; part++) bits[part*32+:32] = $urandom;
+    bits[HVF_JOB_BANK_LSB] = bank[0];
+    bits[HVF_JOB_BEAM_LSB+:HVF_JOB_BEAM_W] = HVF_JOB_BEAM_W'(beam);
+    bits[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(on);
+    bits[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(pre);
+    bits[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
+    return bits[HVF_JOB_W-1:0];
+  endfunction
+
+  task automatic make_job(input int sb_ch, input int subbands, input int token_pct,
+                          input int drop_at, input int noisy_pct, input int full_pct,
+                          input bit max_window);
+    int bank = int'($urandom % 2);
+    int beam = int'($urandom % HVF_BEAMS);
+    int on = 1 + int'($urandom % ((HVF_WIN_MAX < 48) ? HVF_WIN_MAX : 48));
+    int pre = int'($urandom % 33);
+    int post = int'($urandom % 33);
+    logic [HVF_JOB_W-1:0] job;
+    if (pre > HVF_WIN_MAX) pre = HVF_WIN_MAX;
+    if (post > HVF_WIN_MAX) post = HVF_WIN_MAX;
+    if (pre + post < 2) post = 2;
+    if (max_window) begin
+      on   = HVF_WIN_MAX;
+      pre  = HVF_WIN_MAX;
+      post = HVF_WIN_MAX;
+    end
+    job = make_desc(bank, beam, on, pre, post);
+    for (int sb = 0; sb < subbands; sb++) begin
+      bit                      token = (int'($urandom % 100) < token_pct);
+      logic [ HVF_FLAGS_W-1:0] flags = '0;
+      logic [HVF_REASON_W-1:0] drop = '0;
+      if (drop_at >= 0 && sb >= drop_at) begin
+        drop  = HVF_DROP_GENERATION;
+        token = (sb > drop_at);
+      end else if (token) begin
+        flags[HVF_FLAG_GAP] = 1'b1;
+      end else if (($urandom % 6) == 0) begin
+        flags[HVF_FLAG_RACE+int'($urandom%2)] = 1'b1;
+      end
+      make_subband(job, sb, sb_ch, token, flags, drop, sb == subbands - 1, noisy_pct, full_pct);
+    end
+  endtask
+
+  // driver: credits are taken before the words of a subband, tokens take none
+  int words_left_in_sb = 0;
+
+  task automatic send(input word_t w);
+    int_fw_valid   <= 1'b1;
+    int_fw_data    <= w.data;
+    int_fw_sb      <= w.sb;
+    int_fw_group   <= w.group;
+    int_fw_sb_end  <= w.sb_end;
+    int_fw_token   <= w.token;
+    int_fw_flags   <= w.flags;
+    int_fw_drop    <= w.drop;
+    int_fw_job_end <= w.job_end;
+    int_fw_job     <= w.job;
+  endtask
+
+  function automatic bit can_send(input word_t w);
+    if (w.token) return tokens_in_flight < TOKENS_IN_FLIGHT_MAX;
+    if (words_left_in_sb > 0) return 1'b1;
+    return credits >= w.words;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!in_reset && rst_n) begin
+      if (msk_credit_valid) begin
+        credits += int'(msk_credit_words);
+        if (credits > HVF_POOL_WORDS) begin
+          errors++;
+          $error("credits %0d above the pool size", credits);
+        end
+      end
+      if (words.size() > 0 && int'($urandom % 100) >= idle_pct && can_send(words[0])) begin
+        word_t w;
+        w = words.pop_front();
+        if (w.token) begin
+          tokens_in_flight++;
+        end else if (words_left_in_sb == 0) begin
+          credits -= w.words;
+          words_left_in_sb = w.words;
+        end
+        if (!w.token) words_left_in_sb--;
+        send(w);
+      end else begin
+        int_fw_valid <= 1'b0;
+        if (words.size() > 0 && !words[0].token && credits < words[0].words && !msk_sb_ready) begin
+          stalls_with_pool_full++;
+        end
+      end
+      msk_sb_ready <= (int'($urandom % 100) < ready_pct);
+    end else begin
+      int_fw_valid <= 1'b0;
+      msk_sb_ready <= 1'b0;
+    end
+  end
+
+  // monitor
+  always @(posedge clk) begin
+    if (!in_reset && rst_n && msk_sb_valid && msk_sb_ready) begin
+      if (expected.size() == 0) begin
+        errors++;
+        $error("unexpected subband %0d", msk_sb_idx);
+      end else begin
+        result_t r;
+        r = expected.pop_front();
+        results_checked++;
+        if (r.flags[HVF_FLAG_MASKED]) masked_seen++;
+        if (r.x < 0) negative_x++;
+        if (r.token) tokens_in_flight--;
+        if ($signed(msk_sb_f) != HVF_F_W'(r.f) || msk_sb_q != HVF_Q_W'(r.q)) begin
+          errors++;
+          $error("subband %0d: F %0d Q %0d, expected %0d %0d", r.idx, $signed(msk_sb_f), msk_sb_q,
+                 r.f, r.q);
+        end
+        if (int'(msk_sb_count) != r.count || $signed(msk_sb_x) != HVF_LF_W'(r.x)) begin
+          errors++;
+          $error("subband %0d: n %0d x %0d, expected %0d %0d", r.idx, msk_sb_count,
+                 $signed(msk_sb_x), r.count, r.x);
+        end
+        if (msk_sb_flags !== r.flags || msk_sb_drop !== r.drop || msk_sb_idx !== r.idx ||
+            msk_sb_last !== r.last) begin
+          errors++;
+          $error("subband %0d: flags %h drop %0d idx %0d last %b, expected %h %0d %0d %b", r.idx,
+                 msk_sb_flags, msk_sb_drop, msk_sb_idx, msk_sb_last, r.flags, r.drop, r.idx,
+                 r.last);
+        end
+        if (msk_sb_job !== r.job) begin
+          errors++;
+          $error("subband %0d: job descriptor differs", r.idx);
+        end
+      end
+    end
+  end
+
+  task automatic wait_drained(input int limit);
+    int waited = 0;
+    while ((words.size() > 0 || expected.size() > 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (40) @(posedge clk);
+    if (credits != HVF_POOL_WORDS) begin
+      errors++;
+      $error("%0d credits returned of %0d", credits, HVF_POOL_WORDS);
+    end
+  endtask
+
+  function automatic int random_sb_ch(input int max_subbands);
+    int sb_ch;
+    do begin
+      case ($urandom % 5)
+        0: sb_ch = 32;
+        1: sb_ch = 64;
+        2: sb_ch = 1024;
+        default: sb_ch = 32 * (1 + int'($urandom % 32));
+      endcase
+    end while (sb_ch * max_subbands > HVF_CH_MAX);
+    return sb_ch;
+  endfunction
+
+  initial begin
+    #1 rst_n = 1'b0;
+    fill_tables(10);
+    set_mult(0, 768);
+    set_mult(1, 512 + int'($urandom % 1024));
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // every subband width once, no gaps and no stall
+    ready_pct = 100;
+    idle_pct  = 0;
+    make_job(32, 4, 0, -1, 10, 0, 1'b0);
+    make_job(64, 4, 0, -1, 10, 0, 1'b0);
+    make_job(1024, HVF_CH_MAX / 1024, 0, -1, 10, 0, 1'b0);
+    make_job(96, 4, 0, -1, 10, 0, 1'b0);
+    wait_drained(100000);
+
+    // random jobs with tokens, drops and output backpressure
+    for (int phase = 0; phase < 4; phase++) begin
+      ready_pct = (phase == 0) ? 90 : (phase == 1) ? 30 : 60;
+      idle_pct  = (phase == 2) ? 0 : 20;
+      for (int index = 0; index < 12; index++) begin
+        automatic int subbands = 4 + int'($urandom % 5);
+        automatic int sb_ch = random_sb_ch(subbands);
+        automatic int drop_at = (($urandom % 6) == 0) ? int'($urandom % subbands) : -1;
+        make_job(sb_ch, subbands, 15, drop_at, 15, 0, 1'b0);
+      end
+      wait_drained(600000);
+    end
+
+    // a long stall fills the pool, then the credits hold the words back
+    ready_pct = 0;
+    idle_pct  = 0;
+    for (int index = 0; index < 6; index++) make_job(32, 8, 0, -1, 10, 0, 1'b0);
+    repeat (3000) @(posedge clk);
+    if (credits != 0 && words.size() > 0) begin
+      errors++;
+      $error("pool not filled under a stall: %0d credits left", credits);
+    end
+    ready_pct = 70;
+    wait_drained(200000);
+
+    // full scale, largest window, extreme tables and multiples
+    fill_tables(0);
+    for (int ch = 0; ch < HVF_CH_MAX; ch++) tbl_lf[0][ch] = (ch % 2) ? 16'sh7fff : -16'sh8000;
+    for (int ch = 0; ch < HVF_CH_MAX; ch++) tbl_lf[1][ch] = -16'sh8000;
+    for (int e = 0; e < HVF_BEAMS * GAIN_GROUPS; e++) begin
+      tbl_gain[0][e] = '1;
+      tbl_gain[1][e] = '1;
+    end
+    set_mult(0, 65535);
+    set_mult(1, 65535);
+    ready_pct = 80;
+    make_job(1024, HVF_CH_MAX / 1024, 0, -1, 0, 100, 1'b1);
+    make_job(256, 4, 0, -1, 50, 50, 1'b1);
+    wait_drained(200000);
+
+    // everything masked: statically, or by a zero multiple
+    fill_tables(100);
+    make_job(64, 4, 0, -1, 10, 0, 1'b0);
+    wait_drained(100000);
+    fill_tables(0);
+    set_mult(0, 0);
+    set_mult(1, 0);
+    make_job(128, 4, 0, -1, 10, 0, 1'b0);
+    wait_drained(100000);
+    set_mult(0, 300);
+    set_mult(1, 2000);
+    fill_tables(20);
+
+    // reset in mid-traffic, with a word in the first cycle after it
+    ready_pct = 50;
+    idle_pct  = 10;
+    for (int index = 0; index < 6; index++) make_job(random_sb_ch(4), 4, 10, -1, 15, 0, 1'b0);
+    while (words.size() > 40) @(posedge clk);
+    @(negedge clk);
+    in_reset = 1'b1;
+    rst_n = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    words.delete();
+    expected.delete();
+    credits = HVF_POOL_WORDS;
+    tokens_in_flight = 0;
+    words_left_in_sb = 0;
+    make_job(32, 4, 0, -1, 15, 0, 1'b0);
+    begin
+      automatic word_t w = words.pop_front();
+      credits -= w.words;
+      words_left_in_sb = w.words - 1;
+      send(w);
+    end
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    for (int index = 0; index < 8; index++) make_job(random_sb_ch(4), 4, 10, -1, 15, 0, 1'b0);
+    wait_drained(400000);
+
+    if (words.size() != 0 || expected.size() != 0) begin
+      errors++;
+      $error("%0d words and %0d results left over", words.size(), expected.size());
+    end
+    if (masked_seen == 0 || thresh_masked == 0 || negative_x == 0 || stalls_with_pool_full == 0)
+    begin
+      errors++;
+      $error("coverage hole: %0d masked, %0d over threshold, %0d negative x, %0d pool stalls",
+             masked_seen, thresh_masked, negative_x, stalls_with_pool_full);
+    end
+    $display("%0d subbands checked, %0d masked subbands, %0d channels over threshold",
+             results_checked, masked_seen, thresh_masked);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

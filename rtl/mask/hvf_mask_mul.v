@@ -1,0 +1,57 @@
+module hvf_mask_mul #(
+    parameter integer A_W = 16,
+    parameter integer B_W = 32
+) (
+    clk,
+    a,
+    b,
+    p
+);
+
+  // b is cut into 16-bit pieces, at most four
+  localparam integer PIECE_W = 16;
+  localparam integer PIECES = (B_W + PIECE_W - 1) / PIECE_W;
+  localparam integer B_PAD_W = 4 * PIECE_W;
+  localparam integer PP_W = A_W + PIECE_W;
+  localparam integer PAIR_W = PP_W + PIECE_W;
+  localparam integer P_W = A_W + B_W;
+
+  input wire clk;
+  input wire [A_W-1:0] a;
+  input wire [B_W-1:0] b;
+  output wire [P_W-1:0] p;
+
+  wire    [B_PAD_W-1:0] mul_b_pad = {{(B_PAD_W - B_W) {1'b0}}, b};
+
+  // partial products
+  reg     [   PP_W-1:0] mul_pp_s1                                 [0:3];
+  integer               piece;
+  always @(posedge clk) begin
+    for (piece = 0; piece < 4; piece = piece + 1) begin
+      if (piece < PIECES) begin
+        mul_pp_s1[piece] <= a * mul_b_pad[piece*PIECE_W+:PIECE_W];
+      end else begin
+        mul_pp_s1[piece] <= {PP_W{1'b0}};
+      end
+    end
+  end
+
+  // pairs; the low piece of each pair passes through
+  reg [PAIR_W-1:0] mul_lo_s2;
+  reg [PAIR_W-1:0] mul_hi_s2;
+  always @(posedge clk) begin
+    mul_lo_s2 <= {{PIECE_W{1'b0}}, mul_pp_s1[0]} + {mul_pp_s1[1], {PIECE_W{1'b0}}};
+    mul_hi_s2 <= {{PIECE_W{1'b0}}, mul_pp_s1[2]} + {mul_pp_s1[3], {PIECE_W{1'b0}}};
+  end
+
+  // formed at the width of four pieces, the bits above P_W stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [PAIR_W+2*PIECE_W-1:0] mul_p_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always @(posedge clk) begin
+    mul_p_s3 <= {{(2 * PIECE_W) {1'b0}}, mul_lo_s2} + {mul_hi_s2, {(2 * PIECE_W) {1'b0}}};
+  end
+
+  assign p = mul_p_s3[P_W-1:0];
+
+endmodule

@@ -1,0 +1,742 @@
+module hvf_mask_pass2 (
+    clk,
+    rst_n,
+    p2_start,
+    p2_start_token,
+    p2_start_thr,
+    p2_start_base,
+    p2_start_words,
+    p2_start_phase,
+    p2_start_n,
+    p2_start_w,
+    p2_idle,
+    p2_pool_req,
+    p2_pool_grant,
+    p2_pool_word,
+    p2_pool_quarter,
+    p2_pool_data,
+    p2_side_ren,
+    p2_side_raddr,
+    p2_side_rdata,
+    p2_credit_valid,
+    p2_credit_words,
+    p2_res_valid,
+    p2_res_token,
+    p2_res_f,
+    p2_res_q,
+    p2_res_sum,
+    p2_res_count
+);
+
+  // shared include files, not every constant is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hvf_params.vh"
+  `include "hvf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ROW_LANES = 8;
+  localparam integer QUARTER_W = ROW_LANES * HVF_STATE_W;
+  localparam integer ROW_W = $clog2(HVF_SBCH_MAX / ROW_LANES);
+  localparam integer SIDE_AW = HVF_POOL_W + 2;
+  localparam integer SIDE_W = ROW_LANES * HVF_LF_W + ROW_LANES + HVF_GAIN_W;
+  localparam integer CNT_W = HVF_SBCH_W;
+  localparam integer SHIFT_MAX = (HVF_HIST_BINS - 1) / 2 + HVF_HIST_OFFSET / 2 - 1;
+  localparam integer THR_W = HVF_MULT_W + 2 + SHIFT_MAX;
+  localparam integer SUM_W = HVF_LF_W + $clog2(HVF_SBCH_MAX);
+  localparam integer VAR_LAT = 4;
+  localparam integer MUL_LAT = 3;
+  localparam integer ONS_LSB = 0;
+  localparam integer OFS_LSB = HVF_ONS_W;
+  localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
+
+  // sums of a row of 8, of a 64-channel gain group and of a subband
+  localparam integer ROW_SON_W = HVF_ONS_W + 3;
+  localparam integer ROW_S1_W = HVF_OFS_W + 3;
+  localparam integer ROW_V_W = HVF_V_W + 3;
+  localparam integer ROW_LF_W = HVF_LF_W + 3;
+  localparam integer GRP_SON_W = HVF_ONS_W + 6;
+  localparam integer GRP_S1_W = HVF_OFS_W + 6;
+  localparam integer GRP_V_W = HVF_V_W + 6;
+  localparam integer GSON_W = HVF_GAIN_W + GRP_SON_W;
+  localparam integer GS1_W = HVF_GAIN_W + GRP_S1_W;
+  localparam integer GV_W = HVF_GAIN_W + GRP_V_W;
+  localparam integer GGV_W = HVF_GAIN_W + GV_W;
+  localparam integer SB_SON_W = HVF_GAIN_W + HVF_ONS_W + $clog2(HVF_SBCH_MAX);
+  localparam integer SB_S1_W = HVF_GAIN_W + HVF_OFS_W + $clog2(HVF_SBCH_MAX);
+  localparam integer NA_W = HVF_N_W + SB_SON_W;
+  localparam integer WB_W = HVF_WIN_W + SB_S1_W;
+  localparam integer DIFF_W = ((NA_W > WB_W) ? NA_W : WB_W) + 1;
+  localparam integer DIFF_LO_W = DIFF_W / 2;
+  localparam integer DIFF_HI_W = DIFF_W - DIFF_LO_W;
+  localparam integer CMP_W = ((HVF_V_W + 8) > THR_W) ? (HVF_V_W + 8) : THR_W;
+  localparam integer CMP_LO_W = CMP_W / 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire p2_start;
+  input wire p2_start_token;
+  input wire [THR_W-1:0] p2_start_thr;
+  input wire [HVF_POOL_W-1:0] p2_start_base;
+  input wire [HVF_SBGRPCNT_W-1:0] p2_start_words;
+  input wire [2:0] p2_start_phase;
+  input wire [HVF_N_W-1:0] p2_start_n;
+  input wire [HVF_WIN_W-1:0] p2_start_w;
+  output wire p2_idle;
+  output wire p2_pool_req;
+  input wire p2_pool_grant;
+  output wire [HVF_POOL_W-1:0] p2_pool_word;
+  output wire [1:0] p2_pool_quarter;
+  input wire [QUARTER_W-1:0] p2_pool_data;
+  output wire p2_side_ren;
+  output wire [SIDE_AW-1:0] p2_side_raddr;
+  input wire [SIDE_W-1:0] p2_side_rdata;
+  output wire p2_credit_valid;
+  output wire [HVF_POOLCNT_W-1:0] p2_credit_words;
+  output wire p2_res_valid;
+  output wire p2_res_token;
+  output wire [HVF_F_W-1:0] p2_res_f;
+  output wire [HVF_Q_W-1:0] p2_res_q;
+  output wire [SUM_W-1:0] p2_res_sum;
+  output wire [CNT_W-1:0] p2_res_count;
+
+  // row issue, waiting a cycle whenever pass one reads the same pool quarter
+  reg                       p2_run_q;
+  reg                       p2_token_q;
+  reg  [         ROW_W-1:0] p2_row_q;
+  reg  [         ROW_W-1:0] p2_row_last_q;
+  reg  [    HVF_POOL_W-1:0] p2_base_q;
+  reg  [HVF_SBGRPCNT_W-1:0] p2_words_q;
+  reg  [               2:0] p2_phase_q;
+  reg  [       HVF_N_W-1:0] p2_n_q;
+  reg  [     HVF_WIN_W-1:0] p2_w_q;
+  reg  [         THR_W-1:0] p2_thr_q;
+  reg                       p2_credit_valid_q;
+  reg  [ HVF_POOLCNT_W-1:0] p2_credit_words_q;
+  wire [         ROW_W-3:0] p2_words_less = p2_start_words[ROW_W-3:0] - 1'b1;
+  wire                      p2_issue = p2_run_q & (p2_token_q | p2_pool_grant);
+  wire                      p2_row_end = (p2_row_q == p2_row_last_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_run_q          <= 1'b0;
+      p2_row_q          <= {ROW_W{1'b0}};
+      p2_credit_valid_q <= 1'b0;
+      p2_credit_words_q <= {HVF_POOLCNT_W{1'b0}};
+    end else begin
+      p2_credit_valid_q <= p2_issue & p2_row_end & ~p2_token_q;
+      p2_credit_words_q <= {{(HVF_POOLCNT_W - HVF_SBGRPCNT_W) {1'b0}}, p2_words_q};
+      if (!p2_run_q) begin
+        p2_run_q <= p2_start;
+        p2_row_q <= {ROW_W{1'b0}};
+      end else if (p2_issue) begin
+        p2_run_q <= ~p2_row_end;
+        p2_row_q <= p2_row_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!p2_run_q && p2_start) begin
+      p2_token_q    <= p2_start_token;
+      p2_row_last_q <= p2_start_token ? {ROW_W{1'b0}} : {p2_words_less, 2'b11};
+      p2_base_q     <= p2_start_base;
+      p2_words_q    <= p2_start_words;
+      p2_phase_q    <= p2_start_phase;
+      p2_n_q        <= p2_start_n;
+      p2_w_q        <= p2_start_w;
+      p2_thr_q      <= p2_start_thr;
+    end
+  end
+
+  assign p2_idle         = ~p2_run_q;
+  assign p2_pool_req     = p2_run_q & ~p2_token_q;
+  assign p2_pool_word    = p2_base_q + {{(HVF_POOL_W - ROW_W + 2) {1'b0}}, p2_row_q[ROW_W-1:2]};
+  assign p2_pool_quarter = p2_row_q[1:0];
+  assign p2_side_ren     = p2_pool_req & p2_pool_grant;
+  assign p2_side_raddr   = {p2_pool_word, p2_pool_quarter};
+  assign p2_credit_valid = p2_credit_valid_q;
+  assign p2_credit_words = p2_credit_words_q;
+
+  // row controls; gain groups are 64 channels of the row, aligned to 8 rows of the table
+  wire [2:0] p2_group_pos = p2_phase_q + p2_row_q[2:0];
+  localparam integer CTL_DATA = 0;
+  localparam integer CTL_FIRST = 1;
+  localparam integer CTL_LAST = 2;
+  localparam integer CTL_GFIRST = 3;
+  localparam integer CTL_CLOSE = 4;
+  localparam integer CTL_TOKEN = 5;
+  localparam integer CTL_N = 6;
+  localparam integer CTL_W_LSB = CTL_N + HVF_N_W;
+  localparam integer CTL_THR = CTL_W_LSB + HVF_WIN_W;
+  localparam integer CTL_W = CTL_THR + THR_W;
+
+  wire [CTL_W-1:0] p2_ctl_e0 = {
+    p2_thr_q,
+    p2_w_q,
+    p2_n_q,
+    p2_token_q,
+    p2_row_end | (p2_group_pos == 3'd7),
+    (p2_row_q == {ROW_W{1'b0}}) | (p2_group_pos == 3'd0),
+    p2_row_end,
+    (p2_row_q == {ROW_W{1'b0}}),
+    ~p2_token_q
+  };
+
+  // stage e1: data returns; e2: registered
+  reg p2_valid_e1;
+  reg p2_valid_e2;
+  reg [CTL_W-1:0] p2_ctl_e1;
+  reg [CTL_W-1:0] p2_ctl_e2;
+  reg [QUARTER_W-1:0] p2_pool_e2;
+  reg [SIDE_W-1:0] p2_side_e2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid_e1 <= 1'b0;
+      p2_valid_e2 <= 1'b0;
+    end else begin
+      p2_valid_e1 <= p2_issue;
+      p2_valid_e2 <= p2_valid_e1;
+    end
+  end
+
+  always @(posedge clk) begin
+    p2_ctl_e1  <= p2_ctl_e0;
+    p2_ctl_e2  <= p2_ctl_e1;
+    p2_pool_e2 <= p2_pool_data;
+    p2_side_e2 <= p2_side_rdata;
+  end
+
+  // variance numerators again, with the other sums carried alongside
+  wire [  ROW_LANES*HVF_V_W-1:0] p2_v_e6;
+  wire [ROW_LANES*HVF_ONS_W-1:0] p2_son_e2;
+  wire [ROW_LANES*HVF_OFS_W-1:0] p2_s1_e2;
+  genvar lane;
+  generate
+    for (lane = 0; lane < ROW_LANES; lane = lane + 1) begin : g_var
+      assign p2_son_e2[lane*HVF_ONS_W+:HVF_ONS_W] = p2_pool_e2[lane*HVF_STATE_W+ONS_LSB+:HVF_ONS_W];
+      assign p2_s1_e2[lane*HVF_OFS_W+:HVF_OFS_W] = p2_pool_e2[lane*HVF_STATE_W+OFS_LSB+:HVF_OFS_W];
+      hvf_mask_var u_var (
+          .clk  (clk),
+          .n_in (p2_ctl_e2[CTL_N+:HVF_N_W]),
+          .s2_in(p2_pool_e2[lane*HVF_STATE_W+SQS_LSB+:HVF_SQS_W]),
+          .s1_in(p2_pool_e2[lane*HVF_STATE_W+OFS_LSB+:HVF_OFS_W]),
+          .v_out(p2_v_e6[lane*HVF_V_W+:HVF_V_W])
+      );
+    end
+  endgenerate
+
+  localparam integer CARRY_W = CTL_W + ROW_LANES * (HVF_ONS_W + HVF_OFS_W) + SIDE_W;
+  wire                           p2_valid_e6;
+  wire [              CTL_W-1:0] p2_ctl_e6;
+  wire [ROW_LANES*HVF_ONS_W-1:0] p2_son_e6;
+  wire [ROW_LANES*HVF_OFS_W-1:0] p2_s1_e6;
+  wire [             SIDE_W-1:0] p2_side_e6;
+
+  hvf_mask_delay #(
+      .WIDTH (1),
+      .STAGES(VAR_LAT),
+      .RESET (1)
+  ) u_valid_e6 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (p2_valid_e2),
+      .q    (p2_valid_e6)
+  );
+
+  hvf_mask_delay #(
+      .WIDTH (CARRY_W),
+      .STAGES(VAR_LAT),
+      .RESET (0)
+  ) u_carry_e6 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({p2_ctl_e2, p2_son_e2, p2_s1_e2, p2_side_e2}),
+      .q    ({p2_ctl_e6, p2_son_e6, p2_s1_e6, p2_side_e6})
+  );
+
+  // threshold compare, split in halves
+  reg p2_valid_e7;
+  reg [CTL_W-1:0] p2_ctl_e7;
+  reg [ROW_LANES*HVF_ONS_W-1:0] p2_son_e7;
+  reg [ROW_LANES*HVF_OFS_W-1:0] p2_s1_e7;
+  reg [ROW_LANES*HVF_V_W-1:0] p2_v_e7;
+  reg [SIDE_W-1:0] p2_side_e7;
+  reg [ROW_LANES-1:0] p2_gt_hi_e7;
+  reg [ROW_LANES-1:0] p2_eq_hi_e7;
+  reg [ROW_LANES-1:0] p2_gt_lo_e7;
+  wire [CMP_W-1:0] p2_thr_e6 = {{(CMP_W - THR_W) {1'b0}}, p2_ctl_e6[CTL_THR+:THR_W]};
+  integer slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid_e7 <= 1'b0;
+    end else begin
+      p2_valid_e7 <= p2_valid_e6;
+    end
+  end
+
+  always @(posedge clk) begin : p_compare
+    reg [CMP_W-1:0] scaled;
+    p2_ctl_e7  <= p2_ctl_e6;
+    p2_son_e7  <= p2_son_e6;
+    p2_s1_e7   <= p2_s1_e6;
+    p2_v_e7    <= p2_v_e6;
+    p2_side_e7 <= p2_side_e6;
+    for (slot = 0; slot < ROW_LANES; slot = slot + 1) begin
+      scaled = {{(CMP_W - HVF_V_W - 8) {1'b0}}, p2_v_e6[slot*HVF_V_W+:HVF_V_W], 8'd0};
+      p2_gt_hi_e7[slot] <= scaled[CMP_W-1:CMP_LO_W] > p2_thr_e6[CMP_W-1:CMP_LO_W];
+      p2_eq_hi_e7[slot] <= scaled[CMP_W-1:CMP_LO_W] == p2_thr_e6[CMP_W-1:CMP_LO_W];
+      p2_gt_lo_e7[slot] <= scaled[CMP_LO_W-1:0] > p2_thr_e6[CMP_LO_W-1:0];
+    end
+  end
+
+  // unmasked channels only
+  wire [ROW_LANES-1:0] p2_static_e7 = p2_side_e7[ROW_LANES*HVF_LF_W+:ROW_LANES];
+  wire [ROW_LANES-1:0] p2_keep_e7 = {ROW_LANES{p2_ctl_e7[CTL_DATA]}} & ~p2_static_e7 &
+      ~(p2_gt_hi_e7 | (p2_eq_hi_e7 & p2_gt_lo_e7));
+  reg p2_valid_e8;
+  reg [CTL_W-1:0] p2_ctl_e8;
+  reg [HVF_GAIN_W-1:0] p2_gain_e8;
+  reg [ROW_LANES*ROW_SON_W-1:0] p2_son_e8;
+  reg [ROW_LANES*ROW_S1_W-1:0] p2_s1_e8;
+  reg [ROW_LANES*ROW_V_W-1:0] p2_v_e8;
+  reg [ROW_LANES*ROW_LF_W-1:0] p2_lf_e8;
+  reg [ROW_LANES*4-1:0] p2_cnt_e8;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid_e8 <= 1'b0;
+    end else begin
+      p2_valid_e8 <= p2_valid_e7;
+    end
+  end
+
+  always @(posedge clk) begin : p_leaves
+    reg [HVF_LF_W-1:0] lf;
+    p2_ctl_e8  <= p2_ctl_e7;
+    p2_gain_e8 <= p2_side_e7[ROW_LANES*HVF_LF_W+ROW_LANES+:HVF_GAIN_W];
+    for (slot = 0; slot < ROW_LANES; slot = slot + 1) begin
+      lf = p2_side_e7[slot*HVF_LF_W+:HVF_LF_W];
+      p2_son_e8[slot*ROW_SON_W+:ROW_SON_W] <= p2_keep_e7[slot] ?
+          {3'd0, p2_son_e7[slot*HVF_ONS_W+:HVF_ONS_W]} : {ROW_SON_W{1'b0}};
+      p2_s1_e8[slot*ROW_S1_W+:ROW_S1_W] <= p2_keep_e7[slot] ?
+          {3'd0, p2_s1_e7[slot*HVF_OFS_W+:HVF_OFS_W]} : {ROW_S1_W{1'b0}};
+      p2_v_e8[slot*ROW_V_W+:ROW_V_W] <= p2_keep_e7[slot] ?
+          {3'd0, p2_v_e7[slot*HVF_V_W+:HVF_V_W]} : {ROW_V_W{1'b0}};
+      p2_lf_e8[slot*ROW_LF_W+:ROW_LF_W] <= p2_keep_e7[slot] ?
+          {{3{lf[HVF_LF_W-1]}}, lf} : {ROW_LF_W{1'b0}};
+      p2_cnt_e8[slot*4+:4] <= {3'd0, p2_keep_e7[slot]};
+    end
+  end
+
+  // row sums: three levels of pairs
+  wire [ROW_SON_W-1:0] p2_son_row_e11;
+  wire [ROW_S1_W-1:0] p2_s1_row_e11;
+  wire [ROW_V_W-1:0] p2_v_row_e11;
+  wire [ROW_LF_W-1:0] p2_lf_row_e11;
+  wire [3:0] p2_cnt_row_e11;
+
+  hvf_mask_tree #(
+      .WIDTH(ROW_SON_W)
+  ) u_tree_son (
+      .clk(clk),
+      .in (p2_son_e8),
+      .sum(p2_son_row_e11)
+  );
+
+  hvf_mask_tree #(
+      .WIDTH(ROW_S1_W)
+  ) u_tree_s1 (
+      .clk(clk),
+      .in (p2_s1_e8),
+      .sum(p2_s1_row_e11)
+  );
+
+  hvf_mask_tree #(
+      .WIDTH(ROW_V_W)
+  ) u_tree_v (
+      .clk(clk),
+      .in (p2_v_e8),
+      .sum(p2_v_row_e11)
+  );
+
+  hvf_mask_tree #(
+      .WIDTH(ROW_LF_W)
+  ) u_tree_lf (
+      .clk(clk),
+      .in (p2_lf_e8),
+      .sum(p2_lf_row_e11)
+  );
+
+  hvf_mask_tree #(
+      .WIDTH(4)
+  ) u_tree_cnt (
+      .clk(clk),
+      .in (p2_cnt_e8),
+      .sum(p2_cnt_row_e11)
+  );
+
+  wire                  p2_valid_e11;
+  wire [     CTL_W-1:0] p2_ctl_e11;
+  wire [HVF_GAIN_W-1:0] p2_gain_e11;
+
+  hvf_mask_delay #(
+      .WIDTH (1),
+      .STAGES(3),
+      .RESET (1)
+  ) u_valid_e11 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (p2_valid_e8),
+      .q    (p2_valid_e11)
+  );
+
+  hvf_mask_delay #(
+      .WIDTH (CTL_W + HVF_GAIN_W),
+      .STAGES(3),
+      .RESET (0)
+  ) u_ctl_e11 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({p2_ctl_e8, p2_gain_e8}),
+      .q    ({p2_ctl_e11, p2_gain_e11})
+  );
+
+  // gain group and subband sums
+  reg [GRP_SON_W-1:0] p2_gson_q;
+  reg [GRP_S1_W-1:0] p2_gs1_q;
+  reg [GRP_V_W-1:0] p2_gv_q;
+  reg [SUM_W-1:0] p2_lsum_q;
+  reg [CNT_W-1:0] p2_count_q;
+  wire p2_gfirst_e11 = p2_ctl_e11[CTL_GFIRST];
+  wire p2_first_e11 = p2_ctl_e11[CTL_FIRST];
+  wire [GRP_SON_W-1:0] p2_gson_next = (p2_gfirst_e11 ? {GRP_SON_W{1'b0}} : p2_gson_q) +
+      {3'd0, p2_son_row_e11};
+  wire [GRP_S1_W-1:0] p2_gs1_next = (p2_gfirst_e11 ? {GRP_S1_W{1'b0}} : p2_gs1_q) +
+      {3'd0, p2_s1_row_e11};
+  wire [GRP_V_W-1:0] p2_gv_next = (p2_gfirst_e11 ? {GRP_V_W{1'b0}} : p2_gv_q) +
+      {3'd0, p2_v_row_e11};
+  wire [SUM_W-1:0] p2_lsum_next = (p2_first_e11 ? {SUM_W{1'b0}} : p2_lsum_q) +
+      {{(SUM_W - ROW_LF_W) {p2_lf_row_e11[ROW_LF_W-1]}}, p2_lf_row_e11};
+  wire [CNT_W-1:0] p2_count_next = (p2_first_e11 ? {CNT_W{1'b0}} : p2_count_q) +
+      {{(CNT_W - 4) {1'b0}}, p2_cnt_row_e11};
+
+  always @(posedge clk) begin
+    if (p2_valid_e11) begin
+      p2_gson_q  <= p2_gson_next;
+      p2_gs1_q   <= p2_gs1_next;
+      p2_gv_q    <= p2_gv_next;
+      p2_lsum_q  <= p2_lsum_next;
+      p2_count_q <= p2_count_next;
+    end
+  end
+
+  // one gain group leaves at its last row
+  localparam integer GCTL_SBFIRST = 0;
+  localparam integer GCTL_SBLAST = 1;
+  localparam integer GCTL_TOKEN = 2;
+  localparam integer GCTL_N = 3;
+  localparam integer GCTL_W_LSB = GCTL_N + HVF_N_W;
+  localparam integer GCTL_SUM = GCTL_W_LSB + HVF_WIN_W;
+  localparam integer GCTL_COUNT = GCTL_SUM + SUM_W;
+  localparam integer GCTL_W = GCTL_COUNT + CNT_W;
+
+  reg                  p2_g_valid_e12;
+  reg [    GCTL_W-1:0] p2_g_ctl_e12;
+  reg [ GRP_SON_W-1:0] p2_g_son_e12;
+  reg [  GRP_S1_W-1:0] p2_g_s1_e12;
+  reg [   GRP_V_W-1:0] p2_g_v_e12;
+  reg [HVF_GAIN_W-1:0] p2_g_gain_e12;
+  reg                  p2_g_sbfirst_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_g_valid_e12 <= 1'b0;
+      p2_g_sbfirst_q <= 1'b1;
+    end else begin
+      p2_g_valid_e12 <= p2_valid_e11 & p2_ctl_e11[CTL_CLOSE];
+      if (p2_valid_e11 && p2_ctl_e11[CTL_CLOSE]) p2_g_sbfirst_q <= p2_ctl_e11[CTL_LAST];
+    end
+  end
+
+  always @(posedge clk) begin
+    p2_g_ctl_e12 <= {
+      p2_count_next,
+      p2_lsum_next,
+      p2_ctl_e11[CTL_W_LSB+:HVF_WIN_W],
+      p2_ctl_e11[CTL_N+:HVF_N_W],
+      p2_ctl_e11[CTL_TOKEN],
+      p2_ctl_e11[CTL_LAST],
+      p2_g_sbfirst_q
+    };
+    p2_g_son_e12 <= p2_gson_next;
+    p2_g_s1_e12 <= p2_gs1_next;
+    p2_g_v_e12 <= p2_gv_next;
+    p2_g_gain_e12 <= p2_gain_e11;
+  end
+
+  // times the gain, and the variance sum times it once more
+  wire [GSON_W-1:0] p2_gson_e15;
+  wire [GS1_W-1:0] p2_gs1_e15;
+  wire [GV_W-1:0] p2_gv_e15;
+  wire [GGV_W-1:0] p2_ggv_e18;
+  wire [HVF_GAIN_W-1:0] p2_gain_e15;
+
+  hvf_mask_mul #(
+      .A_W(HVF_GAIN_W),
+      .B_W(GRP_SON_W)
+  ) u_mul_son (
+      .clk(clk),
+      .a  (p2_g_gain_e12),
+      .b  (p2_g_son_e12),
+      .p  (p2_gson_e15)
+  );
+
+  hvf_mask_mul #(
+      .A_W(HVF_GAIN_W),
+      .B_W(GRP_S1_W)
+  ) u_mul_s1 (
+      .clk(clk),
+      .a  (p2_g_gain_e12),
+      .b  (p2_g_s1_e12),
+      .p  (p2_gs1_e15)
+  );
+
+  hvf_mask_mul #(
+      .A_W(HVF_GAIN_W),
+      .B_W(GRP_V_W)
+  ) u_mul_v (
+      .clk(clk),
+      .a  (p2_g_gain_e12),
+      .b  (p2_g_v_e12),
+      .p  (p2_gv_e15)
+  );
+
+  hvf_mask_delay #(
+      .WIDTH (HVF_GAIN_W),
+      .STAGES(MUL_LAT),
+      .RESET (0)
+  ) u_gain_e15 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (p2_g_gain_e12),
+      .q    (p2_gain_e15)
+  );
+
+  hvf_mask_mul #(
+      .A_W(HVF_GAIN_W),
+      .B_W(GV_W)
+  ) u_mul_gv (
+      .clk(clk),
+      .a  (p2_gain_e15),
+      .b  (p2_gv_e15),
+      .p  (p2_ggv_e18)
+  );
+
+  wire [GSON_W-1:0] p2_gson_e18;
+  wire [ GS1_W-1:0] p2_gs1_e18;
+  wire              p2_g_valid_e18;
+  wire [GCTL_W-1:0] p2_g_ctl_e18;
+
+  hvf_mask_delay #(
+      .WIDTH (GSON_W + GS1_W),
+      .STAGES(MUL_LAT),
+      .RESET (0)
+  ) u_g_e18 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({p2_gson_e15, p2_gs1_e15}),
+      .q    ({p2_gson_e18, p2_gs1_e18})
+  );
+
+  hvf_mask_delay #(
+      .WIDTH (1),
+      .STAGES(2 * MUL_LAT),
+      .RESET (1)
+  ) u_g_valid_e18 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (p2_g_valid_e12),
+      .q    (p2_g_valid_e18)
+  );
+
+  hvf_mask_delay #(
+      .WIDTH (GCTL_W),
+      .STAGES(2 * MUL_LAT),
+      .RESET (0)
+  ) u_g_ctl_e18 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (p2_g_ctl_e12),
+      .q    (p2_g_ctl_e18)
+  );
+
+  // subband sums
+  wire [SB_SON_W-1:0] p2_sb_son_e20;
+  wire [ SB_S1_W-1:0] p2_sb_s1_e20;
+  wire [ HVF_Q_W-1:0] p2_sb_q_e20;
+  wire                p2_sb_valid_e20;
+  wire [  GCTL_W-1:0] p2_sb_ctl_e20;
+  wire                p2_sbfirst_e18 = p2_g_ctl_e18[GCTL_SBFIRST];
+  wire                p2_sblast_e18 = p2_g_ctl_e18[GCTL_SBLAST];
+
+  hvf_mask_acc #(
+      .WIDTH(SB_SON_W),
+      .LO_W (SB_SON_W / 2)
+  ) u_acc_son (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (p2_g_valid_e18),
+      .in_first (p2_sbfirst_e18),
+      .in_last  (p2_sblast_e18),
+      .in_data  ({{(SB_SON_W - GSON_W) {1'b0}}, p2_gson_e18}),
+      .out_valid(p2_sb_valid_e20),
+      .out_data (p2_sb_son_e20)
+  );
+
+  // the other two accumulators run in step with the first
+  /* verilator lint_off PINCONNECTEMPTY */
+  hvf_mask_acc #(
+      .WIDTH(SB_S1_W),
+      .LO_W (SB_S1_W / 2)
+  ) u_acc_s1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (p2_g_valid_e18),
+      .in_first (p2_sbfirst_e18),
+      .in_last  (p2_sblast_e18),
+      .in_data  ({{(SB_S1_W - GS1_W) {1'b0}}, p2_gs1_e18}),
+      .out_valid(),
+      .out_data (p2_sb_s1_e20)
+  );
+
+  hvf_mask_acc #(
+      .WIDTH(HVF_Q_W),
+      .LO_W (HVF_Q_W / 2)
+  ) u_acc_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (p2_g_valid_e18),
+      .in_first (p2_sbfirst_e18),
+      .in_last  (p2_sblast_e18),
+      .in_data  ({{(HVF_Q_W - GGV_W) {1'b0}}, p2_ggv_e18}),
+      .out_valid(),
+      .out_data (p2_sb_q_e20)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  hvf_mask_delay #(
+      .WIDTH (GCTL_W),
+      .STAGES(2),
+      .RESET (0)
+  ) u_sb_ctl_e20 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (p2_g_ctl_e18),
+      .q    (p2_sb_ctl_e20)
+  );
+
+  // F = N * sum(g S_on) - W * sum(g S_1)
+  wire [NA_W-1:0] p2_na_e23;
+  wire [WB_W-1:0] p2_wb_e23;
+
+  hvf_mask_mul #(
+      .A_W(HVF_N_W),
+      .B_W(SB_SON_W)
+  ) u_mul_n (
+      .clk(clk),
+      .a  (p2_sb_ctl_e20[GCTL_N+:HVF_N_W]),
+      .b  (p2_sb_son_e20),
+      .p  (p2_na_e23)
+  );
+
+  hvf_mask_mul #(
+      .A_W(HVF_WIN_W),
+      .B_W(SB_S1_W)
+  ) u_mul_w (
+      .clk(clk),
+      .a  (p2_sb_ctl_e20[GCTL_W_LSB+:HVF_WIN_W]),
+      .b  (p2_sb_s1_e20),
+      .p  (p2_wb_e23)
+  );
+
+  wire               p2_valid_e23;
+  wire [HVF_Q_W-1:0] p2_q_e23;
+  wire [ GCTL_W-1:0] p2_ctl_e23;
+
+  hvf_mask_delay #(
+      .WIDTH (1),
+      .STAGES(MUL_LAT),
+      .RESET (1)
+  ) u_valid_e23 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (p2_sb_valid_e20),
+      .q    (p2_valid_e23)
+  );
+
+  hvf_mask_delay #(
+      .WIDTH (HVF_Q_W + GCTL_W),
+      .STAGES(MUL_LAT),
+      .RESET (0)
+  ) u_q_e23 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({p2_sb_q_e20, p2_sb_ctl_e20}),
+      .q    ({p2_q_e23, p2_ctl_e23})
+  );
+
+  wire [DIFF_W-1:0] p2_na_ext = {{(DIFF_W - NA_W) {1'b0}}, p2_na_e23};
+  wire [DIFF_W-1:0] p2_wb_ext = {{(DIFF_W - WB_W) {1'b0}}, p2_wb_e23};
+  wire [DIFF_LO_W:0] p2_diff_lo = {1'b0, p2_na_ext[DIFF_LO_W-1:0]} -
+      {1'b0, p2_wb_ext[DIFF_LO_W-1:0]};
+  reg [DIFF_LO_W-1:0] p2_diff_lo_e24;
+  reg p2_borrow_e24;
+  reg [DIFF_HI_W-1:0] p2_na_hi_e24;
+  reg [DIFF_HI_W-1:0] p2_wb_hi_e24;
+  reg p2_valid_e24;
+  reg [HVF_Q_W-1:0] p2_q_e24;
+  reg [GCTL_W-1:0] p2_ctl_e24;
+  reg p2_valid_e25;
+  reg [HVF_F_W-1:0] p2_f_e25;
+  reg [HVF_Q_W-1:0] p2_q_e25;
+  reg [GCTL_W-1:0] p2_ctl_e25;
+
+  // the difference fits F_W bits, the top bits are its sign extension
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DIFF_W-1:0] p2_diff_e24 = {
+    p2_na_hi_e24 - p2_wb_hi_e24 - {{(DIFF_HI_W - 1) {1'b0}}, p2_borrow_e24}, p2_diff_lo_e24
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid_e24 <= 1'b0;
+      p2_valid_e25 <= 1'b0;
+    end else begin
+      p2_valid_e24 <= p2_valid_e23;
+      p2_valid_e25 <= p2_valid_e24;
+    end
+  end
+
+  always @(posedge clk) begin
+    p2_diff_lo_e24 <= p2_diff_lo[DIFF_LO_W-1:0];
+    p2_borrow_e24  <= p2_diff_lo[DIFF_LO_W];
+    p2_na_hi_e24   <= p2_na_ext[DIFF_W-1:DIFF_LO_W];
+    p2_wb_hi_e24   <= p2_wb_ext[DIFF_W-1:DIFF_LO_W];
+    p2_q_e24       <= p2_q_e23;
+    p2_ctl_e24     <= p2_ctl_e23;
+    p2_f_e25       <= p2_diff_e24[HVF_F_W-1:0];
+    p2_q_e25       <= p2_q_e24;
+    p2_ctl_e25     <= p2_ctl_e24;
+  end
+
+  assign p2_res_valid = p2_valid_e25;
+  assign p2_res_token = p2_ctl_e25[GCTL_TOKEN];
+  assign p2_res_f     = p2_f_e25;
+  assign p2_res_q     = p2_q_e25;
+  assign p2_res_sum   = p2_ctl_e25[GCTL_SUM+:SUM_W];
+  assign p2_res_count = p2_ctl_e25[GCTL_COUNT+:CNT_W];
+
+endmodule
