@@ -44,7 +44,6 @@ module hvf_mask_pass2 (
   localparam integer THR_W = HVF_MULT_W + 2 + SHIFT_MAX;
   localparam integer SUM_W = HVF_LF_W + $clog2(HVF_SBCH_MAX);
   localparam integer VAR_LAT = 4;
-  localparam integer MUL_LAT = 3;
   localparam integer ONS_LSB = 0;
   localparam integer OFS_LSB = HVF_ONS_W;
   localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
@@ -57,17 +56,6 @@ module hvf_mask_pass2 (
   localparam integer GRP_SON_W = HVF_ONS_W + 6;
   localparam integer GRP_S1_W = HVF_OFS_W + 6;
   localparam integer GRP_V_W = HVF_V_W + 6;
-  localparam integer GSON_W = HVF_GAIN_W + GRP_SON_W;
-  localparam integer GS1_W = HVF_GAIN_W + GRP_S1_W;
-  localparam integer GV_W = HVF_GAIN_W + GRP_V_W;
-  localparam integer GGV_W = HVF_GAIN_W + GV_W;
-  localparam integer SB_SON_W = HVF_GAIN_W + HVF_ONS_W + $clog2(HVF_SBCH_MAX);
-  localparam integer SB_S1_W = HVF_GAIN_W + HVF_OFS_W + $clog2(HVF_SBCH_MAX);
-  localparam integer NA_W = HVF_N_W + SB_SON_W;
-  localparam integer WB_W = HVF_WIN_W + SB_S1_W;
-  localparam integer DIFF_W = ((NA_W > WB_W) ? NA_W : WB_W) + 1;
-  localparam integer DIFF_LO_W = DIFF_W / 2;
-  localparam integer DIFF_HI_W = DIFF_W - DIFF_LO_W;
   localparam integer CMP_W = ((HVF_V_W + 8) > THR_W) ? (HVF_V_W + 8) : THR_W;
   localparam integer CMP_LO_W = CMP_W / 2;
 
@@ -476,267 +464,28 @@ module hvf_mask_pass2 (
     p2_g_gain_e12 <= p2_gain_e11;
   end
 
-  // times the gain, and the variance sum times it once more
-  wire [GSON_W-1:0] p2_gson_e15;
-  wire [GS1_W-1:0] p2_gs1_e15;
-  wire [GV_W-1:0] p2_gv_e15;
-  wire [GGV_W-1:0] p2_ggv_e18;
-  wire [HVF_GAIN_W-1:0] p2_gain_e15;
-
-  hvf_mask_mul #(
-      .A_W(HVF_GAIN_W),
-      .B_W(GRP_SON_W)
-  ) u_mul_son (
-      .clk(clk),
-      .a  (p2_g_gain_e12),
-      .b  (p2_g_son_e12),
-      .p  (p2_gson_e15)
+  // gain products and subband results
+  hvf_mask_sum u_sum (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sum_g_valid  (p2_g_valid_e12),
+      .sum_g_sbfirst(p2_g_ctl_e12[GCTL_SBFIRST]),
+      .sum_g_sblast (p2_g_ctl_e12[GCTL_SBLAST]),
+      .sum_g_token  (p2_g_ctl_e12[GCTL_TOKEN]),
+      .sum_g_n      (p2_g_ctl_e12[GCTL_N+:HVF_N_W]),
+      .sum_g_w      (p2_g_ctl_e12[GCTL_W_LSB+:HVF_WIN_W]),
+      .sum_g_lsum   (p2_g_ctl_e12[GCTL_SUM+:SUM_W]),
+      .sum_g_count  (p2_g_ctl_e12[GCTL_COUNT+:CNT_W]),
+      .sum_g_son    (p2_g_son_e12),
+      .sum_g_s1     (p2_g_s1_e12),
+      .sum_g_v      (p2_g_v_e12),
+      .sum_g_gain   (p2_g_gain_e12),
+      .sum_res_valid(p2_res_valid),
+      .sum_res_token(p2_res_token),
+      .sum_res_f    (p2_res_f),
+      .sum_res_q    (p2_res_q),
+      .sum_res_sum  (p2_res_sum),
+      .sum_res_count(p2_res_count)
   );
-
-  hvf_mask_mul #(
-      .A_W(HVF_GAIN_W),
-      .B_W(GRP_S1_W)
-  ) u_mul_s1 (
-      .clk(clk),
-      .a  (p2_g_gain_e12),
-      .b  (p2_g_s1_e12),
-      .p  (p2_gs1_e15)
-  );
-
-  hvf_mask_mul #(
-      .A_W(HVF_GAIN_W),
-      .B_W(GRP_V_W)
-  ) u_mul_v (
-      .clk(clk),
-      .a  (p2_g_gain_e12),
-      .b  (p2_g_v_e12),
-      .p  (p2_gv_e15)
-  );
-
-  hvf_mask_delay #(
-      .WIDTH (HVF_GAIN_W),
-      .STAGES(MUL_LAT),
-      .RESET (0)
-  ) u_gain_e15 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (p2_g_gain_e12),
-      .q    (p2_gain_e15)
-  );
-
-  hvf_mask_mul #(
-      .A_W(HVF_GAIN_W),
-      .B_W(GV_W)
-  ) u_mul_gv (
-      .clk(clk),
-      .a  (p2_gain_e15),
-      .b  (p2_gv_e15),
-      .p  (p2_ggv_e18)
-  );
-
-  wire [GSON_W-1:0] p2_gson_e18;
-  wire [ GS1_W-1:0] p2_gs1_e18;
-  wire              p2_g_valid_e18;
-  wire [GCTL_W-1:0] p2_g_ctl_e18;
-
-  hvf_mask_delay #(
-      .WIDTH (GSON_W + GS1_W),
-      .STAGES(MUL_LAT),
-      .RESET (0)
-  ) u_g_e18 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    ({p2_gson_e15, p2_gs1_e15}),
-      .q    ({p2_gson_e18, p2_gs1_e18})
-  );
-
-  hvf_mask_delay #(
-      .WIDTH (1),
-      .STAGES(2 * MUL_LAT),
-      .RESET (1)
-  ) u_g_valid_e18 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (p2_g_valid_e12),
-      .q    (p2_g_valid_e18)
-  );
-
-  hvf_mask_delay #(
-      .WIDTH (GCTL_W),
-      .STAGES(2 * MUL_LAT),
-      .RESET (0)
-  ) u_g_ctl_e18 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (p2_g_ctl_e12),
-      .q    (p2_g_ctl_e18)
-  );
-
-  // subband sums
-  wire [SB_SON_W-1:0] p2_sb_son_e20;
-  wire [ SB_S1_W-1:0] p2_sb_s1_e20;
-  wire [ HVF_Q_W-1:0] p2_sb_q_e20;
-  wire                p2_sb_valid_e20;
-  wire [  GCTL_W-1:0] p2_sb_ctl_e20;
-  wire                p2_sbfirst_e18 = p2_g_ctl_e18[GCTL_SBFIRST];
-  wire                p2_sblast_e18 = p2_g_ctl_e18[GCTL_SBLAST];
-
-  hvf_mask_acc #(
-      .WIDTH(SB_SON_W),
-      .LO_W (SB_SON_W / 2)
-  ) u_acc_son (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (p2_g_valid_e18),
-      .in_first (p2_sbfirst_e18),
-      .in_last  (p2_sblast_e18),
-      .in_data  ({{(SB_SON_W - GSON_W) {1'b0}}, p2_gson_e18}),
-      .out_valid(p2_sb_valid_e20),
-      .out_data (p2_sb_son_e20)
-  );
-
-  // the other two accumulators run in step with the first
-  /* verilator lint_off PINCONNECTEMPTY */
-  hvf_mask_acc #(
-      .WIDTH(SB_S1_W),
-      .LO_W (SB_S1_W / 2)
-  ) u_acc_s1 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (p2_g_valid_e18),
-      .in_first (p2_sbfirst_e18),
-      .in_last  (p2_sblast_e18),
-      .in_data  ({{(SB_S1_W - GS1_W) {1'b0}}, p2_gs1_e18}),
-      .out_valid(),
-      .out_data (p2_sb_s1_e20)
-  );
-
-  hvf_mask_acc #(
-      .WIDTH(HVF_Q_W),
-      .LO_W (HVF_Q_W / 2)
-  ) u_acc_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (p2_g_valid_e18),
-      .in_first (p2_sbfirst_e18),
-      .in_last  (p2_sblast_e18),
-      .in_data  ({{(HVF_Q_W - GGV_W) {1'b0}}, p2_ggv_e18}),
-      .out_valid(),
-      .out_data (p2_sb_q_e20)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  hvf_mask_delay #(
-      .WIDTH (GCTL_W),
-      .STAGES(2),
-      .RESET (0)
-  ) u_sb_ctl_e20 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (p2_g_ctl_e18),
-      .q    (p2_sb_ctl_e20)
-  );
-
-  // F = N * sum(g S_on) - W * sum(g S_1)
-  wire [NA_W-1:0] p2_na_e23;
-  wire [WB_W-1:0] p2_wb_e23;
-
-  hvf_mask_mul #(
-      .A_W(HVF_N_W),
-      .B_W(SB_SON_W)
-  ) u_mul_n (
-      .clk(clk),
-      .a  (p2_sb_ctl_e20[GCTL_N+:HVF_N_W]),
-      .b  (p2_sb_son_e20),
-      .p  (p2_na_e23)
-  );
-
-  hvf_mask_mul #(
-      .A_W(HVF_WIN_W),
-      .B_W(SB_S1_W)
-  ) u_mul_w (
-      .clk(clk),
-      .a  (p2_sb_ctl_e20[GCTL_W_LSB+:HVF_WIN_W]),
-      .b  (p2_sb_s1_e20),
-      .p  (p2_wb_e23)
-  );
-
-  wire               p2_valid_e23;
-  wire [HVF_Q_W-1:0] p2_q_e23;
-  wire [ GCTL_W-1:0] p2_ctl_e23;
-
-  hvf_mask_delay #(
-      .WIDTH (1),
-      .STAGES(MUL_LAT),
-      .RESET (1)
-  ) u_valid_e23 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (p2_sb_valid_e20),
-      .q    (p2_valid_e23)
-  );
-
-  hvf_mask_delay #(
-      .WIDTH (HVF_Q_W + GCTL_W),
-      .STAGES(MUL_LAT),
-      .RESET (0)
-  ) u_q_e23 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    ({p2_sb_q_e20, p2_sb_ctl_e20}),
-      .q    ({p2_q_e23, p2_ctl_e23})
-  );
-
-  wire [DIFF_W-1:0] p2_na_ext = {{(DIFF_W - NA_W) {1'b0}}, p2_na_e23};
-  wire [DIFF_W-1:0] p2_wb_ext = {{(DIFF_W - WB_W) {1'b0}}, p2_wb_e23};
-  wire [DIFF_LO_W:0] p2_diff_lo = {1'b0, p2_na_ext[DIFF_LO_W-1:0]} -
-      {1'b0, p2_wb_ext[DIFF_LO_W-1:0]};
-  reg [DIFF_LO_W-1:0] p2_diff_lo_e24;
-  reg p2_borrow_e24;
-  reg [DIFF_HI_W-1:0] p2_na_hi_e24;
-  reg [DIFF_HI_W-1:0] p2_wb_hi_e24;
-  reg p2_valid_e24;
-  reg [HVF_Q_W-1:0] p2_q_e24;
-  reg [GCTL_W-1:0] p2_ctl_e24;
-  reg p2_valid_e25;
-  reg [HVF_F_W-1:0] p2_f_e25;
-  reg [HVF_Q_W-1:0] p2_q_e25;
-  reg [GCTL_W-1:0] p2_ctl_e25;
-
-  // the difference fits F_W bits, the top bits are its sign extension
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DIFF_W-1:0] p2_diff_e24 = {
-    p2_na_hi_e24 - p2_wb_hi_e24 - {{(DIFF_HI_W - 1) {1'b0}}, p2_borrow_e24}, p2_diff_lo_e24
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p2_valid_e24 <= 1'b0;
-      p2_valid_e25 <= 1'b0;
-    end else begin
-      p2_valid_e24 <= p2_valid_e23;
-      p2_valid_e25 <= p2_valid_e24;
-    end
-  end
-
-  always @(posedge clk) begin
-    p2_diff_lo_e24 <= p2_diff_lo[DIFF_LO_W-1:0];
-    p2_borrow_e24  <= p2_diff_lo[DIFF_LO_W];
-    p2_na_hi_e24   <= p2_na_ext[DIFF_W-1:DIFF_LO_W];
-    p2_wb_hi_e24   <= p2_wb_ext[DIFF_W-1:DIFF_LO_W];
-    p2_q_e24       <= p2_q_e23;
-    p2_ctl_e24     <= p2_ctl_e23;
-    p2_f_e25       <= p2_diff_e24[HVF_F_W-1:0];
-    p2_q_e25       <= p2_q_e24;
-    p2_ctl_e25     <= p2_ctl_e24;
-  end
-
-  assign p2_res_valid = p2_valid_e25;
-  assign p2_res_token = p2_ctl_e25[GCTL_TOKEN];
-  assign p2_res_f     = p2_f_e25;
-  assign p2_res_q     = p2_q_e25;
-  assign p2_res_sum   = p2_ctl_e25[GCTL_SUM+:SUM_W];
-  assign p2_res_count = p2_ctl_e25[GCTL_COUNT+:CNT_W];
 
 endmodule
