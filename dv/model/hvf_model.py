@@ -1,0 +1,772 @@
+"""Transaction-level reference model of the Hoverfly-BSI block.
+
+The model follows the interface specification. It is driven in script
+order by hvf_session, which also tracks what the testbench cannot time
+exactly and turns it into sets of allowed outcomes.
+"""
+
+import copy
+import math
+
+import numpy as np
+
+SEQ_BITS = 32
+SEQ_MASK = (1 << SEQ_BITS) - 1
+
+BEAMS = 32
+QUEUE_ENTRIES = 64
+WINDOW_CODES = 16
+INVALID_RANGES = 32
+GAIN_GROUP = 64
+HIST_BINS = 64
+HIST_OFFSET = 12
+COUNTERS = 31
+
+# record types
+REC_RESULT = 1
+REC_DROP = 2
+REC_VECTOR = 3
+
+# drop reasons
+DROP_NONE = 0
+DROP_DISABLED = 1
+DROP_BAD_PARAM = 2
+DROP_BAD_DM = 3
+DROP_TOO_LONG = 4
+DROP_EXPIRED = 5
+DROP_FUTURE = 6
+DROP_GENERATION = 7
+DROP_QUEUE_FULL = 8
+DROP_EVICTED = 9
+DROP_TIMEOUT = 10
+
+REASON_NAMES = {
+    DROP_DISABLED: "DISABLED",
+    DROP_BAD_PARAM: "BAD_PARAM",
+    DROP_BAD_DM: "BAD_DM",
+    DROP_TOO_LONG: "TOO_LONG",
+    DROP_EXPIRED: "EXPIRED",
+    DROP_FUTURE: "FUTURE",
+    DROP_GENERATION: "GENERATION",
+    DROP_QUEUE_FULL: "QUEUE_FULL",
+    DROP_EVICTED: "EVICTED",
+    DROP_TIMEOUT: "TIMEOUT",
+}
+
+# flags
+FLAG_GAP = 1 << 0
+FLAG_RACE = 1 << 1
+FLAG_RDERR = 1 << 2
+FLAG_MASKED = 1 << 3
+FLAG_NEG = 1 << 4
+FLAG_TABLE = 1 << 5
+FLAG_SINGULAR = 1 << 6
+
+# counters
+CNT_ROW_OK = 0
+CNT_INVALID_RANGE = 1
+CNT_SHORT = 2
+CNT_LONG = 3
+CNT_NOBUF = 4
+CNT_PKT_SEQ = 5
+CNT_RESTART = 6
+CNT_WR_ERROR = 7
+CNT_DISCARD = 8
+CNT_CAND_IN = 9
+CNT_ADMIT = 10
+CNT_DISPATCH = 11
+CNT_RESULT = 12
+CNT_DROP = 13
+CNT_RD_ERROR = 14
+CNT_APB_REFUSED = 15
+CNT_SWITCH_REFUSED = 16
+CNT_SWITCH_DONE = 17
+CNT_RACE = 18
+CNT_GAP = 19
+CNT_GEN_BUMP = 20
+CNT_DROP_REASON0 = 20
+
+# registers
+REG_ID = 0x000
+REG_BUILD = 0x004
+REG_BUILD2 = 0x008
+REG_CTRL = 0x010
+REG_STATUS = 0x014
+REG_SWITCH = 0x018
+REG_BANK_REFS = 0x01C
+REG_RING_BASE_LO = 0x020
+REG_RING_BASE_HI = 0x024
+REG_BEAM_STRIDE_LO = 0x028
+REG_BEAM_STRIDE_HI = 0x02C
+REG_RING_DEPTH = 0x030
+REG_MARGIN = 0x034
+REG_AGE_TICK = 0x038
+REG_TIMEOUT = 0x03C
+REG_IRQ_STATUS = 0x040
+REG_IRQ_ENABLE = 0x044
+REG_IRQ_COUNT = 0x048
+REG_IRQ_TIME = 0x04C
+REG_COUNTER_CLEAR = 0x080
+REG_COUNTER0 = 0x100
+
+ID_VALUE = 0x48564601
+
+CTRL_ENABLE = 1 << 0
+CTRL_INGEST_EN = 1 << 1
+CTRL_VECTOR_EN = 1 << 2
+
+IRQ_RECORDS = 1 << 0
+IRQ_ERROR = 1 << 1
+IRQ_SWITCH_DONE = 1 << 2
+
+BANK_BASE = (0x20000, 0x30000)
+TBL_DELAY = 0x0000
+TBL_LOGFREQ = 0x8000
+TBL_GAIN = 0xC000
+TBL_MASK = 0xE000
+TBL_CHANNELS = 0xF000
+TBL_SUBBANDS = 0xF004
+TBL_SB_CHANNELS = 0xF008
+TBL_C_MAX = 0xF00C
+TBL_FIT_MODE = 0xF010
+TBL_MASK_MULT = 0xF014
+TBL_DET_THRESH = 0xF018
+TBL_WINDOW = 0xF080
+
+CONST_FRAC = 20
+LOGFREQ_FRAC = 14
+RES_FRAC = 16
+CHI_FRAC = 8
+BEAT_BYTES = 32
+BURST_BYTES = 256
+
+
+def seq_diff(a, b):
+    """a - b modulo 2^32 read as a signed number."""
+    d = (a - b) & SEQ_MASK
+    return d - (1 << SEQ_BITS) if d >> (SEQ_BITS - 1) else d
+
+
+def older(a, b):
+    return seq_diff(a, b) < 0
+
+
+def seq_add(a, n):
+    return (a + n) & SEQ_MASK
+
+
+def to_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Build:
+    """Build maximums of one shipped build."""
+
+    SHIPPED = {
+        "hvf": (4096, 16, 1024),
+        "hvf_narrow": (1024, 32, 32),
+        "hvf_wide": (8192, 8, 1024),
+    }
+
+    def __init__(self, name="hvf", addr_width=40):
+        self.name = name
+        self.channels, self.subbands, self.max_window = self.SHIPPED[name]
+        self.addr_width = addr_width
+        self.gain_groups = self.channels // GAIN_GROUP
+
+
+class Window:
+    def __init__(self, on=0, pre=0, post=0, guard=0):
+        self.on = on
+        self.pre = pre
+        self.post = post
+        self.guard = guard
+
+    def valid(self, build):
+        return (1 <= self.on <= build.max_window and self.pre <= build.max_window
+                and self.post <= build.max_window and self.pre + self.post >= 2
+                and self.guard <= 1023)
+
+    @property
+    def n_off(self):
+        return self.pre + self.post
+
+
+class Bank:
+    """Tables and parameters of one bank."""
+
+    def __init__(self, build):
+        self.build = build
+        channels = build.channels
+        self.delay = np.zeros(channels, dtype=np.int64)
+        self.logfreq = np.zeros(channels, dtype=np.int64)
+        self.gain = np.zeros(BEAMS * build.gain_groups, dtype=np.int64)
+        self.mask = np.zeros(channels, dtype=bool)
+        self.channels = 0
+        self.subbands = 0
+        self.sb_channels = 0
+        self.c_max = 0
+        self.fit_mode = 0
+        self.mask_mult = 0
+        self.det_thresh = 0
+        self.window = [Window() for _ in range(WINDOW_CODES)]
+        self.written = False
+        self.epoch = 0
+        self.refs = 0
+
+    def consistent(self):
+        b = self.build
+        return (self.subbands * self.sb_channels == self.channels
+                and self.channels <= b.channels
+                and 4 <= self.subbands <= b.subbands
+                and self.sb_channels % 32 == 0
+                and 32 <= self.sb_channels <= 1024)
+
+    def layout(self):
+        return (self.channels, self.subbands, self.sb_channels)
+
+    def tables(self):
+        """A frozen copy for the jobs that reference this bank."""
+        snap = copy.copy(self)
+        snap.delay = self.delay.copy()
+        snap.logfreq = self.logfreq.copy()
+        snap.gain = self.gain.copy()
+        snap.mask = self.mask.copy()
+        snap.window = [copy.copy(w) for w in self.window]
+        return snap
+
+    # table window, offsets within the bank
+    def decode(self, offset):
+        """Return (kind, index) of a bank offset, or None if undefined."""
+        if offset & 3:
+            return None
+        b = self.build
+        if TBL_DELAY <= offset < TBL_DELAY + 4 * b.channels:
+            return ("delay", (offset - TBL_DELAY) >> 2)
+        if TBL_LOGFREQ <= offset < TBL_LOGFREQ + 2 * b.channels:
+            return ("logfreq", (offset - TBL_LOGFREQ) >> 2)
+        if TBL_GAIN <= offset < TBL_GAIN + 2 * BEAMS * b.gain_groups:
+            return ("gain", (offset - TBL_GAIN) >> 2)
+        if TBL_MASK <= offset < TBL_MASK + b.channels // 8:
+            return ("mask", (offset - TBL_MASK) >> 2)
+        params = {
+            TBL_CHANNELS: "channels",
+            TBL_SUBBANDS: "subbands",
+            TBL_SB_CHANNELS: "sb_channels",
+            TBL_C_MAX: "c_max",
+            TBL_FIT_MODE: "fit_mode",
+            TBL_MASK_MULT: "mask_mult",
+            TBL_DET_THRESH: "det_thresh",
+        }
+        if offset in params:
+            return ("param", params[offset])
+        if TBL_WINDOW <= offset < TBL_WINDOW + 8 * WINDOW_CODES:
+            return ("window", (offset - TBL_WINDOW) >> 2)
+        return None
+
+    PARAM_BITS = {
+        "channels": 16,
+        "subbands": 8,
+        "sb_channels": 16,
+        "c_max": 24,
+        "fit_mode": 1,
+        "mask_mult": 16,
+        "det_thresh": 32,
+    }
+
+    def write(self, kind, index, data):
+        if kind == "delay":
+            self.delay[index] = data & 0xFFFFFF
+        elif kind == "logfreq":
+            self.logfreq[2 * index] = to_signed(data, 16)
+            self.logfreq[2 * index + 1] = to_signed(data >> 16, 16)
+        elif kind == "gain":
+            self.gain[2 * index] = data & 0xFFFF
+            self.gain[2 * index + 1] = (data >> 16) & 0xFFFF
+        elif kind == "mask":
+            for n in range(32):
+                self.mask[32 * index + n] = bool((data >> n) & 1)
+        elif kind == "param":
+            setattr(self, index, data & ((1 << self.PARAM_BITS[index]) - 1))
+        elif kind == "window":
+            entry = self.window[index >> 1]
+            if index & 1:
+                entry.post = data & 0xFFFF
+                entry.guard = (data >> 16) & 0xFFFF
+            else:
+                entry.on = data & 0xFFFF
+                entry.pre = (data >> 16) & 0xFFFF
+
+    def read(self, kind, index):
+        if kind == "delay":
+            return int(self.delay[index])
+        if kind == "logfreq":
+            return (int(self.logfreq[2 * index]) & 0xFFFF) | (
+                (int(self.logfreq[2 * index + 1]) & 0xFFFF) << 16)
+        if kind == "gain":
+            return int(self.gain[2 * index]) | (int(self.gain[2 * index + 1]) << 16)
+        if kind == "mask":
+            value = 0
+            for n in range(32):
+                value |= int(self.mask[32 * index + n]) << n
+            return value
+        if kind == "param":
+            return getattr(self, index)
+        if kind == "window":
+            entry = self.window[index >> 1]
+            if index & 1:
+                return entry.post | (entry.guard << 16)
+            return entry.on | (entry.pre << 16)
+        raise ValueError(kind)
+
+
+class Layout:
+    """Ring layout latched at a generation bump."""
+
+    def __init__(self, base, stride, depth, channels, subbands, sb_channels):
+        self.base = base
+        self.stride = stride
+        self.depth = depth
+        self.channels = channels
+        self.subbands = subbands
+        self.sb_channels = sb_channels
+
+    def address(self, beam, subband, slot, offset=0):
+        return (self.base + beam * self.stride + subband * self.depth * self.sb_channels
+                + slot * self.sb_channels + offset)
+
+    def key(self):
+        return (self.channels, self.subbands, self.sb_channels)
+
+
+class BeamRing:
+    """Pointers of one beam."""
+
+    def __init__(self):
+        self.started = False
+        self.expected = 0
+        self.issued = 0
+        self.committed = 0
+        self.oldest = 0
+        self.gen_start = 0
+        self.gen = 0
+        self.restart_point = None
+
+    def start(self, seq):
+        self.started = True
+        self.expected = seq
+        self.issued = seq
+        self.committed = seq
+        self.oldest = seq
+        self.gen_start = seq
+
+    def raise_oldest(self, seq):
+        if older(self.oldest, seq):
+            self.oldest = seq
+
+
+class RingState:
+    """Ring pointers of all beams and the invalid-range table."""
+
+    def __init__(self):
+        self.beams = [BeamRing() for _ in range(BEAMS)]
+        self.ranges = []  # (beam, first, last) in the order they were added
+
+    def copy(self):
+        snap = RingState()
+        snap.beams = [copy.copy(b) for b in self.beams]
+        snap.ranges = list(self.ranges)
+        return snap
+
+    def in_range(self, beam, row):
+        for rb, first, last in self.ranges:
+            if rb == beam and not older(row, first) and not older(last, row):
+                return True
+        return False
+
+    def readable(self, beam, row):
+        ring = self.beams[beam]
+        return (not older(row, ring.oldest) and older(row, ring.committed)
+                and not self.in_range(beam, row))
+
+    def drop_dead_ranges(self):
+        self.ranges = [(b, f, l) for (b, f, l) in self.ranges
+                       if not older(l, self.beams[b].oldest)]
+
+    def add_range(self, beam, first, last):
+        self.drop_dead_ranges()
+        if len(self.ranges) >= INVALID_RANGES:
+            rb, _, rlast = self.ranges.pop(0)
+            self.beams[rb].raise_oldest(seq_add(rlast, 1))
+            self.drop_dead_ranges()
+        self.ranges.append((beam, first, last))
+
+    def retire_beam_ranges(self, beam):
+        self.ranges = [r for r in self.ranges if r[0] != beam]
+
+
+class Candidate:
+    def __init__(self, seq, dm, wcode, beam, snr, tag):
+        self.seq = seq & SEQ_MASK
+        self.dm = dm & 0xFFFF
+        self.wcode = wcode & 0xF
+        self.beam = beam & 0x3F
+        self.snr = snr & 0xFFFF
+        self.tag = tag & 0xFFFF
+
+    def tdata(self):
+        return (self.seq | (self.dm << 32) | (self.wcode << 48) | (self.beam << 52)
+                | (self.snr << 64) | (self.tag << 80))
+
+
+def largest_delay(dm, c_max):
+    return (dm * c_max + (1 << (CONST_FRAC - 1))) >> CONST_FRAC
+
+
+def row_range(cand, window, c_max):
+    """First and last row of a candidate, and D."""
+    big_d = largest_delay(cand.dm, c_max)
+    first = seq_add(cand.seq, -(window.pre + window.guard))
+    last = seq_add(cand.seq, big_d + window.on + window.guard + window.post - 1)
+    return first, last, big_d
+
+
+def admission(cand, enabled, bank, build, depth, margin, ring):
+    """Intake checks 1 to 7, in the order of the specification.
+
+    Returns (reason, first, last, D); reason 0 means the candidate passes
+    and only the queue check remains.
+    """
+    if not enabled or bank is None:
+        return DROP_DISABLED, 0, 0, 0
+    window = bank.window[cand.wcode]
+    if cand.beam >= BEAMS or not window.valid(build):
+        return DROP_BAD_PARAM, 0, 0, 0
+    first, last, big_d = row_range(cand, window, bank.c_max)
+    if big_d >= depth or big_d >= 65536:
+        return DROP_BAD_DM, first, last, big_d
+    length = big_d + window.on + window.post + window.pre + 2 * window.guard
+    if length > depth - margin:
+        return DROP_TOO_LONG, first, last, big_d
+    beam = ring.beams[cand.beam]
+    if not beam.started or older(first, beam.gen_start):
+        return DROP_GENERATION, first, last, big_d
+    if older(first, seq_add(beam.oldest, margin)):
+        return DROP_EXPIRED, first, last, big_d
+    if seq_diff(last, beam.committed) >= depth:
+        return DROP_FUTURE, first, last, big_d
+    return DROP_NONE, first, last, big_d
+
+
+def dispatch_check(job, ring, margin):
+    """Checks repeated in the queue and at dispatch; 0 when the job may go."""
+    beam = ring.beams[job.cand.beam]
+    if beam.gen != job.gen or older(job.first, beam.gen_start):
+        return DROP_GENERATION
+    if older(job.first, seq_add(beam.oldest, margin)):
+        return DROP_EXPIRED
+    return DROP_NONE
+
+
+def job_ready(job, ring):
+    return older(job.last, ring.beams[job.cand.beam].committed)
+
+
+# job processing
+
+def channel_delays(bank, dm, big_d):
+    raw = (dm * bank.delay[:bank.channels] + (1 << (CONST_FRAC - 1))) >> CONST_FRAC
+    return np.minimum(raw, big_d), raw > big_d
+
+
+def subband_spans(bank, cand, window, delays):
+    """Per subband: (first row, last row) as signed offsets from the sequence."""
+    spans = []
+    width = bank.sb_channels
+    for j in range(bank.subbands):
+        d = delays[j * width:(j + 1) * width]
+        dmin = int(d.min())
+        dmax = int(d.max())
+        spans.append((dmin - window.pre - window.guard,
+                      dmax + window.on + window.guard + window.post - 1))
+    return spans
+
+
+def median_value(v_values):
+    """Median estimate M of the histogram rule; v_values are Python ints."""
+    counts = [0] * HIST_BINS
+    for v in v_values:
+        counts[histogram_bin(v)] += 1
+    need = (len(v_values) + 1) // 2
+    total = 0
+    for m in range(HIST_BINS):
+        total += counts[m]
+        if total >= need:
+            b = m + HIST_OFFSET
+            return (2 + b % 2) << (b // 2 - 1)
+    return 0
+
+
+def histogram_bin(v):
+    if v <= 0:
+        return 0
+    e = v.bit_length() - 1
+    h = (v >> (e - 1)) & 1 if e >= 1 else 0
+    return min(HIST_BINS - 1, max(0, 2 * e + h - HIST_OFFSET))
+
+
+class SubbandResult:
+    """Exact outputs of one subband and what the checker may accept."""
+
+    def __init__(self):
+        self.f = 0
+        self.q = 0
+        self.n = 0
+        self.x = 0
+        self.flags = 0
+        # flags the block may add or leave out, because timing decides them
+        self.free_flags = 0
+        # when set, F, Q, n and x are not predicted (the data are not trusted)
+        self.values_free = False
+
+    def to_json(self):
+        return {
+            "f": str(self.f),
+            "q": str(self.q),
+            "n": self.n,
+            "x": self.x,
+            "flags": self.flags,
+            "free_flags": self.free_flags,
+            "values_free": self.values_free,
+        }
+
+
+def integrate_subband(bank, beam, cand, window, delays, sb, rows):
+    """Exact F, Q, n, x and MASKED of one subband from the ring rows.
+
+    rows(r) returns the samples of absolute row r as a uint8 array.
+    """
+    width = bank.sb_channels
+    ch0 = sb * width
+    chans = np.arange(ch0, ch0 + width)
+    d = delays[ch0:ch0 + width].astype(np.int64)
+    big_n = window.n_off
+    on = window.on
+    res = SubbandResult()
+
+    span_first = int(d.min()) - window.pre - window.guard
+    span_last = int(d.max()) + on + window.guard + window.post - 1
+    block = np.stack([rows(seq_add(cand.seq, off)) for off in range(span_first, span_last + 1)])
+    block = block[:, ch0:ch0 + width].astype(np.int64)
+
+    def gather(offsets):
+        # offsets are p values, rows are s + d_k + p
+        idx = d[None, :] + np.asarray(offsets, dtype=np.int64)[:, None] - span_first
+        return block[idx, np.arange(width)[None, :]]
+
+    s_on = gather(range(0, on)).sum(axis=0)
+    off_p = list(range(-(window.guard + window.pre), -window.guard)) + list(
+        range(on + window.guard, on + window.guard + window.post))
+    off = gather(off_p)
+    s_1 = off.sum(axis=0)
+    s_2 = (off * off).sum(axis=0)
+
+    v = [int(big_n) * int(a) - int(b) * int(b) for a, b in zip(s_2, s_1)]
+    x = [int(big_n) * int(a) - int(on) * int(b) for a, b in zip(s_on, s_1)]
+
+    static = bank.mask[chans]
+    keep = [k for k in range(width) if not static[k]]
+    if keep:
+        med = median_value([v[k] for k in keep])
+        keep = [k for k in keep if 256 * v[k] <= bank.mask_mult * med]
+    res.n = len(keep)
+    if res.n == 0:
+        res.flags |= FLAG_MASKED
+        res.x = 0
+        return res
+
+    group = (ch0 + np.arange(width)) // GAIN_GROUP
+    gains = bank.gain[beam * bank.build.gain_groups + group]
+    res.f = sum(int(gains[k]) * x[k] for k in keep)
+    res.q = sum(int(gains[k]) ** 2 * v[k] for k in keep)
+    lsum = sum(int(bank.logfreq[ch0 + k]) for k in keep)
+    res.x = (2 * lsum + res.n) // (2 * res.n)
+    if res.f <= 0 or res.q == 0:
+        res.flags |= FLAG_NEG
+    return res
+
+
+# fit
+
+def log_domain(sb, window):
+    """y and w of a subband from its exact F, Q, N, W and n, in float64."""
+    big_n = window.n_off
+    w_on = window.on
+    y = math.log2(sb.f) - math.log2(big_n) - math.log2(sb.n)
+    var_factor = w_on * (big_n + w_on) / (big_n - 1)
+    w = (sb.f * math.log(2)) ** 2 / (var_factor * sb.q) if sb.q else 0.0
+    # large integers lose nothing worth mentioning through float here
+    return y, w
+
+
+class FitResult:
+    def __init__(self):
+        self.singular = False
+        self.count = 0
+        self.index = 0.0
+        self.error = 0.0
+        self.curvature = 0.0
+        self.amplitude = 0.0
+        self.chi2 = 0.0
+        self.det = 0.0
+        # the determinant lies so close to the threshold that either verdict is accepted
+        self.singular_free = False
+
+    def to_json(self):
+        return dict(self.__dict__)
+
+
+def normalized_determinant(x, w, mode):
+    sw = w.sum()
+    mean = (w * x).sum() / sw
+    dx = x - mean
+    m2 = (w * dx ** 2).sum() / sw
+    if mode == 0:
+        return m2
+    m3 = (w * dx ** 3).sum() / sw
+    m4 = (w * dx ** 4).sum() / sw
+    return m2 * m4 - m3 * m3 - m2 ** 3
+
+
+def wls_fit(x, y, w, mode, det_thresh):
+    """NumPy float64 weighted least-squares fit with the SINGULAR rule."""
+    res = FitResult()
+    x = np.asarray(x, dtype=np.float64)
+    y = np.asarray(y, dtype=np.float64)
+    w = np.asarray(w, dtype=np.float64)
+    res.count = len(x)
+    need = 3 if mode else 2
+    if res.count < need:
+        res.singular = True
+        return res
+    res.det = float(normalized_determinant(x, w, mode))
+    threshold = det_thresh / 2.0 ** 32
+    if abs(res.det - threshold) <= 1e-3 * max(threshold, 1e-300):
+        res.singular_free = True
+    if res.det < threshold:
+        res.singular = True
+        if not res.singular_free:
+            return res
+    # centred design, moved back to x = 0 afterwards
+    mean = (w * x).sum() / w.sum()
+    dx = x - mean
+    cols = [np.ones_like(dx), dx] + ([dx * dx] if mode else [])
+    design = np.stack(cols, axis=1)
+    normal = design.T @ (w[:, None] * design)
+    rhs = design.T @ (w * y)
+    cov_c = np.linalg.inv(normal)
+    beta_c = cov_c @ rhs
+    # y = a' + b' dx + c' dx^2 with dx = x - mean
+    if mode:
+        jac = np.array([[1.0, -mean, mean * mean], [0.0, 1.0, -2.0 * mean], [0.0, 0.0, 1.0]])
+    else:
+        jac = np.array([[1.0, -mean], [0.0, 1.0]])
+    beta = jac @ beta_c
+    cov = jac @ cov_c @ jac.T
+    resid = y - design @ beta_c
+    res.amplitude = float(beta[0])
+    res.index = float(beta[1])
+    res.curvature = float(beta[2]) if mode else 0.0
+    res.error = float(math.sqrt(max(cov[1, 1], 0.0)))
+    res.chi2 = float((w * resid * resid).sum())
+    return res
+
+
+def fit_subbands(subbands, window, mode, det_thresh):
+    """Fit the subbands that carry no flag."""
+    x, y, w = [], [], []
+    for sb in subbands:
+        if sb.flags:
+            continue
+        yy, ww = log_domain(sb, window)
+        x.append(sb.x / 2.0 ** LOGFREQ_FRAC)
+        y.append(yy)
+        w.append(ww)
+    return wls_fit(x, y, w, mode, det_thresh)
+
+
+def fixed_signed(value, frac, bits=32):
+    raw = int(round(value * (1 << frac)))
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, raw))
+
+
+def fixed_unsigned(value, frac, bits=32):
+    raw = int(round(value * (1 << frac)))
+    return max(0, min((1 << bits) - 1, raw))
+
+
+# records
+
+def record_word0(kind, epoch, wcode, tag, seq):
+    return (kind << 60) | ((epoch & 0xFF) << 52) | ((wcode & 0xF) << 48) | (
+        (tag & 0xFFFF) << 32) | (seq & SEQ_MASK)
+
+
+def record_word1(dm, beam, reason, flags, count, snr):
+    return ((dm & 0xFFFF) << 48) | ((beam & 0x3F) << 42) | ((reason & 0xF) << 38) | (
+        (flags & 0xFF) << 30) | ((count & 0x7F) << 23) | (snr & 0xFFFF)
+
+
+def unpack_word1(word):
+    return {
+        "dm": (word >> 48) & 0xFFFF,
+        "beam": (word >> 42) & 0x3F,
+        "reason": (word >> 38) & 0xF,
+        "flags": (word >> 30) & 0xFF,
+        "count": (word >> 23) & 0x7F,
+        "reserved": (word >> 16) & 0x7F,
+        "snr": word & 0xFFFF,
+    }
+
+
+def unpack_word0(word):
+    return {
+        "type": (word >> 60) & 0xF,
+        "epoch": (word >> 52) & 0xFF,
+        "wcode": (word >> 48) & 0xF,
+        "tag": (word >> 32) & 0xFFFF,
+        "seq": word & SEQ_MASK,
+    }
+
+
+def unpack_result(words):
+    w2, w3, w4 = words[2], words[3], words[4]
+    return {
+        "index": to_signed(w2 >> 32, 32) / 2.0 ** RES_FRAC,
+        "error": (w2 & SEQ_MASK) / 2.0 ** RES_FRAC,
+        "curvature": to_signed(w3 >> 32, 32) / 2.0 ** RES_FRAC,
+        "amplitude": to_signed(w3 & SEQ_MASK, 32) / 2.0 ** RES_FRAC,
+        "chi2": ((w4 >> 32) & SEQ_MASK) / 2.0 ** CHI_FRAC,
+        "chi2_raw": (w4 >> 32) & SEQ_MASK,
+        "reserved": w4 & SEQ_MASK,
+        "raw": (w2 >> 32, w2 & SEQ_MASK, w3 >> 32, w3 & SEQ_MASK),
+    }
+
+
+def unpack_vector_subband(words):
+    w0, w1, w2 = words
+    return {
+        "f": to_signed(w0, 64),
+        "q": w1 | (((w2 >> 48) & 0xFFFF) << 64),
+        "flags": (w2 >> 40) & 0xFF,
+        "n": (w2 >> 16) & 0x7FF,
+        "x": to_signed(w2 & 0xFFFF, 16),
+        "reserved": (w2 >> 27) & 0x1FFF,
+    }
+
+
+def delay_constant(freq, top, dm_unit, row_seconds):
+    """Cold-plasma delay per DM code in rows, relative to the band top."""
+    k_dm = 4.148808e-3  # seconds GHz^2 per pc cm^-3
+    return k_dm * dm_unit * (freq ** -2 - top ** -2) / row_seconds

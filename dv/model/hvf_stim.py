@@ -1,0 +1,178 @@
+"""Seeded stimulus: bank tables, dynamic spectra with dispersed bursts,
+and spectrum packets."""
+
+import math
+
+import numpy as np
+
+import hvf_model as m
+
+ROW_SECONDS = 131.072e-6
+BAND_LOW = 1.2
+BAND_HIGH = 1.5
+
+
+class Tables:
+    """Contents of one bank, as the host would load them."""
+
+    def __init__(self, build, subbands, sb_channels, seed=1, f_ref=None, dm_unit=1.0,
+                 gain=256, gain_spread=0, mask_mult=4 * 256, det_thresh=1, fit_mode=0,
+                 c_max_scale=1.0):
+        rng = np.random.default_rng(seed)
+        self.build = build
+        self.subbands = subbands
+        self.sb_channels = sb_channels
+        self.channels = subbands * sb_channels
+        channels = self.channels
+        # channel 0 at the top of the band
+        step = (BAND_HIGH - BAND_LOW) / channels
+        self.freq = BAND_HIGH - (np.arange(channels) + 0.5) * step
+        self.f_ref = f_ref if f_ref is not None else 0.5 * (BAND_LOW + BAND_HIGH)
+        rows_per_dm = m.delay_constant(self.freq, BAND_HIGH, dm_unit, ROW_SECONDS)
+        self.delay = np.round(rows_per_dm * (1 << m.CONST_FRAC)).astype(np.int64)
+        if self.delay.max() >= 1 << 24:
+            raise ValueError("delay constants do not fit 24 bits; lower dm_unit")
+        self.c_max = min((1 << 24) - 1, int(round(int(self.delay.max()) * c_max_scale)))
+        self.logfreq = np.round(np.log2(self.freq / self.f_ref) * (1 << m.LOGFREQ_FRAC)).astype(np.int64)
+        groups = build.gain_groups
+        base = np.full(m.BEAMS * groups, gain, dtype=np.int64)
+        if gain_spread:
+            base += rng.integers(-gain_spread, gain_spread + 1, size=base.shape)
+        self.gain = np.clip(base, 0, 0xFFFF)
+        self.mask = np.zeros(channels, dtype=bool)
+        self.mask_mult = mask_mult
+        self.det_thresh = det_thresh
+        self.fit_mode = fit_mode
+        self.windows = [(0, 0, 0, 0)] * m.WINDOW_CODES
+
+    def set_window(self, code, on, pre, post, guard):
+        self.windows[code] = (on, pre, post, guard)
+
+    def apb_writes(self, bank_index):
+        """(address, data) pairs that load this bank."""
+        base = m.BANK_BASE[bank_index]
+        out = []
+        for k in range(self.channels):
+            out.append((base + m.TBL_DELAY + 4 * k, int(self.delay[k])))
+        for i in range(self.channels // 2):
+            lo = int(self.logfreq[2 * i]) & 0xFFFF
+            hi = int(self.logfreq[2 * i + 1]) & 0xFFFF
+            out.append((base + m.TBL_LOGFREQ + 4 * i, lo | (hi << 16)))
+        groups = self.build.gain_groups
+        used = (self.channels + m.GAIN_GROUP - 1) // m.GAIN_GROUP
+        for beam in range(m.BEAMS):
+            for g in range(0, used, 2):
+                e = beam * groups + g
+                lo = int(self.gain[e])
+                hi = int(self.gain[e + 1]) if g + 1 < groups else 0
+                out.append((base + m.TBL_GAIN + 2 * e, lo | (hi << 16)))
+        for i in range(self.channels // 32):
+            word = 0
+            for n in range(32):
+                word |= int(self.mask[32 * i + n]) << n
+            out.append((base + m.TBL_MASK + 4 * i, word))
+        out.append((base + m.TBL_CHANNELS, self.channels))
+        out.append((base + m.TBL_SUBBANDS, self.subbands))
+        out.append((base + m.TBL_SB_CHANNELS, self.sb_channels))
+        out.append((base + m.TBL_C_MAX, self.c_max))
+        out.append((base + m.TBL_FIT_MODE, self.fit_mode))
+        out.append((base + m.TBL_MASK_MULT, self.mask_mult))
+        out.append((base + m.TBL_DET_THRESH, self.det_thresh))
+        for code, (on, pre, post, guard) in enumerate(self.windows):
+            out.append((base + m.TBL_WINDOW + 8 * code, on | (pre << 16)))
+            out.append((base + m.TBL_WINDOW + 8 * code + 4, post | (guard << 16)))
+        return out
+
+    def delays(self, dm):
+        big_d = m.largest_delay(dm, self.c_max)
+        raw = (dm * self.delay + (1 << (m.CONST_FRAC - 1))) >> m.CONST_FRAC
+        return np.minimum(raw, big_d), big_d
+
+
+class Burst:
+    def __init__(self, beam, seq, dm, window_code, amplitude, delays, on):
+        self.beam = beam
+        self.seq = seq
+        self.dm = dm
+        self.window_code = window_code
+        self.amplitude = amplitude  # per channel, in sample units per row
+        self.delays = delays
+        self.on = on
+
+
+class Sky:
+    """Noise and bursts of every beam, one row at a time."""
+
+    def __init__(self, channels, seed, mean=64.0, sigma=4.0):
+        self.channels = channels
+        self.rng = np.random.default_rng(seed)
+        self.mean = np.full((m.BEAMS, channels), mean) + self.rng.uniform(-8, 8, (m.BEAMS, channels))
+        self.sigma = np.full((m.BEAMS, channels), sigma) * self.rng.uniform(0.8, 1.25, (m.BEAMS, channels))
+        self.bursts = []
+
+    def noisy(self, beam, channels, factor=8.0):
+        self.sigma[beam, channels] *= factor
+
+    def add_burst(self, burst):
+        self.bursts.append(burst)
+
+    def row(self, beam, seq):
+        values = self.mean[beam] + self.sigma[beam] * self.rng.standard_normal(self.channels)
+        for b in self.bursts:
+            if b.beam != beam:
+                continue
+            p = m.seq_diff(seq, b.seq) - b.delays
+            on = (p >= 0) & (p < b.on)
+            values = values + np.where(on, b.amplitude, 0.0)
+        return np.clip(np.round(values), 0, 255).astype(np.uint8)
+
+
+def power_law(tables, level, index, curvature=0.0):
+    """Per-channel burst amplitude 2^(level + index x + curvature x^2)."""
+    x = np.log2(tables.freq / tables.f_ref)
+    return 2.0 ** (level + index * x + curvature * x * x)
+
+
+def snr_level(tables, window, sigma, index, curvature, snr, subband_channels):
+    """Level giving at least the wanted S/N in the weakest subband."""
+    x = np.log2(tables.freq / tables.f_ref)
+    shape = 2.0 ** (index * x + curvature * x * x)
+    per_sb = shape.reshape(-1, subband_channels).sum(axis=1)
+    on, pre, post, _ = window
+    big_n = pre + post
+    noise = sigma * math.sqrt(on * subband_channels * (1 + on / big_n))
+    need = snr * noise / (on * per_sb.min())
+    return math.log2(need)
+
+
+class Packet:
+    def __init__(self, beam, seq, samples, kind="good", ptype=0xA, idle=0, write_error=False,
+                 extra=0, cut=0, header_last_at=1):
+        self.beam = beam
+        self.seq = seq & m.SEQ_MASK
+        self.samples = samples
+        self.kind = kind
+        self.ptype = ptype
+        self.idle = idle
+        self.write_error = write_error
+        self.extra = extra
+        self.cut = cut
+        self.header_last_at = header_last_at
+
+    def beats(self):
+        """(tdata, tlast) of every beat."""
+        header = [((self.ptype & 0xF) << 28) | (self.beam & 0x3F), self.seq]
+        if self.kind == "header_last":
+            out = [(header[0], self.header_last_at == 0)]
+            if self.header_last_at == 1:
+                out.append((header[1], True))
+            return out
+        words = np.frombuffer(self.samples.tobytes(), dtype="<u4").tolist()
+        if self.kind == "short":
+            words = words[:len(words) - self.cut]
+        elif self.kind == "long":
+            words = words + [0x5A5A5A5A] * self.extra
+        out = [(header[0], False), (header[1], False)]
+        out += [(w, False) for w in words]
+        out[-1] = (out[-1][0], True)
+        return out
