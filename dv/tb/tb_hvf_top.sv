@@ -1,0 +1,466 @@
+module tb_hvf_top;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hvf_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int CLOCK_HALF_PS = 1176;
+  localparam int APB_SWITCH_ADDR = 18'h00018;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #(CLOCK_HALF_PS * 1ps) clk = ~clk;
+
+  // the block leaves reset on the second rising edge after rst_n rises
+  logic [1:0] blk_sync;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) blk_sync <= 2'b00;
+    else blk_sync <= {blk_sync[0], 1'b1};
+  end
+  wire                   leaving_reset = blk_sync[0];
+  wire                   blk_running = blk_sync[1];
+
+  int                    era = 0;
+
+  // ports
+  logic                  s_axis_spec_tvalid;
+  wire                   s_axis_spec_tready;
+  logic [          31:0] s_axis_spec_tdata;
+  logic                  s_axis_spec_tlast;
+  logic                  s_axis_cand_tvalid;
+  wire                   s_axis_cand_tready;
+  logic [         127:0] s_axis_cand_tdata;
+  wire  [           1:0] m_axi_awid;
+  wire  [HVF_AXI_AW-1:0] m_axi_awaddr;
+  wire  [           7:0] m_axi_awlen;
+  wire  [           2:0] m_axi_awsize;
+  wire  [           1:0] m_axi_awburst;
+  wire                   m_axi_awlock;
+  wire  [           3:0] m_axi_awcache;
+  wire  [           2:0] m_axi_awprot;
+  wire  [           3:0] m_axi_awqos;
+  wire                   m_axi_awvalid;
+  logic                  m_axi_awready;
+  wire  [         255:0] m_axi_wdata;
+  wire  [          31:0] m_axi_wstrb;
+  wire                   m_axi_wlast;
+  wire                   m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [           1:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
+  logic                  m_axi_bvalid;
+  wire                   m_axi_bready;
+  wire  [           1:0] m_axi_arid;
+  wire  [HVF_AXI_AW-1:0] m_axi_araddr;
+  wire  [           7:0] m_axi_arlen;
+  wire  [           2:0] m_axi_arsize;
+  wire  [           1:0] m_axi_arburst;
+  wire                   m_axi_arlock;
+  wire  [           3:0] m_axi_arcache;
+  wire  [           2:0] m_axi_arprot;
+  wire  [           3:0] m_axi_arqos;
+  wire                   m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [           1:0] m_axi_rid;
+  logic [         255:0] m_axi_rdata;
+  logic [           1:0] m_axi_rresp;
+  logic                  m_axi_rlast;
+  logic                  m_axi_rvalid;
+  wire                   m_axi_rready;
+  wire                   m_axis_rec_tvalid;
+  logic                  m_axis_rec_tready;
+  wire  [          63:0] m_axis_rec_tdata;
+  wire                   m_axis_rec_tlast;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [          17:0] paddr;
+  logic [          31:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  wire  [          31:0] prdata;
+  wire                   pready;
+  wire                   pslverr;
+  wire                   irq;
+
+  hvf_top dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_spec_tvalid(s_axis_spec_tvalid),
+      .s_axis_spec_tready(s_axis_spec_tready),
+      .s_axis_spec_tdata (s_axis_spec_tdata),
+      .s_axis_spec_tlast (s_axis_spec_tlast),
+      .s_axis_cand_tvalid(s_axis_cand_tvalid),
+      .s_axis_cand_tready(s_axis_cand_tready),
+      .s_axis_cand_tdata (s_axis_cand_tdata),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awlock      (m_axi_awlock),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awqos       (m_axi_awqos),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_arqos       (m_axi_arqos),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .m_axis_rec_tvalid (m_axis_rec_tvalid),
+      .m_axis_rec_tready (m_axis_rec_tready),
+      .m_axis_rec_tdata  (m_axis_rec_tdata),
+      .m_axis_rec_tlast  (m_axis_rec_tlast),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq)
+  );
+
+  // outside devices
+  hvf_tb_spec_src spec (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .leaving_reset(leaving_reset),
+      .tvalid       (s_axis_spec_tvalid),
+      .tdata        (s_axis_spec_tdata),
+      .tlast        (s_axis_spec_tlast),
+      .tready       (s_axis_spec_tready)
+  );
+
+  hvf_tb_cand_src cand (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .leaving_reset(leaving_reset),
+      .era          (era),
+      .tvalid       (s_axis_cand_tvalid),
+      .tdata        (s_axis_cand_tdata),
+      .tready       (s_axis_cand_tready)
+  );
+
+  hvf_tb_dram #(
+      .ADDR_WIDTH(HVF_AXI_AW)
+  ) dram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  hvf_tb_apb_host apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  hvf_tb_rec_sink sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .era   (era),
+      .tvalid(m_axis_rec_tvalid),
+      .tready(m_axis_rec_tready),
+      .tdata (m_axis_rec_tdata),
+      .tlast (m_axis_rec_tlast)
+  );
+
+  // cycle count and watchdog
+  longint cycle = 0;
+  longint watchdog = 3_000_000;
+  string  phase = "start";
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog) begin
+      $error("watchdog: %0d cycles without finishing (at %s)", cycle, phase);
+      $finish;
+    end
+  end
+
+  // interrupt edge for the switch-done watch
+  logic   irq_seen = 1'b0;
+  longint irq_rise = -1;
+  always @(posedge clk) begin
+    if (sink.watch_epoch != 0 && irq && !irq_seen && irq_rise < 0) irq_rise = cycle;
+    irq_seen <= irq;
+  end
+
+  // figures
+  int figures_fd = 0;
+
+  task automatic figure(input string name, input real value);
+    $display("FIGURE %s %0g", name, value);
+    $fwrite(figures_fd, "%s %0g\n", name, value);
+  endtask
+
+  // barriers
+  task automatic wait_until_cands(input longint limit);
+    longint start;
+    start = cycle;
+    while (!cand.idle()) begin
+      @(posedge clk);
+      if (cycle - start > limit) $fatal(1, "candidates not taken within %0d cycles", limit);
+    end
+  endtask
+
+  task automatic wait_ingest(input int quiet);
+    int calm;
+    calm = 0;
+    while (calm < quiet) begin
+      @(posedge clk);
+      if (spec.idle() && !s_axis_spec_tvalid && dram.write_idle() && !m_axi_awvalid && !m_axi_wvalid)
+        calm++;
+      else calm = 0;
+    end
+  endtask
+
+  task automatic wait_records(input longint limit);
+    longint start;
+    wait_until_cands(limit);
+    start = cycle;
+    while (sink.era_records < cand.era_accepted) begin
+      @(posedge clk);
+      if (cycle - start > limit)
+        $fatal(
+            1,
+            "%0d records after %0d cycles, %0d candidates taken",
+            sink.era_records,
+            limit,
+            cand.era_accepted
+        );
+    end
+    // a trailing fluence vector or extra record shows up within these cycles
+    repeat (200) @(posedge clk);
+  endtask
+
+  task automatic do_reset(input int cycles);
+    @(negedge clk);
+    #(CLOCK_HALF_PS / 3 * 1ps);
+    rst_n = 1'b0;
+    era++;
+    repeat (cycles) @(posedge clk);
+    #(CLOCK_HALF_PS / 2 * 1ps);
+    rst_n = 1'b1;
+  endtask
+
+  // the setup phase sits in the last reset cycle, the access phase in the first cycle after it
+  task automatic read_first(input logic [17:0] addr);
+    while (!(rst_n && !leaving_reset)) @(posedge clk);
+    apb.read(addr);
+  endtask
+
+  task automatic finish_switch_watch();
+    longint reference;
+    reference = (sink.watch_last_retire > apb.switch_cycle) ? sink.watch_last_retire : apb.switch_cycle;
+    if (irq_rise < 0) begin
+      figure("switch_done_cycles", 1.0e9);
+    end else begin
+      figure("switch_done_cycles", real'(irq_rise - reference));
+      figure("switch_done_early", (irq_rise < sink.watch_last_retire) ? 1.0 : 0.0);
+    end
+    sink.watch_epoch = 0;
+    irq_rise = -1;
+  endtask
+
+  task automatic report_measure();
+    real data_use;
+    if (dram.r_first < 0 || dram.r_last <= dram.r_first) begin
+      figure("read_data_use", 0.0);
+    end else begin
+      data_use = real'(dram.r_beats) / real'(dram.r_last - dram.r_first + 1);
+      figure("read_data_use", data_use);
+    end
+    figure("integ_stall_cycles", real'(dram.idle_cycles));
+    figure("read_beats", real'(dram.r_beats));
+  endtask
+
+  // script
+  string case_dir;
+  int    script_fd;
+
+  initial begin
+    string cmd;
+    int a;
+    int b;
+    int c;
+    int d;
+    int e;
+    int f;
+    int g;
+    int items;
+    logic [63:0] addr;
+    logic [31:0] data;
+    int line;
+
+    rst_n = 1'b1;
+    #1ns rst_n = 1'b0;
+
+    if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "no +case_dir given");
+    void'($value$plusargs("watchdog=%d", watchdog));
+    script_fd = $fopen({case_dir, "/script.txt"}, "r");
+    if (script_fd == 0) $fatal(1, "cannot open %s/script.txt", case_dir);
+    spec.open_file({case_dir, "/spec.txt"});
+    cand.open_files(case_dir);
+    apb.open_log({case_dir, "/apb.txt"});
+    sink.open_log({case_dir, "/records.txt"});
+    figures_fd = $fopen({case_dir, "/figures.txt"}, "w");
+
+    repeat (4) @(posedge clk);
+    #(CLOCK_HALF_PS / 2 * 1ps);
+    rst_n = 1'b1;
+    while (!blk_running) @(posedge clk);
+
+    line = 0;
+    forever begin
+      items = $fscanf(script_fd, "%s", cmd);
+      if (items != 1) $fatal(1, "script ends without an end command");
+      line++;
+      phase = $sformatf("script line %0d (%s)", line, cmd);
+      case (cmd)
+        "apbw": begin
+          items = $fscanf(script_fd, "%h %h %h", addr, data, a);
+          apb.write(addr[17:0], data, a[3:0]);
+        end
+        "apbr": begin
+          items = $fscanf(script_fd, "%h", addr);
+          apb.read(addr[17:0]);
+        end
+        "apbr_first": begin
+          items = $fscanf(script_fd, "%h", addr);
+          read_first(addr[17:0]);
+        end
+        "spec": begin
+          items = $fscanf(script_fd, "%d", a);
+          spec.release_packets(a);
+        end
+        "cand": begin
+          items = $fscanf(script_fd, "%d", a);
+          cand.release_candidates(a);
+        end
+        "wcand": wait_until_cands(100000);
+        "wingest": begin
+          items = $fscanf(script_fd, "%d", a);
+          wait_ingest(a);
+        end
+        "wrec": begin
+          items = $fscanf(script_fd, "%d", a);
+          wait_records(a);
+        end
+        "wait": begin
+          items = $fscanf(script_fd, "%d", a);
+          repeat (a) @(posedge clk);
+        end
+        "reset": begin
+          items = $fscanf(script_fd, "%d", a);
+          do_reset(a);
+        end
+        "mem": begin
+          items = $fscanf(script_fd, "%d %d %d %d %d %d %d", a, b, c, d, e, f, g);
+          dram.configure(a, b, c[0], d[0], e, f, g);
+        end
+        "sink": begin
+          items = $fscanf(script_fd, "%d", a);
+          sink.stall = a;
+        end
+        "rderr": begin
+          items = $fscanf(script_fd, "%h", addr);
+          dram.read_error[longint'(addr>>5)] = 1'b1;
+        end
+        "wrerr": begin
+          items = $fscanf(script_fd, "%h", addr);
+          dram.write_error[longint'(addr>>5)] = 1'b1;
+        end
+        "meas": begin
+          items = $fscanf(script_fd, "%d", a);
+          if (a == 0) report_measure();
+          dram.measure(a != 0);
+        end
+        "swatch": begin
+          items = $fscanf(script_fd, "%d", a);
+          if (a == 0) finish_switch_watch();
+          else begin
+            sink.watch_epoch = a;
+            sink.watch_last_retire = -1;
+            irq_rise = -1;
+          end
+        end
+        "end": begin
+          int fd;
+          dram.dump({case_dir, "/dram.txt"});
+          dut.u_hvf_top_chk.final_check(cand.era_accepted, sink.era_records);
+          fd = $fopen({case_dir, "/done.txt"}, "w");
+          $fwrite(fd, "done %0d\n", cycle);
+          $fclose(fd);
+          $fclose(figures_fd);
+          $display("testbench: script done after %0d cycles, %0d candidates taken, %0d records",
+                   cycle, cand.accepted, sink.records);
+          $finish;
+        end
+        default: $fatal(1, "unknown script command %s", cmd);
+      endcase
+      if (items < 1) $fatal(1, "script line %0d: missing arguments", line);
+    end
+  end
+
+endmodule
