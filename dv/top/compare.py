@@ -1,0 +1,418 @@
+"""Scoreboard of a top-level test: compares what the testbench saw with
+the reference model's expectation and prints TEST PASSED when all match."""
+
+import itertools
+import json
+import math
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+import hvf_model as m  # noqa: E402
+
+INDEX_TOL = 0.005
+ERROR_REL = 0.02
+AMP_TOL = 0.005
+CURV_TOL = 0.01
+CURV_REL = 0.01
+CHI_REL = 0.02
+CHI_TOL = 0.01
+RES_LSB = 2.0 ** -m.RES_FRAC
+CHI_LSB = 2.0 ** -m.CHI_FRAC
+RESULT_WORDS = 5
+DROP_WORDS = 2
+
+
+class Report:
+    def __init__(self, limit=40):
+        self.errors = 0
+        self.limit = limit
+
+    def error(self, text):
+        self.errors += 1
+        if self.errors <= self.limit:
+            print("Error: " + text)
+
+
+def read_lines(path, report, required=True):
+    if not os.path.exists(path):
+        if required:
+            report.error("missing output file %s" % os.path.basename(path))
+        return []
+    with open(path) as f:
+        return [line.split() for line in f if line.strip()]
+
+
+class SubbandView:
+    def __init__(self, exp):
+        self.f = int(exp["f"])
+        self.q = int(exp["q"])
+        self.n = exp["n"]
+        self.x = exp["x"]
+        self.flags = exp["flags"]
+        self.free = exp["free_flags"]
+        self.values_free = exp["values_free"]
+
+
+def fit_of(subbands, included, alt):
+    window = m.Window(on=alt["on"], pre=alt["n_off"], post=0)
+    x, y, w = [], [], []
+    for sb, inc in zip(subbands, included):
+        if not inc:
+            continue
+        if sb.f <= 0 or sb.q == 0 or sb.n == 0:
+            return None
+        yy, ww = m.log_domain(sb, window)
+        x.append(sb.x / 2.0 ** m.LOGFREQ_FRAC)
+        y.append(yy)
+        w.append(ww)
+    return m.wls_fit(x, y, w, alt["mode"], alt["det_thresh"])
+
+
+def close(got, ref, abs_tol, rel_tol, lsb):
+    return abs(got - ref) <= abs_tol + rel_tol * abs(ref) + lsb
+
+
+def saturate(value, frac, signed=True):
+    scale = 2.0 ** frac
+    if signed:
+        return max(-2.0 ** 31 / scale, min((2.0 ** 31 - 1) / scale, value))
+    return max(0.0, min((2.0 ** 32 - 1) / scale, value))
+
+
+def check_fit(res, fit, mode):
+    """Empty list when the result words agree with the float64 fit."""
+    problems = []
+    singular_bit = bool(res["flags"] & m.FLAG_SINGULAR)
+    if fit.singular and not fit.singular_free and not singular_bit:
+        problems.append("SINGULAR expected (det %.3g)" % fit.det)
+    if not fit.singular and not fit.singular_free and singular_bit:
+        problems.append("SINGULAR not expected (det %.3g)" % fit.det)
+    if singular_bit:
+        if any(res["raw"]) or res["chi2_raw"]:
+            problems.append("SINGULAR result with non-zero fields")
+        return problems
+    checks = [
+        ("index", res["index"], saturate(fit.index, m.RES_FRAC), INDEX_TOL, 0.0, RES_LSB),
+        ("error", res["error"], saturate(fit.error, m.RES_FRAC, False), 0.0, ERROR_REL, RES_LSB),
+        ("amplitude", res["amplitude"], saturate(fit.amplitude, m.RES_FRAC), AMP_TOL, 0.0, RES_LSB),
+        ("chi2", res["chi2"], saturate(fit.chi2, m.CHI_FRAC, False), CHI_TOL, CHI_REL, CHI_LSB),
+    ]
+    if mode:
+        checks.append(("curvature", res["curvature"], saturate(fit.curvature, m.RES_FRAC), CURV_TOL,
+                       CURV_REL, RES_LSB))
+    elif res["raw"][2] != 0:
+        problems.append("curvature %g in power-law mode" % res["curvature"])
+    for name, got, ref, abs_tol, rel_tol, lsb in checks:
+        if not close(got, ref, abs_tol, rel_tol, lsb):
+            problems.append("%s %.6f, float64 fit %.6f" % (name, got, ref))
+    return problems
+
+
+def match_result(words, vector, alt, accuracy):
+    """Return a list of problems; empty when the record matches this alternative."""
+    problems = []
+    if words[0] != alt["w0"]:
+        return ["word 0 %016x, expected %016x" % (words[0], alt["w0"])]
+    if len(words) != RESULT_WORDS:
+        return ["result of %d words" % len(words)]
+    w1 = m.unpack_word1(words[1])
+    for field in ("dm", "beam", "snr"):
+        if w1[field] != alt[field]:
+            problems.append("%s %d, expected %d" % (field, w1[field], alt[field]))
+    if w1["reason"] != 0 or w1["reserved"] != 0:
+        problems.append("reason or reserved bits set in a result")
+    res = m.unpack_result(words)
+    res["flags"] = w1["flags"]
+    if res["reserved"]:
+        problems.append("reserved bits of word 4 set")
+    subbands = [SubbandView(s) for s in alt["subbands"]]
+
+    if alt["vector"] is True and vector is None:
+        problems.append("fluence vector missing")
+    if alt["vector"] is False and vector is not None:
+        problems.append("fluence vector not expected")
+    if problems:
+        return problems
+
+    if vector is not None:
+        if len(vector) != 1 + 3 * len(subbands):
+            return ["vector of %d words for %d subbands" % (len(vector), len(subbands))]
+        v0 = m.unpack_word0(vector[0])
+        r0 = m.unpack_word0(words[0])
+        if (v0["epoch"], v0["wcode"], v0["tag"], v0["seq"]) != (r0["epoch"], r0["wcode"], r0["tag"],
+                                                                  r0["seq"]):
+            problems.append("vector word 0 %016x does not match its result" % vector[0])
+        choices = []
+        for j, sb in enumerate(subbands):
+            got = m.unpack_vector_subband(vector[1 + 3 * j:4 + 3 * j])
+            if got["reserved"]:
+                problems.append("subband %d: reserved bits set" % j)
+            fixed = sb.flags & ~sb.free
+            if (got["flags"] & ~sb.free) != fixed:
+                problems.append("subband %d flags %02x, expected %02x (free %02x)"
+                                % (j, got["flags"], sb.flags, sb.free))
+            clean = got["flags"] == 0
+            if not sb.values_free or clean:
+                exp = (sb.f, sb.q, sb.n, sb.x)
+                if sb.flags & m.FLAG_MASKED:
+                    exp = (0, 0, 0, 0)
+                seen = (got["f"], got["q"], got["n"], got["x"])
+                if sb.flags & m.FLAG_GAP and not clean:
+                    pass
+                elif seen != exp:
+                    problems.append("subband %d F %d Q %d n %d x %d, expected F %d Q %d n %d x %d"
+                                    % ((j,) + seen + exp))
+            choices.append([clean])
+        flag_union = 0
+        for j in range(len(subbands)):
+            got = m.unpack_vector_subband(vector[1 + 3 * j:4 + 3 * j])
+            flag_union |= got["flags"]
+        if (res["flags"] & ~m.FLAG_SINGULAR) != flag_union:
+            problems.append("result flags %02x, OR of subband flags %02x" % (res["flags"], flag_union))
+        if problems:
+            return problems
+    else:
+        choices = []
+        for sb in subbands:
+            opts = []
+            if sb.flags == 0 or (sb.flags & ~sb.free) == 0:
+                opts.append(True)
+            if sb.flags != 0 or sb.free & (m.FLAG_GAP | m.FLAG_RACE | m.FLAG_RDERR):
+                opts.append(False)
+            choices.append(opts)
+
+    need = 0
+    allow = m.FLAG_SINGULAR
+    for sb in subbands:
+        need |= sb.flags & ~sb.free
+        allow |= sb.flags | sb.free
+    if vector is None:
+        if res["flags"] & need != need or res["flags"] & ~allow:
+            problems.append("flags %02x, expected %02x (free %02x)" % (res["flags"], need,
+                                                                       allow & ~need))
+            return problems
+
+    best = None
+    combos = list(itertools.product(*choices))
+    if len(combos) > 4096:
+        return ["too many open subband outcomes to check"]
+    for combo in combos:
+        count = sum(combo)
+        if count != w1["count"]:
+            best = best or ["subband count %d, expected %d" % (w1["count"], count)]
+            continue
+        fit = fit_of(subbands, combo, alt)
+        if fit is None:
+            continue
+        issues = check_fit(res, fit, alt["mode"])
+        if not issues:
+            if not fit.singular:
+                accuracy.append((res["index"] - fit.index, res["error"], fit.error))
+            return problems
+        best = issues
+    return problems + (best or ["no subband outcome fits"])
+
+
+def match_drop(words, alt):
+    if len(words) != DROP_WORDS:
+        return ["drop record of %d words" % len(words)]
+    if words[0] != alt["w0"]:
+        return ["word 0 %016x, expected %016x" % (words[0], alt["w0"])]
+    got = words[1]
+    exp = alt["w1"]
+    # a job dropped after dispatch may carry what it gathered so far
+    mask = ~((0xFF << 30) | (0x7F << 23)) if alt["flags_free"] else ~0
+    if (got & mask) != (exp & mask):
+        g = m.unpack_word1(got)
+        e = m.unpack_word1(exp)
+        return ["word 1 %016x (%s), expected %016x (%s)" % (
+            got, m.REASON_NAMES.get(g["reason"], g["reason"]), exp,
+            m.REASON_NAMES.get(e["reason"], e["reason"]))]
+    return []
+
+
+def describe(alt):
+    if alt["kind"] == "drop":
+        return "drop %s epoch %d" % (m.REASON_NAMES.get(m.unpack_word1(alt["w1"])["reason"]),
+                                     alt["epoch"])
+    return "result epoch %d" % alt["epoch"]
+
+
+def check_records(outdir, expect, report, accuracy):
+    lines = read_lines(os.path.join(outdir, "records.txt"), report)
+    accepted = read_lines(os.path.join(outdir, "accepted.txt"), report)
+    records = expect["records"]
+    acc_era = {}
+    for fields in accepted:
+        era, tag = int(fields[1]), int(fields[2])
+        if tag in acc_era:
+            report.error("host tag %d accepted twice" % tag)
+        acc_era[tag] = era
+
+    stream = []
+    for fields in lines:
+        era = int(fields[1])
+        words = [int(w, 16) for w in fields[3:]]
+        if len(words) != int(fields[2]) or not words:
+            report.error("malformed record line: %s" % " ".join(fields))
+            continue
+        stream.append((era, words))
+
+    seen = {}
+    i = 0
+    while i < len(stream):
+        era, words = stream[i]
+        kind = m.unpack_word0(words[0])["type"]
+        tag = m.unpack_word0(words[0])["tag"]
+        vector = None
+        if kind == m.REC_VECTOR:
+            report.error("fluence vector for tag %d without its result" % tag)
+            i += 1
+            continue
+        if kind == m.REC_RESULT and i + 1 < len(stream):
+            nera, nwords = stream[i + 1]
+            if m.unpack_word0(nwords[0])["type"] == m.REC_VECTOR and nera == era:
+                vector = nwords
+                i += 1
+        i += 1
+        if kind not in (m.REC_RESULT, m.REC_DROP):
+            report.error("record of type %d: %s" % (kind, " ".join("%016x" % w for w in words)))
+            continue
+        if tag in seen:
+            report.error("second record for host tag %d" % tag)
+            continue
+        seen[tag] = era
+        exp = records.get(str(tag))
+        if exp is None:
+            report.error("record for host tag %d, which the model did not expect" % tag)
+            continue
+        if acc_era.get(tag) != era:
+            report.error("record for host tag %d in reset era %d, accepted in era %s"
+                         % (tag, era, acc_era.get(tag)))
+        failures = []
+        for alt in exp["alts"]:
+            if kind == m.REC_DROP and alt["kind"] == "drop":
+                problems = match_drop(words, alt)
+            elif kind == m.REC_RESULT and alt["kind"] == "result":
+                problems = match_result(words, vector, alt, accuracy)
+            else:
+                problems = ["a %s was expected" % describe(alt)]
+            if not problems:
+                failures = None
+                break
+            failures.append("%s: %s" % (describe(alt), "; ".join(problems)))
+        if failures is not None:
+            report.error("host tag %d mismatch: %s" % (tag, " | ".join(failures)))
+        elif str(tag) in expect["injections"] and kind == m.REC_RESULT:
+            injected = expect["injections"][str(tag)]
+            res = m.unpack_result(words)
+            if abs(res["index"] - injected) > 4.0 * res["error"] + 0.02:
+                report.error("host tag %d: index %.4f +- %.4f, injected %.4f"
+                             % (tag, res["index"], res["error"], injected))
+
+    for key, exp in records.items():
+        tag = int(key)
+        if tag not in seen and not exp["optional"]:
+            report.error("no record for host tag %d (expected %s)"
+                         % (tag, " or ".join(describe(a) for a in exp["alts"])))
+        if tag not in acc_era and not exp["optional"]:
+            report.error("host tag %d was never accepted on s_axis_cand" % tag)
+    for tag in acc_era:
+        if str(tag) not in records:
+            report.error("host tag %d accepted but not known to the model" % tag)
+    results = sum(1 for _, w in stream if m.unpack_word0(w[0])["type"] == m.REC_RESULT)
+    drops = sum(1 for _, w in stream if m.unpack_word0(w[0])["type"] == m.REC_DROP)
+    print("records: %d results, %d drops, %d candidates accepted" % (results, drops, len(acc_era)))
+
+
+def check_apb(outdir, expect, report):
+    lines = read_lines(os.path.join(outdir, "apb.txt"), report)
+    exp = expect["apb"]
+    if len(lines) != len(exp):
+        report.error("%d APB accesses logged, %d expected" % (len(lines), len(exp)))
+    for got, want in zip(lines, exp):
+        op, addr = got[0], int(got[1], 16)
+        if op != want["op"] or addr != want["addr"]:
+            report.error("APB log out of step: %s 0x%05x against %s 0x%05x"
+                         % (op, addr, want["op"], want["addr"]))
+            return
+        err = int(got[-1])
+        if err != want["err"]:
+            report.error("APB %s 0x%05x: pslverr %d, expected %d" % (op, addr, err, want["err"]))
+            continue
+        if op == "r" and not err:
+            data = int(got[2], 16)
+            if "lo" in want:
+                if not want["lo"] <= data <= want["hi"]:
+                    report.error("APB read 0x%05x: %d, expected %d to %d"
+                                 % (addr, data, want["lo"], want["hi"]))
+            elif (data ^ want["value"]) & want["mask"]:
+                report.error("APB read 0x%05x: 0x%08x, expected 0x%08x under mask 0x%08x"
+                             % (addr, data, want["value"], want["mask"]))
+
+
+def check_dram(outdir, expect, report):
+    if not expect["dram_check"]:
+        return
+    want = {}
+    for fields in read_lines(os.path.join(outdir, "dram_expect.txt"), report):
+        want[int(fields[0], 16)] = fields[1]
+    got = {}
+    for fields in read_lines(os.path.join(outdir, "dram.txt"), report):
+        got[int(fields[0], 16)] = int(fields[1], 16).to_bytes(32, "little").hex()
+    bad = 0
+    for addr, data in want.items():
+        if got.get(addr) != data:
+            bad += 1
+            if bad <= 5:
+                report.error("DRAM 0x%x holds %s, expected %s" % (addr, got.get(addr), data))
+    if bad:
+        report.error("%d of %d ring beats wrong in DRAM" % (bad, len(want)))
+    print("dram: %d ring beats checked" % len(want))
+
+
+def check_figures(outdir, expect, report, accuracy):
+    figures = {}
+    for fields in read_lines(os.path.join(outdir, "figures.txt"), report, required=False):
+        figures[fields[0]] = float(fields[1])
+    if accuracy:
+        index_worst = max(abs(a[0]) for a in accuracy)
+        error_worst = max(abs(a[1] - a[2]) / a[2] if a[2] > 0 else 0.0 for a in accuracy)
+        figures["index_worst"] = index_worst
+        figures["error_worst_rel"] = error_worst
+        print("FIGURE index_worst %.6f" % index_worst)
+        print("FIGURE error_worst_rel %.6f" % error_worst)
+    for name, (op, value) in expect["targets"].items():
+        if name not in figures:
+            report.error("figure %s was not measured" % name)
+            continue
+        got = figures[name]
+        ok = {">=": got >= value, "<=": got <= value, "==": got == value}[op]
+        if not ok:
+            report.error("figure %s is %g, target %s %g" % (name, got, op, value))
+
+
+def main():
+    outdir = sys.argv[1]
+    report = Report()
+    with open(os.path.join(outdir, "expect.json")) as f:
+        expect = json.load(f)
+    done = read_lines(os.path.join(outdir, "done.txt"), report)
+    if done and done[0][0] != "done":
+        report.error("the testbench did not reach the end of its script")
+    accuracy = []
+    check_records(outdir, expect, report, accuracy)
+    check_apb(outdir, expect, report)
+    check_dram(outdir, expect, report)
+    check_figures(outdir, expect, report, accuracy)
+    if report.errors:
+        print("Error: %d mismatches" % report.errors)
+        sys.exit(1)
+    print("TEST PASSED")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,75 @@
+# top-level tests: dv/tests/cases/<name>.json describes test <name>, which
+# runs as make top-<name> in the simulator or with TOP_SIM=verilator
+
+TOP_SIM ?= sim
+PYTHON ?= /usr/bin/python3
+TOP_DIR := $(BUILD)/top
+TOP_CASES := $(sort $(wildcard dv/tests/cases/*.json))
+TOP_ALL_TESTS := $(notdir $(basename $(TOP_CASES)))
+# longer runs, outside make test
+TOP_LONG_TESTS := throughput-full
+TOP_TESTS := $(filter-out $(TOP_LONG_TESTS),$(TOP_ALL_TESTS))
+TOP_CHECKER_FILES := $(sort $(wildcard dv/checkers/*.sv))
+TOP_TB_LIST := dv/tb/hvf_tb.f
+TOP_SOURCES := $(TOP_CHECKER_FILES) $(shell cat $(TOP_TB_LIST)) $(wildcard rtl/*/*.v rtl/include/*.vh)
+
+top_case = dv/tests/cases/$(1).json
+top_field = $(shell sed -n 's/.*"$(2)": *"\{0,1\}\([A-Za-z0-9_]*\).*/\1/p' $(call top_case,$(1)))
+top_build = $(or $(call top_field,$(1),build),hvf)
+top_random = $(if $(filter true,$(call top_field,$(1),random_init)),1,$(RANDOM_INIT))
+top_tag = $(if $(filter 1,$(call top_random,$(1))),-random-init)
+top_dir = $(TOP_DIR)/$(1)/$(TOP_SIM)$(call top_tag,$(1))
+top_obj = $(TOP_DIR)/verilator-$(call top_build,$(1))$(call top_tag,$(1))
+
+# $(call top_files,BUILD,FILE): the file list of one build
+top_files = printf "%s\n" "-f rtl/$(1).f" $(TOP_CHECKER_FILES) "-f $(TOP_TB_LIST)" >$(2)
+
+top_generate = $(PYTHON) dv/top/gen.py $(call top_case,$(1)) $(2)
+top_compare = $(PYTHON) dv/top/compare.py $(2)
+
+top_sim_run = $(call top_files,$(call top_build,$(1)),$(2)/files.f) && \
+  $(call sim_command,$(2)/files.f,tb_hvf_top,hvf_top) $$(cat $(2)/plusargs.txt)
+
+top_verilator_run = $(call top_obj,$(1))/sim +verilator+seed+$(SEED) \
+  $(if $(call top_tag,$(1)),$(VERILATOR_RANDOM_RUN)) $$(cat $(2)/plusargs.txt)
+
+define top_test
+$(call top_dir,$(1))/status: RANDOM_INIT := $(call top_random,$(1))
+$(call top_dir,$(1))/status: $(if $(filter verilator,$(TOP_SIM)),$(call top_obj,$(1))/sim) FORCE
+	@rm -f $$(@D)/records.txt $$(@D)/done.txt
+	@$(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && \
+	  $(if $(filter verilator,$(TOP_SIM)),$(call top_verilator_run,$(1),$$(@D)),$(call top_sim_run,$(1),$$(@D))) && \
+	  $(call top_compare,$(1),$$(@D))' test
+
+top-$(1): $(call top_dir,$(1))/status
+	@$(SUMMARY) $(call top_dir,$(1))/figures.txt $$<
+endef
+$(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_test,$(t))))
+
+# one Verilator model per build, shared by the tests of that build
+$(TOP_DIR)/verilator-%/sim: $(TOP_SOURCES)
+	@mkdir -p $(@D)
+	@$(call top_files,$(patsubst %-random-init,%,$*),$(@D)/files.f)
+	@echo "verilator: building tb_hvf_top for $*"
+	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(if $(filter %-random-init,$*),$(VERILATOR_RANDOM_BUILD)) \
+	  -f $(@D)/files.f --top-module tb_hvf_top -Mdir $(@D)/obj -o ../sim \
+	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+TOP_STATUS := $(foreach t,$(TOP_TESTS),$(call top_dir,$(t))/status)
+
+.PHONY: top top-long top-refmodel $(addprefix top-,$(TOP_ALL_TESTS))
+
+top: $(TOP_STATUS)
+	@$(SUMMARY) $(TOP_DIR)/figures.txt $^
+
+top-long: $(foreach t,$(TOP_LONG_TESTS),$(call top_dir,$(t))/status)
+	@$(SUMMARY) $(TOP_DIR)/figures-long.txt $^
+
+# checks of the reference model itself
+$(TOP_DIR)/refmodel/status: FORCE
+	@$(RUN_CHECK) top-refmodel $(@D) '$(PYTHON) dv/model/test_hvf_model.py' test
+
+top-refmodel: $(TOP_DIR)/refmodel/status
+	@$(SUMMARY) $(TOP_DIR)/refmodel/figures.txt $<
+
+TOP_STATUS += $(TOP_DIR)/refmodel/status
