@@ -1,0 +1,162 @@
+module hvf_cand_chk #(
+    parameter int JOB_W = 8,
+    parameter int QUEUE = 64,
+    parameter int QUEUE_W = 6,
+    parameter int DROP_LSB = 0,
+    parameter int REASON_W = 4,
+    parameter int REF_LSB = 0
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     s_axis_cand_tvalid,
+    input logic                     s_axis_cand_tready,
+    input logic                     cfg_active_valid,
+    input logic                     cfg_intake_hold,
+    input logic                     cnd_ref_take,
+    input logic                     cnd_job_valid,
+    input logic                     cnd_job_ready,
+    input logic [        JOB_W-1:0] cnd_job,
+    input logic                     cnd_drop_valid,
+    input logic                     cnd_drop_ready,
+    input logic [        JOB_W-1:0] cnd_drop_job,
+    input logic                     drop_full,
+    input logic [        QUEUE-1:0] q_valid,
+    input logic [        QUEUE-1:0] q_claim,
+    input logic [QUEUE*QUEUE_W-1:0] q_rank,
+    input logic [        QUEUE_W:0] q_count,
+    input logic                     q_ins_valid,
+    input logic [      QUEUE_W-1:0] q_ins_slot,
+    input logic                     q_free_valid,
+    input logic [      QUEUE_W-1:0] q_free_slot,
+    input logic                     q_claim_disp_valid,
+    input logic [      QUEUE_W-1:0] q_claim_disp_slot,
+    input logic                     q_claim_drop_valid,
+    input logic [      QUEUE_W-1:0] q_claim_drop_slot,
+    input logic                     adm_evict
+);
+
+  wire cand_fire = s_axis_cand_tvalid && s_axis_cand_tready;
+
+  hvf_hs_chk #(
+      .WIDTH(JOB_W)
+  ) u_job_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cnd_job_valid),
+      .ready(cnd_job_ready),
+      .data (cnd_job)
+  );
+
+  hvf_hs_chk #(
+      .WIDTH(JOB_W)
+  ) u_drop_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(cnd_drop_valid),
+      .ready(cnd_drop_ready),
+      .data (cnd_drop_job)
+  );
+
+  // ranks are a permutation of 0 to count-1 over the valid entries
+  function automatic bit ranks_ok();
+    bit [QUEUE-1:0] seen;
+    int count;
+    seen  = '0;
+    count = 0;
+    for (int e = 0; e < QUEUE; e++) begin
+      if (q_valid[e]) begin
+        int rank;
+        rank = int'(q_rank[e*QUEUE_W+:QUEUE_W]);
+        if (seen[rank]) return 0;
+        seen[rank] = 1'b1;
+        count++;
+      end
+    end
+    for (int r = 0; r < count; r++) if (!seen[r]) return 0;
+    return 1;
+  endfunction
+
+  // intake
+  a_no_intake_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_cand_tready)
+  else $error("%m: tready high in reset");
+
+  a_no_intake_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_full |-> !s_axis_cand_tready)
+  else $error("%m: tready high with the drop record buffer full");
+
+  a_no_intake_on_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_intake_hold |-> !s_axis_cand_tready)
+  else $error("%m: tready high during the intake hold");
+
+  a_ref_take :
+  assert property (@(posedge clk) disable iff (!rst_n) cnd_ref_take == (cand_fire && cfg_active_valid))
+  else $error("%m: cnd_ref_take does not follow the intake");
+
+  a_intake_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_fire |=> !cand_fire [* 3])
+  else $error("%m: two candidates within four cycles");
+
+  // queue
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(q_count) == $countones(q_valid))
+  else $error("%m: count %0d with %0d valid entries", q_count, $countones(q_valid));
+
+  a_ranks :
+  assert property (@(posedge clk) disable iff (!rst_n) ranks_ok())
+  else $error("%m: entry ranks are not a permutation");
+
+  a_one_change :
+  assert property (@(posedge clk) disable iff (!rst_n) !(q_ins_valid && q_free_valid))
+  else $error("%m: insert and free in one cycle");
+
+  a_insert_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_ins_valid |-> (!q_valid[q_ins_slot] || (adm_evict && !q_claim[q_ins_slot])))
+  else $error("%m: insert into slot %0d, which is in use", q_ins_slot);
+
+  a_insert_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) q_ins_valid |=> !q_ins_valid [* 3])
+  else $error("%m: inserts closer than the victim tree latency");
+
+  a_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_free_valid |-> q_valid[q_free_slot] && q_claim[q_free_slot])
+  else $error("%m: free of slot %0d, which is not a claimed entry", q_free_slot);
+
+  a_claim_disp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_claim_disp_valid |-> q_valid[q_claim_disp_slot] && !q_claim[q_claim_disp_slot])
+  else $error("%m: dispatch claims slot %0d twice or empty", q_claim_disp_slot);
+
+  a_claim_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_claim_drop_valid |-> q_valid[q_claim_drop_slot] && !q_claim[q_claim_drop_slot])
+  else $error("%m: drop path claims slot %0d twice or empty", q_claim_drop_slot);
+
+  a_claims_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_claim_disp_valid && q_claim_drop_valid |-> q_claim_disp_slot != q_claim_drop_slot)
+  else $error("%m: dispatch and drop claim one slot");
+
+  // streams
+  a_job_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnd_job_valid |-> cnd_job[REF_LSB] && cnd_job[DROP_LSB+:REASON_W] == '0)
+  else $error("%m: job without a reference or with a drop reason");
+
+  a_drop_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnd_drop_valid |-> cnd_drop_job[DROP_LSB+:REASON_W] != '0)
+  else $error("%m: drop record without a reason");
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(q_count) == QUEUE);
+
+  c_evict :
+  cover property (@(posedge clk) disable iff (!rst_n) adm_evict);
+
+  c_drop_full :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_full);
+
+endmodule
