@@ -1,0 +1,8 @@
++incdir+rtl/include
+-f rtl/common/hvf_common.f
+-f rtl/log/log.f
+-f rtl/fit/fit.f
+-f dv/checkers/hvf_checkers.f
+dv/checkers/hvf_fit_chk.sv
+dv/checkers/hvf_fit_bind.sv
+dv/unit/fit/tb_hvf_fit.sv

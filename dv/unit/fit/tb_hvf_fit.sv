@@ -1,0 +1,684 @@
+module tb_hvf_fit;
+
+  `include "hvf_params.vh"
+  `include "hvf_defs.vh"
+
+  localparam int JOBS_PER_PHASE = 60;
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int STREAM_JOBS = 20;
+  // cycles between results for back-to-back jobs of the build's subband count
+  localparam int CYCLES_PER_JOB_LIMIT = 320 + 4 * HVF_SB_MAX;
+  localparam real INDEX_LIMIT = 0.005;
+  localparam real ERROR_LIMIT = 0.02;
+  localparam real AMP_LIMIT = 0.005;
+  localparam real CURV_LIMIT = 0.01;
+  localparam real CURV_REL_LIMIT = 0.01;
+  localparam real CHI2_REL_LIMIT = 0.02;
+  localparam real CHI2_LIMIT = 0.01;
+  localparam real HALF_STEP = 1.0 / 131072.0;
+  localparam real LN2 = 0.6931471805599453;
+  localparam real TWO_PI = 6.283185307179586;
+
+  typedef struct {
+    logic [HVF_F_W-1:0]      f;
+    logic [HVF_Q_W-1:0]      q;
+    logic [HVF_LF_W-1:0]     x;
+    logic [HVF_SBCH_W-1:0]   count;
+    logic [HVF_FLAGS_W-1:0]  flags;
+    logic [HVF_REASON_W-1:0] drop;
+    logic [HVF_SB_W-1:0]     idx;
+    logic                    last;
+    logic [HVF_JOB_W-1:0]    job;
+    logic [HVF_LOG_W-1:0]    y;
+    logic [HVF_WM_W-1:0]     wm;
+    logic [HVF_WE_W-1:0]     we;
+  } subband_t;
+
+  typedef struct {
+    logic [HVF_JOB_W-1:0]    job;
+    int                      subbands;
+    logic [HVF_FLAGS_W-1:0]  flags;
+    logic [HVF_REASON_W-1:0] drop;
+    int                      used;
+    bit                      singular;
+    bit                      borderline;
+    real                     det;
+    real                     index;
+    real                     err;
+    real                     curv;
+    real                     amp;
+    real                     chi2;
+    logic [HVF_REC_W-1:0]    words[3*HVF_SB_MAX];
+  } result_t;
+
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic                        log_sb_valid = 1'b0;
+  logic                        log_sb_ready;
+  subband_t                    in_sb;
+  logic     [  2*HVF_BP_W-1:0] cfg_bank_param = '0;
+  logic                        cfg_vector_en = 1'b0;
+  logic                        fit_res_valid;
+  logic                        fit_res_ready = 1'b0;
+  logic     [   HVF_JOB_W-1:0] fit_res_job;
+  logic     [   HVF_RES_W-1:0] fit_res_index;
+  logic     [   HVF_RES_W-1:0] fit_res_err;
+  logic     [   HVF_RES_W-1:0] fit_res_curv;
+  logic     [   HVF_RES_W-1:0] fit_res_amp;
+  logic     [   HVF_RES_W-1:0] fit_res_chi2;
+  logic     [             6:0] fit_res_count;
+  logic     [ HVF_FLAGS_W-1:0] fit_res_flags;
+  logic     [HVF_REASON_W-1:0] fit_res_drop;
+  logic                        fit_res_vec;
+  logic                        fit_vec_valid;
+  logic                        fit_vec_ready = 1'b0;
+  logic     [   HVF_REC_W-1:0] fit_vec_data;
+  logic                        fit_vec_last;
+
+  subband_t                    stimulus             [$];
+  result_t                     expected             [$];
+  result_t                     vector_job;
+  int                          vector_words = 0;
+  bit                          vector_open = 1'b0;
+  int                          errors = 0;
+  int                          cycles = 0;
+  int                          results = 0;
+  int                          fitted = 0;
+  int                          singulars = 0;
+  int                          vectors = 0;
+  int                          valid_percent = 100;
+  int                          ready_percent = 100;
+  real                         worst_index = 0.0;
+  real                         worst_err = 0.0;
+  real                         worst_amp = 0.0;
+  real                         worst_curv = 0.0;
+  real                         worst_chi2 = 0.0;
+  real                         det_thresh           [2];
+
+  always #5 clk = ~clk;
+
+  hvf_fit dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .log_sb_valid  (log_sb_valid),
+      .log_sb_ready  (log_sb_ready),
+      .log_sb_y      (in_sb.y),
+      .log_sb_wm     (in_sb.wm),
+      .log_sb_we     (in_sb.we),
+      .log_sb_f      (in_sb.f),
+      .log_sb_q      (in_sb.q),
+      .log_sb_x      (in_sb.x),
+      .log_sb_count  (in_sb.count),
+      .log_sb_flags  (in_sb.flags),
+      .log_sb_drop   (in_sb.drop),
+      .log_sb_idx    (in_sb.idx),
+      .log_sb_last   (in_sb.last),
+      .log_sb_job    (in_sb.job),
+      .cfg_bank_param(cfg_bank_param),
+      .cfg_vector_en (cfg_vector_en),
+      .fit_res_valid (fit_res_valid),
+      .fit_res_ready (fit_res_ready),
+      .fit_res_job   (fit_res_job),
+      .fit_res_index (fit_res_index),
+      .fit_res_err   (fit_res_err),
+      .fit_res_curv  (fit_res_curv),
+      .fit_res_amp   (fit_res_amp),
+      .fit_res_chi2  (fit_res_chi2),
+      .fit_res_count (fit_res_count),
+      .fit_res_flags (fit_res_flags),
+      .fit_res_drop  (fit_res_drop),
+      .fit_res_vec   (fit_res_vec),
+      .fit_vec_valid (fit_vec_valid),
+      .fit_vec_ready (fit_vec_ready),
+      .fit_vec_data  (fit_vec_data),
+      .fit_vec_last  (fit_vec_last)
+  );
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  function automatic real uniform(input real low, input real high);
+    return low + (high - low) * (real'($urandom) / 4294967296.0);
+  endfunction
+
+  function automatic real gaussian();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+
+  function automatic real log2_real(input real value);
+    return $ln(value) / LN2;
+  endfunction
+
+  function automatic real wide_real(input logic [127:0] value);
+    real result;
+    result = 0.0;
+    for (int chunk = 3; chunk >= 0; chunk--)
+    result = result * 4294967296.0 + real'(value[32*chunk+:32]);
+    return result;
+  endfunction
+
+  function automatic logic [127:0] real_wide(input real value);
+    logic [127:0] result;
+    real rest;
+    rest = value;
+    for (int chunk = 3; chunk >= 0; chunk--) begin
+      real unit;
+      real digit;
+      unit  = $pow(2.0, 32.0 * chunk);
+      digit = $floor(rest / unit);
+      if (digit > 4294967295.0) digit = 4294967295.0;
+      result[32*chunk+:32] = 32'($rtoi(digit / 65536.0)) << 16 |
+          32'($rtoi(digit - 65536.0 * $floor(digit / 65536.0)));
+      rest = rest - digit * unit;
+    end
+    return result;
+  endfunction
+
+  // weighted least squares by modified Gram-Schmidt on sqrt(w) [1 x x^2]
+  task automatic reference_fit(input int count, input real xs[HVF_SB_MAX],
+                               input real ys[HVF_SB_MAX], input real ws[HVF_SB_MAX],
+                               input int terms, output real coef[3], output real var_index,
+                               output real chi2);
+    real a[HVF_SB_MAX][3];
+    real r[3][3];
+    real qy[3];
+    real rinv[3][3];
+    real fit;
+    for (int i = 0; i < count; i++) begin
+      real s;
+      s = $sqrt(ws[i]);
+      a[i][0] = s;
+      a[i][1] = s * xs[i];
+      a[i][2] = s * xs[i] * xs[i];
+    end
+    for (int j = 0; j < 3; j++) for (int k = 0; k < 3; k++) r[j][k] = 0.0;
+    for (int j = 0; j < terms; j++) begin
+      real norm;
+      for (int k = 0; k < j; k++) begin
+        real dot;
+        dot = 0.0;
+        for (int i = 0; i < count; i++) dot += a[i][k] * a[i][j];
+        r[k][j] = dot;
+        for (int i = 0; i < count; i++) a[i][j] -= dot * a[i][k];
+      end
+      norm = 0.0;
+      for (int i = 0; i < count; i++) norm += a[i][j] * a[i][j];
+      norm = $sqrt(norm);
+      r[j][j] = norm;
+      for (int i = 0; i < count; i++) a[i][j] /= norm;
+    end
+    for (int j = 0; j < terms; j++) begin
+      qy[j] = 0.0;
+      for (int i = 0; i < count; i++) qy[j] += a[i][j] * $sqrt(ws[i]) * ys[i];
+    end
+    for (int j = 0; j < 3; j++) coef[j] = 0.0;
+    for (int j = terms - 1; j >= 0; j--) begin
+      real sum;
+      sum = qy[j];
+      for (int k = j + 1; k < terms; k++) sum -= r[j][k] * coef[k];
+      coef[j] = sum / r[j][j];
+    end
+    // covariance (R^T R)^-1 = R^-1 R^-T
+    for (int j = 0; j < 3; j++) for (int k = 0; k < 3; k++) rinv[j][k] = 0.0;
+    for (int j = terms - 1; j >= 0; j--) begin
+      rinv[j][j] = 1.0 / r[j][j];
+      for (int k = j + 1; k < terms; k++) begin
+        real sum;
+        sum = 0.0;
+        for (int m = j + 1; m <= k; m++) sum += r[j][m] * rinv[m][k];
+        rinv[j][k] = -sum / r[j][j];
+      end
+    end
+    var_index = 0.0;
+    for (int k = 1; k < terms; k++) var_index += rinv[1][k] * rinv[1][k];
+    chi2 = 0.0;
+    for (int i = 0; i < count; i++) begin
+      fit = coef[0] + coef[1] * xs[i] + coef[2] * xs[i] * xs[i];
+      chi2 += ws[i] * (ys[i] - fit) * (ys[i] - fit);
+    end
+  endtask
+
+  // one random job; kind 0 ordinary, 1 too few subbands, 2 equal x, 3 steep
+  task automatic add_job(input int subbands, input int kind);
+    subband_t sb[HVF_SB_MAX];
+    result_t res;
+    logic [HVF_JOB_W-1:0] job;
+    real xs[HVF_SB_MAX];
+    real ys[HVF_SB_MAX];
+    real ws[HVF_SB_MAX];
+    real coef[3];
+    real var_index;
+    real chi2;
+    real index;
+    real curv;
+    real amp;
+    real x0;
+    real span;
+    real top;
+    real peak;
+    real moment[5];
+    real mean;
+    real det;
+    int bank;
+    int mode;
+    int on;
+    int pre;
+    int post;
+    int flank;
+    int width;
+    int used;
+    int drop_from;
+
+    for (int i = 0; i < HVF_JOB_W; i += 32) job[i+:32] = $urandom;
+    bank = $urandom_range(1, 0);
+    job[HVF_JOB_BANK_LSB] = bank[0];
+    mode = int'(cfg_bank_param[bank*HVF_BP_W+HVF_BP_MODE_LSB]);
+    on = $urandom_range(HVF_WIN_MAX, 1);
+    pre = $urandom_range(HVF_WIN_MAX, 1);
+    post = $urandom_range(HVF_WIN_MAX, 1);
+    flank = pre + post;
+    width = 32 * $urandom_range(32, 1);
+    index = (kind == 3) ? (($urandom % 2) ? 10.0 : -10.0) : uniform(-10.0, 10.0);
+    curv = mode ? uniform(-4.0, 4.0) : 0.0;
+    amp = uniform(-3.0, 3.0);
+    x0 = uniform(-0.6, 0.6);
+    span = uniform(0.15, 1.4);
+    drop_from = ($urandom % 8 == 0) ? $urandom_range(subbands - 1, 0) : subbands;
+
+    // keep F and Q inside their widths
+    top = (HVF_Q_W - 6) / 2;
+    if (top > HVF_F_W - 8) top = HVF_F_W - 8;
+    peak = -1.0e9;
+    for (int i = 0; i < subbands; i++) begin
+      real x;
+      x = x0 + span * ((i + 0.5) / subbands - 0.5);
+      if (kind == 2) x = x0;
+      xs[i] = x;
+      x = amp + index * x + curv * x * x + log2_real(real'(flank)) + log2_real(real'(width));
+      if (x > peak) peak = x;
+    end
+    if (peak > top) amp -= peak - top;
+
+    res.job = job;
+    res.subbands = subbands;
+    res.flags = '0;
+    res.drop = HVF_DROP_NONE;
+    used = 0;
+    for (int i = 0; i < subbands; i++) begin
+      real model;
+      real sigma;
+      real snr;
+      real f;
+      real q;
+      real y;
+      real w;
+      int n;
+      int x_code;
+      int e;
+      real m;
+      logic [127:0] wide;
+
+      n = $urandom_range(width, width / 2 + 1);
+      x_code = $rtoi($floor(xs[i] * 16384.0 + 0.5));
+      sb[i].x = HVF_LF_W'(x_code);
+      sb[i].count = HVF_SBCH_W'(n);
+      sb[i].flags = '0;
+      model = $pow(2.0, amp + index * xs[i] + curv * xs[i] * xs[i]) * flank * n;
+      snr = $pow(10.0, uniform(0.2, 3.0));
+      sigma = model / snr;
+      f = $floor(model + sigma * gaussian() + 0.5);
+      q = $floor(sigma * sigma * (flank - 1) / (on * (flank + on)) + 0.5);
+      if (q < 1.0) q = 1.0;
+      wide = real_wide(f < 0.0 ? -f : f);
+      sb[i].f = HVF_F_W'(wide);
+      if (f < 0.0) sb[i].f = -sb[i].f;
+      sb[i].q = HVF_Q_W'(real_wide(q));
+      if ($urandom % 12 == 0) begin
+        sb[i].flags[HVF_FLAG_MASKED] = 1'b1;
+        sb[i].count = '0;
+        sb[i].x = '0;
+      end
+      if ($urandom % 16 == 0) sb[i].flags[$urandom_range(2, 0)] = 1'b1;
+      if (kind == 1 && i >= mode + 1) sb[i].flags[HVF_FLAG_GAP] = 1'b1;
+      if (f <= 0.0) sb[i].flags[HVF_FLAG_NEG] = 1'b1;
+      sb[i].y  = '0;
+      sb[i].wm = '0;
+      sb[i].we = '0;
+      if (sb[i].flags == 0) begin
+        // exact y and w, and the rounded values the log unit would give
+        f = wide_real(128'(sb[i].f));
+        q = wide_real(128'(sb[i].q));
+        y = log2_real(f) - log2_real(real'(flank)) - log2_real(real'(n));
+        w = (f * LN2) * (f * LN2) * (flank - 1) / (on * (flank + on) * q);
+        sb[i].y = HVF_LOG_W'($rtoi($floor(y * 65536.0 + 0.5)));
+        e = $rtoi($floor(log2_real(w)));
+        m = $floor(w / $pow(2.0, e - 17) + 0.5);
+        if (m >= 262144.0) begin
+          m = 131072.0;
+          e++;
+        end
+        if (m < 131072.0) begin
+          m = m * 2.0;
+          e--;
+        end
+        sb[i].wm = HVF_WM_W'($rtoi(m));
+        sb[i].we = HVF_WE_W'(e);
+        xs[used] = real'(x_code) / 16384.0;
+        ys[used] = y;
+        ws[used] = w;
+        if ($test$plusargs("quantized")) begin
+          ys[used] = real'($signed(sb[i].y)) / 65536.0;
+          ws[used] = m * $pow(2.0, e - 17);
+        end
+        used++;
+      end
+      sb[i].drop = (i >= drop_from) ? HVF_DROP_GENERATION : HVF_DROP_NONE;
+      sb[i].idx  = HVF_SB_W'(i);
+      sb[i].last = (i == subbands - 1);
+      sb[i].job  = job;
+      res.flags |= sb[i].flags;
+      if (i >= drop_from) res.drop = HVF_DROP_GENERATION;
+      res.words[3*i]   = HVF_REC_W'($signed(sb[i].f));
+      res.words[3*i+1] = 64'(sb[i].q);
+      res.words[3*i+2] = {16'(sb[i].q >> 64), sb[i].flags, 13'd0, sb[i].count, sb[i].x};
+      stimulus.push_back(sb[i]);
+    end
+
+    // singular rule on the normalized central moments
+    res.used = used;
+    res.singular = (used < 2 + mode);
+    res.borderline = 1'b0;
+    if (!res.singular) begin
+      real total;
+      total = 0.0;
+      mean  = 0.0;
+      for (int i = 0; i < used; i++) begin
+        total += ws[i];
+        mean += ws[i] * xs[i];
+      end
+      mean /= total;
+      for (int k = 0; k < 5; k++) moment[k] = 0.0;
+      for (int i = 0; i < used; i++) begin
+        for (int k = 0; k < 5; k++) moment[k] += ws[i] * $pow(xs[i] - mean, k) / total;
+      end
+      det = mode ? moment[2] * moment[4] - moment[3] * moment[3] - $pow(moment[2], 3) : moment[2];
+      // equal abscissae are singular; near the threshold, or where double
+      // precision cannot tell, either outcome is accepted
+      res.singular = (kind == 2) || (det < det_thresh[bank]) || (det <= 0.0);
+      res.det = det;
+      res.borderline = (kind != 2) &&
+          ((det > 0.9 * det_thresh[bank] && det < 1.1 * det_thresh[bank]) || det < 1.0e-12);
+    end
+    if (res.singular) res.flags[HVF_FLAG_SINGULAR] = 1'b1;
+    if (!res.singular && !res.borderline) begin
+      reference_fit(used, xs, ys, ws, 2 + mode, coef, var_index, chi2);
+      res.amp   = coef[0];
+      res.index = coef[1];
+      res.curv  = coef[2];
+      res.err   = $sqrt(var_index);
+      res.chi2  = chi2;
+    end
+    expected.push_back(res);
+  endtask
+
+  // source holds its subband until taken, and drops it in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_sb_valid <= 1'b0;
+    end else if (!log_sb_valid || log_sb_ready) begin
+      if (stimulus.size() != 0 && ($urandom % 100) < valid_percent) begin
+        log_sb_valid <= 1'b1;
+        in_sb <= stimulus.pop_front();
+      end else begin
+        log_sb_valid <= 1'b0;
+      end
+    end
+    fit_res_ready <= ($urandom % 100) < ready_percent;
+    fit_vec_ready <= ($urandom % 100) < ready_percent;
+  end
+
+  function automatic real fixed_real(input logic [HVF_RES_W-1:0] value, input int frac);
+    return real'($signed(value)) / $pow(2.0, frac);
+  endfunction
+
+  task automatic compare(input string name, input real got, input real want, input real limit,
+                         inout real worst);
+    real diff;
+    diff = got - want;
+    if (diff < 0.0) diff = -diff;
+    if (diff > worst) worst = diff;
+    if (diff > limit) fail($sformatf("%s %f, expected %f", name, got, want));
+  endtask
+
+  task automatic check_result(input result_t res);
+    real got_err;
+    real rel;
+    results++;
+    if (fit_res_job !== res.job) fail("job descriptor changed");
+    if (fit_res_drop !== res.drop)
+      fail($sformatf("drop %0d, expected %0d", fit_res_drop, res.drop));
+    if (fit_res_count !== 7'(res.used))
+      fail($sformatf("count %0d, expected %0d", fit_res_count, res.used));
+    if (fit_res_vec !== cfg_vector_en) fail("vector flag differs from the enable");
+    if (res.borderline) begin
+      if ((fit_res_flags & ~(1 << HVF_FLAG_SINGULAR)) !== (res.flags & ~(1 << HVF_FLAG_SINGULAR))) begin
+        fail($sformatf("flags %b, expected %b", fit_res_flags, res.flags));
+      end
+      return;
+    end
+    if (fit_res_flags !== res.flags) begin
+      fail($sformatf(
+           "flags %b, expected %b (normalized determinant %e, %0d used)",
+           fit_res_flags,
+           res.flags,
+           res.det,
+           res.used
+           ));
+    end
+    if (res.singular) begin
+      singulars++;
+      if (fit_res_index !== '0 || fit_res_err !== '0 || fit_res_curv !== '0 || fit_res_amp !== '0 ||
+          fit_res_chi2 !== '0) begin
+        fail("singular result not zero");
+      end
+      return;
+    end
+    fitted++;
+    if ($test$plusargs("debug"))
+      $display(
+          "job mode %0d used %0d idx %f %f curv %f/%f mx %f my %f err %f %f",
+          int'(cfg_bank_param[fit_res_job[HVF_JOB_BANK_LSB]*HVF_BP_W+HVF_BP_MODE_LSB]),
+          res.used,
+          fixed_real(
+              fit_res_index, 16
+          ),
+          res.index,
+          fixed_real(
+              fit_res_curv, 16
+          ),
+          res.curv,
+          real'($signed(
+              dut.fit_centre_x
+          )) / 16384.0,
+          real'($signed(
+              dut.fit_centre_y
+          )) / 1048576.0,
+          real'(fit_res_err) / 65536.0,
+          res.err
+      );
+    compare("index", fixed_real(fit_res_index, HVF_RES_FRAC), res.index, INDEX_LIMIT, worst_index);
+    compare("amplitude", fixed_real(fit_res_amp, HVF_RES_FRAC), res.amp, AMP_LIMIT, worst_amp);
+    compare("curvature", fixed_real(fit_res_curv, HVF_RES_FRAC), res.curv,
+            CURV_LIMIT + CURV_REL_LIMIT * (res.curv < 0.0 ? -res.curv : res.curv), worst_curv);
+    // the error is compared beyond half a step of its 16-bit fraction
+    got_err = real'(fit_res_err) / 65536.0;
+    rel = got_err - res.err;
+    if (rel < 0.0) rel = -rel;
+    rel = (rel > HALF_STEP) ? (rel - HALF_STEP) / res.err : 0.0;
+    if (rel > worst_err) worst_err = rel;
+    if (rel > ERROR_LIMIT) fail($sformatf("index error %f, expected %f", got_err, res.err));
+    rel = real'(fit_res_chi2) / 256.0 - res.chi2;
+    if (rel < 0.0) rel = -rel;
+    if (rel > CHI2_LIMIT) rel = (rel - CHI2_LIMIT) / res.chi2;
+    else rel = 0.0;
+    if (rel > worst_chi2) worst_chi2 = rel;
+    if (rel > CHI2_REL_LIMIT)
+      fail($sformatf("chi-square %f, expected %f", real'(fit_res_chi2) / 256.0, res.chi2));
+  endtask
+
+  // scoreboard
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG_CYCLES) begin
+      fail("watchdog expired");
+      $finish;
+    end
+    if (!rst_n) begin
+      expected.delete();
+      vector_open = 1'b0;
+      if (log_sb_ready || fit_res_valid || fit_vec_valid) fail("handshake active in reset");
+    end else begin
+      if (fit_vec_valid && fit_vec_ready) begin
+        if (!vector_open) begin
+          fail("vector word without a result");
+        end else begin
+          if (fit_vec_data !== vector_job.words[vector_words]) begin
+            fail($sformatf(
+                 "vector word %0d %h, expected %h",
+                 vector_words,
+                 fit_vec_data,
+                 vector_job.words[vector_words]
+                 ));
+          end
+          vector_words++;
+          if (fit_vec_last !== (vector_words == 3 * vector_job.subbands))
+            fail("vector last misplaced");
+          if (fit_vec_last) begin
+            vector_open = 1'b0;
+            vectors++;
+          end
+        end
+      end
+      if (fit_res_valid && fit_res_ready) begin
+        if (vector_open) fail("result inside a vector");
+        if (expected.size() == 0) begin
+          fail("result without a job");
+        end else begin
+          vector_job = expected.pop_front();
+          check_result(vector_job);
+          vector_open  = fit_res_vec;
+          vector_words = 0;
+        end
+      end
+    end
+  end
+
+  task automatic set_banks(input real thresh0, input real thresh1);
+    logic [HVF_DET_W-1:0] code;
+    for (int bank = 0; bank < 2; bank++) begin
+      code = (bank == 0) ? HVF_DET_W'($rtoi(thresh0 * 4294967296.0)) :
+          HVF_DET_W'($rtoi(thresh1 * 4294967296.0));
+      cfg_bank_param[bank*HVF_BP_W+HVF_BP_MODE_LSB] = bank[0];
+      cfg_bank_param[bank*HVF_BP_W+HVF_BP_DET_LSB+:HVF_DET_W] = code;
+      det_thresh[bank] = real'(code) / 4294967296.0;
+    end
+  endtask
+
+  task automatic run_jobs(input int count, input int valid_p, input int ready_p);
+    valid_percent = valid_p;
+    ready_percent = ready_p;
+    for (int k = 0; k < count; k++) begin
+      int kind;
+      kind = ($urandom % 10 == 0) ? $urandom_range(3, 1) : 0;
+      add_job($urandom_range(HVF_SB_MAX, 4), kind);
+    end
+    wait_idle();
+  endtask
+
+  task automatic wait_idle();
+    int waited;
+    waited = 0;
+    while ((stimulus.size() != 0 || expected.size() != 0 || vector_open) && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (expected.size() != 0) fail($sformatf("%0d results missing", expected.size()));
+  endtask
+
+  task automatic measure_stream();
+    int first;
+    int last_seen;
+    int start_results;
+    valid_percent = 100;
+    ready_percent = 100;
+    for (int k = 0; k < STREAM_JOBS; k++) add_job(HVF_SB_MAX, 0);
+    start_results = results;
+    first = 0;
+    last_seen = 0;
+    while (expected.size() != 0) begin
+      @(posedge clk);
+      if (fit_res_valid && fit_res_ready) begin
+        if (results == start_results) first = cycles;
+        last_seen = cycles;
+      end
+    end
+    $display("FIGURE fit_cycles_per_job %0d", (last_seen - first) / (STREAM_JOBS - 1));
+    if ((last_seen - first) / (STREAM_JOBS - 1) > CYCLES_PER_JOB_LIMIT) begin
+      fail($sformatf("%0d cycles per job", (last_seen - first) / (STREAM_JOBS - 1)));
+    end
+  endtask
+
+  initial begin
+    set_banks(0.0, 0.0);
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #4 rst_n = 1'b1;
+
+    measure_stream();
+    run_jobs(JOBS_PER_PHASE, 100, 100);
+    cfg_vector_en = 1'b1;
+    run_jobs(JOBS_PER_PHASE, 60, 40);
+    set_banks(1.0e-4, 1.0e-7);
+    run_jobs(JOBS_PER_PHASE, 90, 70);
+    cfg_vector_en = 1'b0;
+    set_banks(0.999, 0.9);
+    run_jobs(10, 100, 100);
+    set_banks(0.0, 0.0);
+
+    // reset in the middle of a job, then a subband in the first cycle after it
+    cfg_vector_en = 1'b1;
+    add_job(HVF_SB_MAX, 0);
+    add_job(HVF_SB_MAX, 0);
+    repeat (HVF_SB_MAX + 40) @(posedge clk);
+    #3 rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    stimulus.delete();
+    #1 add_job(4, 0);
+    #3 rst_n = 1'b1;
+    wait_idle();
+    run_jobs(JOBS_PER_PHASE / 2, 80, 80);
+
+    if (fitted < JOBS_PER_PHASE || singulars < 5 || vectors < 10) begin
+      fail($sformatf(
+           "too few cases: %0d fitted, %0d singular, %0d vectors", fitted, singulars, vectors));
+    end
+    $display("results %0d, fitted %0d, singular %0d, vectors %0d", results, fitted, singulars,
+             vectors);
+    $display("FIGURE fit_index_worst %0.5f", worst_index);
+    $display("FIGURE fit_error_worst_rel %0.5f", worst_err);
+    $display("FIGURE fit_amp_worst %0.5f", worst_amp);
+    $display("FIGURE fit_curv_worst %0.5f", worst_curv);
+    $display("FIGURE fit_chi2_worst_rel %0.5f", worst_chi2);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
