@@ -35,19 +35,20 @@ module hvf_tb_apb_host (
     log_fd = $fopen(path, "w");
   endtask
 
-  // one access: setup phase now, access phase from the next cycle
+  // one access; signals change on the falling edge, away from the block's sampling edge
   task automatic access (input bit write, input logic [17:0] addr, input logic [31:0] data,
                          input logic [3:0] strobe, output logic [31:0] rdata, output bit err);
     int wait_cycles;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? data : 32'h0;
-    pstrb <= write ? strobe : 4'h0;
-    pprot <= 3'b000;
-    @(posedge clk);
-    penable <= 1'b1;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'h0;
+    pstrb = write ? strobe : 4'h0;
+    pprot = 3'b000;
+    @(negedge clk);
+    penable = 1'b1;
     wait_cycles = 0;
     do begin
       @(posedge clk);
@@ -57,8 +58,9 @@ module hvf_tb_apb_host (
     end while (!pready);
     rdata = prdata;
     err   = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
   endtask
 
   task automatic write(input logic [17:0] addr, input logic [31:0] data, input logic [3:0] strobe);

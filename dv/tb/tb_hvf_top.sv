@@ -306,7 +306,7 @@ module tb_hvf_top;
 
   // the setup phase sits in the last reset cycle, the access phase in the first cycle after it
   task automatic read_first(input logic [17:0] addr);
-    while (!(rst_n && !leaving_reset)) @(posedge clk);
+    if (!leaving_reset) @(posedge leaving_reset);
     apb.read(addr);
   endtask
 

@@ -174,7 +174,7 @@ def narrow_onebeat(s, p):
     for i in range(6):
         cands.append(inject(s, sky, t, i % 2, START + 20 + 3 * i, 0, 2 if i % 2 else 4,
                             index=float(i - 3), snr=10.0))
-    cands.append(inject(s, sky, t, 0, START + 30, 8, 0, index=1.0, snr=10.0))
+    cands.append(inject(s, sky, t, 0, START + 36, 8, 0, index=1.0, snr=10.0))
     fill(s, sky, [0, 1], START, 80)
     s.wait_ingest()
     s.candidates(cands)
@@ -303,11 +303,11 @@ def reset(s, p):
     s.memory(20, 60, 1, 1, 10, 10, 10)
     s.sink(30)
     s.bring_up(t, depth, vector=True)
-    cands = [inject(s, sky, t, i, START + 30, 4 * i, 0, index=1.0) for i in range(4)]
-    fill(s, sky, range(4), START, 80)
+    cands = [inject(s, sky, t, i, START + 40, 4 * i, 0, index=1.0) for i in range(4)]
+    fill(s, sky, range(4), START, 90)
     s.wait_ingest()
     s.candidates(cands)
-    fill(s, sky, range(4), START + 80, 6)
+    fill(s, sky, range(4), START + 90, 6)
     s.wait(p.get("reset_after", 1500))
     s.reset(7)
     # a transfer on every port in the first cycle after reset
