@@ -8,7 +8,6 @@ bind hvf_top hvf_top_chk #(
     .s_axis_spec_tready(s_axis_spec_tready),
     .s_axis_cand_tvalid(s_axis_cand_tvalid),
     .s_axis_cand_tready(s_axis_cand_tready),
-    .s_axis_cand_tdata (s_axis_cand_tdata),
     .m_axi_awid        (m_axi_awid),
     .m_axi_awaddr      (m_axi_awaddr),
     .m_axi_awlen       (m_axi_awlen),

@@ -4,10 +4,9 @@ module hvf_top_chk #(
     input logic clk,
     input logic rst_n,
 
-    input logic         s_axis_spec_tready,
-    input logic         s_axis_cand_tvalid,
-    input logic         s_axis_cand_tready,
-    input logic [127:0] s_axis_cand_tdata,
+    input logic s_axis_spec_tready,
+    input logic s_axis_cand_tvalid,
+    input logic s_axis_cand_tready,
 
     input logic [           1:0] m_axi_awid,
     input logic [ADDR_WIDTH-1:0] m_axi_awaddr,
@@ -56,7 +55,6 @@ module hvf_top_chk #(
 
   localparam int READS_MAX = 32;
   localparam int WRITES_MAX = 64;
-  localparam int BLOCK_BEATS = 8;
   localparam int APB_LIMIT = 4;
   localparam logic [2:0] SIZE_32B = 3'd5;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -196,14 +194,14 @@ module hvf_top_chk #(
 
   a_aw_block :
   assert property (@(posedge clk) disable iff (in_reset) m_axi_awvalid |->
-      m_axi_awaddr[4:0] == 5'd0 && m_axi_awlen < BLOCK_BEATS
-      && {1'b0, m_axi_awaddr[7:5]} + m_axi_awlen[3:0] < BLOCK_BEATS)
+      m_axi_awaddr[4:0] == 5'd0 && m_axi_awlen[7:3] == 5'd0
+      && {1'b0, m_axi_awaddr[7:5]} + {1'b0, m_axi_awlen[2:0]} < 4'd8)
   else $error("%m: write burst %0h len %0d leaves its 256-byte block", m_axi_awaddr, m_axi_awlen);
 
   a_ar_block :
   assert property (@(posedge clk) disable iff (in_reset) m_axi_arvalid |->
-      m_axi_araddr[4:0] == 5'd0 && m_axi_arlen < BLOCK_BEATS
-      && {1'b0, m_axi_araddr[7:5]} + m_axi_arlen[3:0] < BLOCK_BEATS)
+      m_axi_araddr[4:0] == 5'd0 && m_axi_arlen[7:3] == 5'd0
+      && {1'b0, m_axi_araddr[7:5]} + {1'b0, m_axi_arlen[2:0]} < 4'd8)
   else $error("%m: read burst %0h len %0d leaves its 256-byte block", m_axi_araddr, m_axi_arlen);
 
   // outstanding bursts and read IDs

@@ -201,7 +201,8 @@ class Session:
                     piece = data[j * layout.sb_channels:(j + 1) * layout.sb_channels]
                     addr = layout.address(beam, j, slot)
                     for o in range(0, layout.sb_channels, m.BEAT_BYTES):
-                        dram.append("%x %s\n" % (addr + o, piece[o:o + m.BEAT_BYTES].tobytes().hex()))
+                        dram.append("%x %s %d %d\n" % (addr + o, piece[o:o + m.BEAT_BYTES].tobytes().hex(),
+                                                         beam, seq))
         with open(os.path.join(self.outdir, "dram_expect.txt"), "w") as f:
             f.writelines(dram)
         expect = {

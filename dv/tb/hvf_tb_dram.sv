@@ -60,23 +60,22 @@ module hvf_tb_dram #(
   int                w_stall = 0;
 
   // storage and error injection
-  logic      [255:0] mem                     [longint unsigned];
-  bit                read_error              [longint unsigned];
-  bit                write_error             [longint unsigned];
+  logic      [255:0] mem               [longint unsigned];
+  bit                read_error        [longint unsigned];
+  bit                write_error       [longint unsigned];
 
   // queues
-  burst_t            reads                   [READ_IDS]         [$];
-  burst_t            writes                  [       $];
-  logic      [255:0] wbeats                  [       $];
-  logic              wlasts                  [       $];
-  response_t         responses               [       $];
+  burst_t            reads             [READ_IDS]         [$];
+  burst_t            writes            [       $];
+  logic      [255:0] wbeats            [       $];
+  logic              wlasts            [       $];
+  response_t         responses         [       $];
 
   longint            cycle = 0;
   int                reads_open = 0;
   int                writes_open = 0;
   int                current = -1;
   longint            last_due = 0;
-  longint            last_write_activity = 0;
 
   // measurement
   bit                measuring = 1'b0;
@@ -84,13 +83,19 @@ module hvf_tb_dram #(
   longint            r_last = -1;
   longint            r_beats = 0;
   longint            ar_first = -1;
-  longint            ar_last = -1;
   longint            idle_cycles = 0;
   longint            idle_pending = 0;
 
   function automatic int latency();
     if (lat_max <= lat_min) return lat_min;
     return lat_min + int'($urandom % (lat_max - lat_min + 1));
+  endfunction
+
+  // beats are kept by 32-byte word address
+  function automatic longint unsigned address_key(logic [ADDR_WIDTH-1:0] addr, int beat);
+    longint unsigned base;
+    base = 64'(addr) >> 5;
+    return base + longint'(beat);
   endfunction
 
   function automatic logic [255:0] fill_pattern(longint unsigned key);
@@ -120,7 +125,6 @@ module hvf_tb_dram #(
       r_last = -1;
       r_beats = 0;
       ar_first = -1;
-      ar_last = -1;
       idle_cycles = 0;
       idle_pending = 0;
     end
@@ -182,7 +186,7 @@ module hvf_tb_dram #(
         b.addr = araddr;
         b.beats = int'(arlen) + 1;
         b.done = 0;
-        b.due = cycle + latency();
+        b.due = cycle + longint'(latency());
         b.error = 1'b0;
         // without reordering, bursts complete in the order they were taken
         if (!reorder && b.due < last_due) b.due = last_due;
@@ -191,7 +195,6 @@ module hvf_tb_dram #(
         reads_open++;
         if (measuring) begin
           if (ar_first < 0) ar_first = cycle;
-          ar_last = cycle;
           idle_cycles += idle_pending;
           idle_pending = 0;
         end
@@ -221,7 +224,7 @@ module hvf_tb_dram #(
         id = choose_id();
         if (id >= 0) begin
           longint unsigned key;
-          key = longint'((reads[id][0].addr >> 5) + reads[id][0].done);
+          key = address_key(reads[id][0].addr, reads[id][0].done);
           rvalid <= 1'b1;
           rid <= id[1:0];
           rdata <= mem.exists(key) ? mem[key] : fill_pattern(key);
@@ -245,7 +248,7 @@ module hvf_tb_dram #(
         b.error = 1'b0;
         for (int i = 0; i < b.beats; i++) begin
           longint unsigned key;
-          key = longint'((awaddr >> 5) + i);
+          key = address_key(awaddr, i);
           if (write_error.exists(key)) begin
             b.error = 1'b1;
             write_error.delete(key);
@@ -253,17 +256,15 @@ module hvf_tb_dram #(
         end
         writes.push_back(b);
         writes_open++;
-        last_write_activity = cycle;
       end
       if (wvalid && wready) begin
         wbeats.push_back(wdata);
         wlasts.push_back(wlast);
-        last_write_activity = cycle;
       end
       while (writes.size() > 0 && wbeats.size() > 0) begin
         longint unsigned key;
         logic last;
-        key = longint'((writes[0].addr >> 5) + writes[0].done);
+        key = address_key(writes[0].addr, writes[0].done);
         mem[key] = wbeats.pop_front();
         last = wlasts.pop_front();
         writes[0].done++;
@@ -279,7 +280,7 @@ module hvf_tb_dram #(
           response_t r;
           r.id   = writes[0].id;
           r.resp = writes[0].error ? RESP_SLVERR : RESP_OKAY;
-          r.due  = cycle + latency();
+          r.due  = cycle + longint'(latency());
           responses.push_back(r);
           void'(writes.pop_front());
         end
@@ -289,7 +290,6 @@ module hvf_tb_dram #(
       if (bvalid && bready) begin
         bvalid <= 1'b0;
         writes_open--;
-        last_write_activity = cycle;
       end
       if ((!bvalid || bready) && responses.size() > 0 && responses[0].due <= cycle) begin
         response_t r;

@@ -5,7 +5,6 @@ module tb_hvf_top;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int CLOCK_HALF_PS = 1176;
-  localparam int APB_SWITCH_ADDR = 18'h00018;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -405,7 +404,7 @@ module tb_hvf_top;
         end
         "wrec": begin
           items = $fscanf(script_fd, "%d", a);
-          wait_records(a);
+          wait_records(longint'(a));
         end
         "wait": begin
           items = $fscanf(script_fd, "%d", a);

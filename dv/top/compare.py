@@ -354,28 +354,34 @@ def check_apb(outdir, expect, report):
                              % (addr, data, want["value"], want["mask"]))
 
 
-def check_dram(outdir, expect, report):
+def check_dram(outdir, expect, report, figures):
+    """Ring rows still held in DRAM, beat by beat; a row with any wrong beat is lost."""
     if not expect["dram_check"]:
         return
     want = {}
     for fields in read_lines(os.path.join(outdir, "dram_expect.txt"), report):
-        want[int(fields[0], 16)] = fields[1]
+        want[int(fields[0], 16)] = (fields[1], (int(fields[2]), int(fields[3])))
     got = {}
     for fields in read_lines(os.path.join(outdir, "dram.txt"), report):
         got[int(fields[0], 16)] = int(fields[1], 16).to_bytes(32, "little").hex()
     bad = 0
-    for addr, data in want.items():
+    lost = set()
+    for addr, (data, row) in want.items():
         if got.get(addr) != data:
             bad += 1
+            lost.add(row)
             if bad <= 5:
-                report.error("DRAM 0x%x holds %s, expected %s" % (addr, got.get(addr), data))
+                report.error("DRAM 0x%x (beam %d row %d) holds %s, expected %s"
+                             % (addr, row[0], row[1], got.get(addr), data))
     if bad:
         report.error("%d of %d ring beats wrong in DRAM" % (bad, len(want)))
-    print("dram: %d ring beats checked" % len(want))
+    rows = len({row for _, row in want.values()})
+    print("dram: %d ring beats of %d rows checked" % (len(want), rows))
+    figures["lost_spectra"] = len(lost)
+    print("FIGURE lost_spectra %d" % len(lost))
 
 
-def check_figures(outdir, expect, report, accuracy):
-    figures = {}
+def check_figures(outdir, expect, report, accuracy, figures):
     for fields in read_lines(os.path.join(outdir, "figures.txt"), report, required=False):
         figures[fields[0]] = float(fields[1])
     if accuracy:
@@ -406,8 +412,9 @@ def main():
     accuracy = []
     check_records(outdir, expect, report, accuracy)
     check_apb(outdir, expect, report)
-    check_dram(outdir, expect, report)
-    check_figures(outdir, expect, report, accuracy)
+    figures = {}
+    check_dram(outdir, expect, report, figures)
+    check_figures(outdir, expect, report, accuracy, figures)
     if report.errors:
         print("Error: %d mismatches" % report.errors)
         sys.exit(1)
