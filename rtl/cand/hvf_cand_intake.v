@@ -112,7 +112,7 @@ module hvf_cand_intake (
   output wire out_ready_now;
 
   localparam integer STAGES = 7;
-  localparam integer CMAX_SPLIT = HVF_CONST_W / 2;
+  localparam integer CMAX_SPLIT = HVF_CONST_W / 3;
   localparam integer PART_W = HVF_DM_W + CMAX_SPLIT;
   localparam integer PROD_W = HVF_DM_W + HVF_CONST_W;
   localparam integer DMAX_W = PROD_W - HVF_CONST_FRAC;
@@ -269,6 +269,7 @@ module hvf_cand_intake (
   reg [WSUM_W-1:0] cand_after_s3;
   reg [WSUM_W-1:0] cand_total_s3;
   reg [PART_W-1:0] cand_part_low_s3;
+  reg [PART_W-1:0] cand_part_mid_s3;
   reg [PART_W-1:0] cand_part_high_s3;
 
   always @(posedge clk) begin
@@ -286,7 +287,8 @@ module hvf_cand_intake (
       cand_after_s3     <= cand_after_s2;
       cand_total_s3     <= cand_total_s2;
       cand_part_low_s3  <= cand_dm_s2 * cand_cmax_s2[CMAX_SPLIT-1:0];
-      cand_part_high_s3 <= cand_dm_s2 * cand_cmax_s2[HVF_CONST_W-1:CMAX_SPLIT];
+      cand_part_mid_s3  <= cand_dm_s2 * cand_cmax_s2[2*CMAX_SPLIT-1:CMAX_SPLIT];
+      cand_part_high_s3 <= cand_dm_s2 * cand_cmax_s2[HVF_CONST_W-1:2*CMAX_SPLIT];
     end
   end
 
@@ -307,7 +309,8 @@ module hvf_cand_intake (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the fraction below the rounding point is dropped
-  wire [PROD_W-1:0] cand_prod_s3 = {cand_part_high_s3, {CMAX_SPLIT{1'b0}}} +
+  wire [PROD_W-1:0] cand_prod_s3 = {cand_part_high_s3, {(2 * CMAX_SPLIT) {1'b0}}} +
+      {{CMAX_SPLIT{1'b0}}, cand_part_mid_s3, {CMAX_SPLIT{1'b0}}} +
       {{(PROD_W - PART_W) {1'b0}}, cand_part_low_s3} + ROUND_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 

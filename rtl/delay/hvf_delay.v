@@ -70,7 +70,7 @@ module hvf_delay (
   localparam integer LANES_PER_READ = 4;
   localparam integer QUAD_W = HVF_CH_W - 2;
   localparam integer LANE_SEL_W = 3;
-  localparam integer CONST_SPLIT = HVF_CONST_W / 2;
+  localparam integer CONST_SPLIT = HVF_CONST_W / 3;
   localparam integer PART_W = HVF_DM_W + CONST_SPLIT;
   localparam integer PROD_W = HVF_DM_W + HVF_CONST_W;
   localparam integer RAW_W = PROD_W - HVF_CONST_FRAC;
@@ -247,6 +247,7 @@ module hvf_delay (
   reg [TAG_W-1:0] mul_tag_s4;
   reg [4*HVF_CONST_W-1:0] mul_const_s1;
   reg [4*PART_W-1:0] mul_low_s2;
+  reg [4*PART_W-1:0] mul_mid_s2;
   reg [4*PART_W-1:0] mul_high_s2;
   reg [4*RAW_W-1:0] mul_raw_s3;
   reg [4*HVF_DELAY_W-1:0] mul_delay_s4;
@@ -272,7 +273,8 @@ module hvf_delay (
       wire [HVF_CONST_W-1:0] lane_const = mul_const_s1[lane*HVF_CONST_W+:HVF_CONST_W];
       /* verilator lint_off UNUSEDSIGNAL */
       // the fraction below the rounding point is dropped
-      wire [PROD_W-1:0] lane_prod = {mul_high_s2[lane*PART_W+:PART_W], {CONST_SPLIT{1'b0}}} +
+      wire [PROD_W-1:0] lane_prod = {mul_high_s2[lane*PART_W+:PART_W], {(2 * CONST_SPLIT) {1'b0}}} +
+          {{CONST_SPLIT{1'b0}}, mul_mid_s2[lane*PART_W+:PART_W], {CONST_SPLIT{1'b0}}} +
           {{(PROD_W - PART_W) {1'b0}}, mul_low_s2[lane*PART_W+:PART_W]} + ROUND_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
       wire [RAW_W-1:0] lane_raw = mul_raw_s3[lane*RAW_W+:RAW_W];
@@ -280,7 +282,8 @@ module hvf_delay (
 
       always @(posedge clk) begin
         mul_low_s2[lane*PART_W+:PART_W] <= eng_dm_q * lane_const[CONST_SPLIT-1:0];
-        mul_high_s2[lane*PART_W+:PART_W] <= eng_dm_q * lane_const[HVF_CONST_W-1:CONST_SPLIT];
+        mul_mid_s2[lane*PART_W+:PART_W] <= eng_dm_q * lane_const[2*CONST_SPLIT-1:CONST_SPLIT];
+        mul_high_s2[lane*PART_W+:PART_W] <= eng_dm_q * lane_const[HVF_CONST_W-1:2*CONST_SPLIT];
         mul_raw_s3[lane*RAW_W+:RAW_W] <= lane_prod[PROD_W-1:HVF_CONST_FRAC];
         mul_clip_s4[lane] <= lane_clip;
         mul_delay_s4[lane*HVF_DELAY_W+:HVF_DELAY_W] <=
