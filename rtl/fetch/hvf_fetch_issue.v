@@ -304,6 +304,7 @@ module hvf_fetch_issue (
   reg [HVF_AXI_AW-1:0] fch_addr_s9;
   reg [HVF_SEQ_W-1:0] fch_row_abs_s9;
   reg [HVF_SEQ_W-1:0] fch_last_abs_s9;
+  reg [HVF_BEAM_W-1:0] fch_beam_s9;
   reg [HVF_SEQ_W-1:0] fch_oldest_s9;
   reg [HVF_SEQ_W-1:0] fch_committed_s9;
   reg fch_started_s9;
@@ -336,12 +337,20 @@ module hvf_fetch_issue (
       fch_addr_s9        <= {fch_addr_blk_s8, fch_start_s8, 5'd0};
       fch_row_abs_s9     <= fch_seq_s8 + fch_row_ext_s8;
       fch_last_abs_s9    <= fch_seq_s8 + fch_last_ext_s8;
-      fch_oldest_s9      <= rv_oldest[fch_beam_s8*HVF_SEQ_W+:HVF_SEQ_W];
-      fch_committed_s9   <= rv_committed[fch_beam_s8*HVF_SEQ_W+:HVF_SEQ_W];
-      fch_started_s9     <= rv_started[fch_beam_s8];
-      fch_ring_gen_s9    <= rv_gen[fch_beam_s8*HVF_GEN_W+:HVF_GEN_W];
+      fch_beam_s9        <= fch_beam_s8;
       fch_job_gen_s9     <= fch_jt_gen[fch_slot_s8*HVF_GEN_W+:HVF_GEN_W];
     end
+  end
+
+  // pointers of the beam in the check stage, refreshed every cycle so a stalled burst is
+  // checked against the view of the cycle before it leaves
+  wire [HVF_BEAM_W-1:0] fch_view_beam = fch_stall ? fch_beam_s9 : fch_beam_s8;
+
+  always @(posedge clk) begin
+    fch_oldest_s9    <= rv_oldest[fch_view_beam*HVF_SEQ_W+:HVF_SEQ_W];
+    fch_committed_s9 <= rv_committed[fch_view_beam*HVF_SEQ_W+:HVF_SEQ_W];
+    fch_started_s9   <= rv_started[fch_view_beam];
+    fch_ring_gen_s9  <= rv_gen[fch_view_beam*HVF_GEN_W+:HVF_GEN_W];
   end
 
   wire [HVF_SEQ_W-1:0] fch_old_diff_s9 = fch_row_abs_s9 - fch_oldest_s9;

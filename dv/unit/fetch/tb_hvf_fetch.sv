@@ -12,6 +12,7 @@ module tb_hvf_fetch;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int STALL_CYCLES = 20000;
   localparam int RACE_WINDOW = 8;
+  localparam int ISSUE_WINDOW = 6;
   localparam int MAX_LATENCY = 200;
   localparam int B32_W = 6;
   localparam real RATE_TARGET = 0.85;
@@ -220,6 +221,8 @@ module tb_hvf_fetch;
     int beats;
     bit err;
     longint t_last;
+    longint t_ar;
+    bit strict;
     bit done;
   } ar_t;
 
@@ -250,7 +253,7 @@ module tb_hvf_fetch;
   typedef struct {
     int unsigned row;
     int gen;
-    int layout;
+    longint t;
   } slot_t;
 
   // ------------------------------------------------------------------
@@ -277,9 +280,12 @@ module tb_hvf_fetch;
   int range_order[$];
   event_t events[$];
 
-  slot_t mem_slots[int];
+  slot_t mem_slots[longint];
   int unsigned pend_row[$];
   int pend_beam[$];
+  int pend_slot[$];
+  int pend_gen[$];
+  int pend_layout[$];
   longint pend_t[$];
 
   job_t jobs[$];
@@ -287,7 +293,7 @@ module tb_hvf_fetch;
   burst_t bursts[$];
   ar_t ars[$];
   logic [HVF_AXI_DW-1:0] ar_data[int];
-  int ar_match = 0;
+  int ar_wait[$];
   int ar_count = 0;
   int outstanding = 0;
   mem_burst_t mem_q[HVF_RD_IDS][$];
@@ -306,7 +312,9 @@ module tb_hvf_fetch;
   int tb_credits = HVF_POOL_WORDS;
   int credit_words[$];
   longint credit_due[$];
+  int credit_delay_min = 1;
   int credit_delay_max = 20;
+  int min_credits = HVF_POOL_WORDS;
 
   // span driver
   int send_queue[$];
@@ -316,6 +324,7 @@ module tb_hvf_fetch;
 
   // knobs
   int ar_ready_pct = 100;
+  int ar_ready_run = 0;
   int err_pct = 0;
   int lat_min = MAX_LATENCY;
   int lat_max = MAX_LATENCY;
@@ -332,6 +341,7 @@ module tb_hvf_fetch;
   int n_drop_jobs = 0;
   int n_jobs_done = 0;
   int n_err_bursts = 0;
+  int rderr_slack = 0;
   int n_evt_rderr = 0;
   int n_evt_race = 0;
   int n_evt_gap = 0;
@@ -384,6 +394,7 @@ module tb_hvf_fetch;
   endfunction
 
   // memory contents, decoded with the layout in force
+  // memory contents: the last row written at this address under any layout
   function automatic logic [HVF_AXI_DW-1:0] mem_read(input longint unsigned addr);
     layout_t l;
     longint unsigned off;
@@ -393,23 +404,32 @@ module tb_hvf_fetch;
     int sb;
     int slot;
     int group;
-    int key;
-    l = layouts[cur_layout];
-    if (addr < l.base) return garbage(addr);
-    off  = addr - l.base;
-    beam = int'(off / l.stride);
-    if (beam >= HVF_BEAMS) return garbage(addr);
-    rem = off % l.stride;
-    region = longint'(l.depth) * l.b32 * 32;
-    sb = int'(rem / region);
-    if (sb >= l.subbands) return garbage(addr);
-    rem   = rem % region;
-    slot  = int'(rem / (l.b32 * 32));
-    group = int'((rem % (l.b32 * 32)) / 32);
-    key   = beam * 65536 + slot;
-    if (!mem_slots.exists(key)) return garbage(addr);
-    if (mem_slots[key].layout != cur_layout) return garbage(addr);
-    return truth(beam, mem_slots[key].gen, mem_slots[key].row, sb, group);
+    longint key;
+    longint newest;
+    logic [HVF_AXI_DW-1:0] data;
+    newest = -1;
+    data   = garbage(addr);
+    foreach (layouts[n]) begin
+      l = layouts[n];
+      if (addr >= l.base) begin
+        off = addr - l.base;
+        beam = int'(off / l.stride);
+        rem = off % l.stride;
+        region = longint'(l.depth) * l.b32 * 32;
+        sb = int'(rem / region);
+        rem = rem % region;
+        slot = int'(rem / (l.b32 * 32));
+        group = int'((rem % (l.b32 * 32)) / 32);
+        key = (longint'(n) << 24) + beam * 65536 + slot;
+        if (beam < HVF_BEAMS && sb < l.subbands && mem_slots.exists(
+                key
+            ) && mem_slots[key].t > newest) begin
+          newest = mem_slots[key].t;
+          data   = truth(beam, mem_slots[key].gen, mem_slots[key].row, sb, group);
+        end
+      end
+    end
+    return data;
   endfunction
 
   function automatic int ring_at(input int beam, input longint t);
@@ -446,6 +466,13 @@ module tb_hvf_fetch;
     i = ring_at(jobs[job].beam, t);
     if (i < 0) return 1'b1;
     return older(f, history[jobs[job].beam][i].oldest) || range_hit_at(jobs[job].beam, f, l, t);
+  endfunction
+
+  function automatic bit gone_at(input int job, input int unsigned r, input longint t);
+    int i;
+    i = ring_at(jobs[job].beam, t);
+    if (i < 0) return 1'b0;
+    return older(r, history[jobs[job].beam][i].oldest);
   endfunction
 
   function automatic bit future_at(input int job, input int unsigned l, input longint t);
@@ -607,7 +634,6 @@ module tb_hvf_fetch;
     l.subbands = subbands;
     l.stride = longint'(depth) * b32 * 32 * subbands + longint'($urandom_range(0, 3)) * 256;
     layouts.push_back(l);
-    cur_layout = layouts.size() - 1;
   endtask
 
   // drive one event per cycle and record what was broadcast
@@ -645,6 +671,9 @@ module tb_hvf_fetch;
     for (int unsigned r = e.write_from; r != e.write_to; r++) begin
       pend_beam.push_back(e.beam);
       pend_row.push_back(r);
+      pend_slot.push_back(int'((r - e.gen_start) % layouts[cur_layout].depth));
+      pend_gen.push_back(e.gen);
+      pend_layout.push_back(cur_layout);
       pend_t.push_back(cyc + 2);
     end
   endtask
@@ -654,11 +683,15 @@ module tb_hvf_fetch;
       int beam;
       int unsigned row;
       int slot;
+      int gen;
+      int layout;
       beam = pend_beam.pop_front();
-      row  = pend_row.pop_front();
+      row = pend_row.pop_front();
+      slot = pend_slot.pop_front();
+      gen = pend_gen.pop_front();
+      layout = pend_layout.pop_front();
       void'(pend_t.pop_front());
-      slot = int'((row - tb_gen_start[beam]) % layouts[cur_layout].depth);
-      mem_slots[beam*65536+slot] = '{row, tb_gen[beam], cur_layout};
+      mem_slots[(longint'(layout)<<24)+beam*65536+slot] = '{row, gen, cyc};
     end
   endtask
 
@@ -713,7 +746,7 @@ module tb_hvf_fetch;
     int jid;
     layout_t l;
     int i;
-    i = ring_at(beam, cyc);
+    i = history[beam].size() - 1;
     if (i < 0 || !history[beam][i].started) return -1;
     lo = history[beam][i].oldest;
     hi = history[beam][i].committed;
@@ -805,6 +838,8 @@ module tb_hvf_fetch;
       a.beats = 0;
       a.err = 1'b0;
       a.t_last = 0;
+      a.t_ar = cyc;
+      a.strict = (ar_ready_run >= 8);
       a.done = 1'b0;
       a.burst = -1;
       if (m_axi_arsize != 3'd5 || m_axi_arburst != 2'b01) fail("AR size or burst type");
@@ -815,29 +850,26 @@ module tb_hvf_fetch;
       outstanding++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
       if (outstanding > HVF_RD_OUTSTANDING) fail($sformatf("%0d bursts outstanding", outstanding));
+      // bursts are tied to their reads at release, in order; here the address must only be one
+      // that a span still to be released needs
       found = -1;
-      for (int i = ar_match; i < bursts.size(); i++) begin
-        if (bursts[i].status == 0 && bursts[i].addr == a.addr && bursts[i].len == a.len &&
-            spans[bursts[i].span].t_acc >= epoch_start) begin
-          found = i;
-          break;
+      if (sb_span < spans.size()) begin
+        for (int i = spans[sb_span].burst_first; i < bursts.size(); i++) begin
+          if (bursts[i].addr == a.addr && bursts[i].len == a.len) begin
+            found = i;
+            break;
+          end
         end
       end
-      if (found < 0) begin
-        fail($sformatf("AR %h len %0d matches no expected burst", a.addr, a.len));
-      end else begin
-        for (int i = ar_match; i < found; i++) if (bursts[i].status == 0) bursts[i].status = 2;
-        bursts[found].status = 1;
-        bursts[found].ar = ars.size();
-        a.burst = found;
-        ar_match = found + 1;
-      end
+      if (found < 0) fail($sformatf("AR %h len %0d matches no expected burst", a.addr, a.len));
       ars.push_back(a);
+      ar_wait.push_back(ars.size() - 1);
       m.ar = ars.size() - 1;
       m.due = cyc + $urandom_range(lat_min, lat_max);
       m.err_beat = ($urandom_range(0, 99) < err_pct) ? $urandom_range(0, a.len - 1) : -1;
       mem_q[a.id].push_back(m);
     end
+    ar_ready_run = m_axi_arready ? ar_ready_run + 1 : 0;
     m_axi_arready <= ($urandom_range(0, 99) < ar_ready_pct);
   endtask
 
@@ -861,8 +893,6 @@ module tb_hvf_fetch;
         ars[m.ar].t_last = cyc;
         ars[m.ar].done   = 1'b1;
         if (ars[m.ar].err) n_err_bursts++;
-        if (ars[m.ar].burst >= 0 && jobs[spans[bursts[ars[m.ar].burst].span].job].t_last_beat < cyc)
-          jobs[spans[bursts[ars[m.ar].burst].span].job].t_last_beat = cyc;
         void'(mem_q[id].pop_front());
         mem_beat[id] = 0;
         outstanding--;
@@ -949,7 +979,7 @@ module tb_hvf_fetch;
     end
     if (!token) begin
       credit_words.push_back(layouts[jobs[jid].layout].b32);
-      credit_due.push_back(cyc + $urandom_range(1, credit_delay_max));
+      credit_due.push_back(cyc + $urandom_range(credit_delay_min, credit_delay_max));
     end
     sb_span++;
     sb_beat = 0;
@@ -1002,7 +1032,6 @@ module tb_hvf_fetch;
           fail($sformatf("span %0d token after a read was issued", sb_span));
         bursts[i].status = 2;
       end
-      if (ar_match < s.burst_first + s.burst_count) ar_match = s.burst_first + s.burst_count;
       finish_subband(s, 1'b1);
       return;
     end
@@ -1035,6 +1064,7 @@ module tb_hvf_fetch;
     // credit of the subband's words before its last row
     if (fch_bt_last && group == 0) begin
       tb_credits -= b32;
+      if (tb_credits < min_credits) min_credits = tb_credits;
       if (tb_credits < 0) fail($sformatf("last row released with %0d credits", tb_credits + b32));
     end
 
@@ -1046,9 +1076,16 @@ module tb_hvf_fetch;
       while (bi + 1 < s.burst_first + s.burst_count && bursts[bi+1].beat0 <= sb_beat) bi++;
       k = sb_beat - bursts[bi].beat0;
       if (k == 0) begin
-        if (bursts[bi].status == 0) begin
+        // the oldest read not yet released belongs to this burst, or the burst was not read
+        if (ar_wait.size() > 0 && ars[ar_wait[0]].addr == bursts[bi].addr &&
+            ars[ar_wait[0]].len == bursts[bi].len) begin
+          bursts[bi].status = 1;
+          bursts[bi].ar = ar_wait.pop_front();
+          ars[bursts[bi].ar].burst = bi;
+          if (jobs[s.job].t_last_beat < ars[bursts[bi].ar].t_last)
+            jobs[s.job].t_last_beat = ars[bursts[bi].ar].t_last;
+        end else begin
           bursts[bi].status = 2;
-          if (ar_match <= bi) ar_match = bi + 1;
         end
         if (bursts[bi].status == 2) begin
           n_zero_bursts++;
@@ -1070,6 +1107,15 @@ module tb_hvf_fetch;
           if (!a.done) fail($sformatf("span %0d burst released before its last beat", sb_span));
           if (a.err) sb_err++;
           if (race_at(s.job, bursts[bi].row_abs, a.t_last - 1)) sb_race_req++;
+          // with the read address channel free, the issue check is at most a few cycles old
+          if (a.strict && (gone_at(
+                  s.job, bursts[bi].row_abs, a.t_ar - ISSUE_WINDOW
+              ) || gen_bad_at(
+                  s.job, a.t_ar - ISSUE_WINDOW
+              )))
+            fail($sformatf(
+                 "span %0d burst at %h issued after its row or generation was gone", sb_span, a.addr
+                 ));
           if (race_at(s.job, bursts[bi].row_abs, a.t_last + RACE_WINDOW)) sb_race_ok++;
         end
       end
@@ -1182,16 +1228,26 @@ module tb_hvf_fetch;
     if (jid >= 0) slot_job[s] = jid;
   endtask
 
+  // the newest layout goes to the bank the layout before the current one used, once its
+  // jobs are done; jobs of the current layout run on under the old geometry until the bump
   task automatic announce_layout();
     layout_t l;
-    l = layouts[cur_layout];
+    int next;
+    bit busy;
+    next = layouts.size() - 1;
+    l = layouts[next];
+    do begin
+      busy = 1'b0;
+      foreach (jobs[i]) if (!jobs[i].ended && jobs[i].layout <= next - 2) busy = 1'b1;
+      if (busy) @(posedge clk);
+    end while (busy);
     cfg_ring_base   <= HVF_AXI_AW'(l.base);
     cfg_beam_stride <= HVF_AXI_AW'(l.stride);
     cfg_ring_depth  <= HVF_DEPTH_W'(l.depth);
     cfg_bank_param  <= bank_params();
-    // jobs of the old layout still read with the geometry they were issued under
     wait_cycles(50);
     ing_bump_busy <= 1'b1;
+    cur_layout = next;
     bump();
     while (events.size() > 0) @(posedge clk);
     @(posedge clk);
@@ -1267,6 +1323,9 @@ module tb_hvf_fetch;
     pend_t.delete();
     pend_row.delete();
     pend_beam.delete();
+    pend_slot.delete();
+    pend_gen.delete();
+    pend_layout.delete();
     credit_due.delete();
     credit_words.delete();
     tb_credits = HVF_POOL_WORDS;
@@ -1276,6 +1335,8 @@ module tb_hvf_fetch;
     end
     outstanding = 0;
     ar_count = 0;
+    // an error burst that ended just before the reset may lose its event in the pipeline
+    foreach (ars[i]) if (ars[i].err && ars[i].done && ars[i].t_last > cyc - 8) rderr_slack++;
     for (int b = 0; b < HVF_BEAMS; b++) begin
       tb_started[b] = 1'b0;
       tb_gen[b] = 0;
@@ -1294,7 +1355,7 @@ module tb_hvf_fetch;
     sb_race_ok = 0;
     sb_err = 0;
     sb_true_data = 1'b1;
-    ar_match = bursts.size();
+    ar_wait.delete();
     epoch_start = cyc + hold + 2;
     repeat (hold) @(negedge clk);
     // a span and a broadcast are waiting in the first cycle after reset
@@ -1387,6 +1448,26 @@ module tb_hvf_fetch;
         fail($sformatf("read data use %0.3f below %0.2f", data_use, RATE_TARGET));
     end
 
+    // a slow mask keeps the word pool empty, so releases wait for credits
+    begin
+      int wide;
+      wide = HVF_CH_MAX / 32 / 4;
+      if (wide > 32) wide = 32;
+      new_layout(wide, 4, 64);
+      announce_layout();
+      fill_beam(0, 40);
+      credit_delay_min = 300;
+      credit_delay_max = 400;
+      lat_min = 20;
+      lat_max = 60;
+      min_credits = HVF_POOL_WORDS;
+      for (int n = 0; n < 6; n++) start_job(0, 2, 1'b0);
+      wait_idle();
+      if (min_credits >= wide)
+        fail($sformatf("the word pool never ran short (%0d credits at least)", min_credits));
+      credit_delay_min = 1;
+    end
+
     // random traffic with a writer racing the reads
     ar_ready_pct = 70;
     err_pct = 4;
@@ -1398,10 +1479,14 @@ module tb_hvf_fetch;
     credit_delay_max = 60;
     for (int phase = 0; phase < 3; phase++) begin
       // a new layout takes a bump; jobs of the old one still in flight are dropped
+      // spans of the old layout are still arriving while the geometry registers change
       while (send_queue.size() > 0) @(posedge clk);
       pick_layout();
+      start_job($urandom_range(0, ACTIVE_BEAMS - 1), 6, 1'b0);
       announce_layout();
       for (int b = 0; b < ACTIVE_BEAMS; b++) fill_beam(b, layouts[cur_layout].depth / 2 + 8);
+      // short subbands with a slow mask run the fetch out of credits
+      credit_delay_max = (phase == 1) ? 300 : 60;
       for (int n = 0; n < RANDOM_JOBS; n++) begin
         int beam;
         beam = $urandom_range(0, ACTIVE_BEAMS - 1);
@@ -1409,14 +1494,24 @@ module tb_hvf_fetch;
           int max_rows;
           max_rows = 1200 / (layouts[cur_layout].subbands * layouts[cur_layout].b32);
           if (max_rows > layouts[cur_layout].depth - 4) max_rows = layouts[cur_layout].depth - 4;
-          if (phase == 1 || max_rows < 1) max_rows = (max_rows < 1 || max_rows > 6) ? 6 : max_rows;
+          if (phase == 1 || max_rows < 1 || (phase == 2 && n % 8 == 4))
+            max_rows = (max_rows < 1 || max_rows > 6) ? 6 : max_rows;
           start_job(beam, max_rows, ($urandom_range(0, 19) == 0));
         end
         for (int k = $urandom_range(0, 40); k > 0; k--) begin
           writer_step();
           @(posedge clk);
         end
-        if (phase == 2 && n == RANDOM_JOBS / 2) restart(beam, tb_issued[beam] + 100000);
+        // restart a beam once its job's reads are issued, so the reads return stale
+        if (phase == 2 && n % 8 == 4) begin
+          int jid;
+          jid = jobs.size() - 1;
+          if (jobs[jid].beam == beam && !jobs[jid].ended) begin
+            while (jobs[jid].spans_sent < layouts[jobs[jid].layout].subbands) @(posedge clk);
+            wait_cycles(12);
+            restart(beam, tb_issued[beam] + 100000);
+          end
+        end
         if (phase == 1 && n == RANDOM_JOBS / 2) begin
           wait_cycles($urandom_range(20, 300));
           do_reset($urandom_range(1, 4));
@@ -1424,7 +1519,7 @@ module tb_hvf_fetch;
           for (int b = 0; b < ACTIVE_BEAMS; b++) fill_beam(b, layouts[cur_layout].depth / 2 + 8);
         end
       end
-      while (send_queue.size() > 0 || sb_span < spans.size()) begin
+      while (send_queue.size() > 0 || (phase == 2 && sb_span < spans.size())) begin
         writer_step();
         @(posedge clk);
       end
@@ -1433,13 +1528,14 @@ module tb_hvf_fetch;
     wait_cycles(MAX_LATENCY + 100);
 
     // totals
-    if (n_evt_rderr != n_err_bursts)
+    if (n_evt_rderr > n_err_bursts || n_evt_rderr < n_err_bursts - rderr_slack)
       fail($sformatf("%0d RD_ERROR events for %0d error bursts", n_evt_rderr, n_err_bursts));
     if (n_evt_race != n_race_sb)
       fail($sformatf("%0d RACE events for %0d subbands", n_evt_race, n_race_sb));
     if (n_evt_gap != n_gap_sb)
       fail($sformatf("%0d GAP events for %0d subbands", n_evt_gap, n_gap_sb));
     if (outstanding != 0) fail($sformatf("%0d bursts still outstanding", outstanding));
+    if (ar_wait.size() != 0) fail($sformatf("%0d reads never released", ar_wait.size()));
     $display("fetch: %0d jobs, %0d beats, %0d tokens, %0d GAP, %0d RACE, %0d RDERR, %0d dropped",
              n_jobs_done, n_beats, n_token, n_gap_sb, n_race_sb, n_rderr_sb, n_drop_jobs);
     $display("fetch: %0d bursts read, %0d not read, %0d region wraps, %0d outstanding at most",
