@@ -1,3 +1,5 @@
+// each module uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
 // record types
 localparam [3:0] HVF_REC_RESULT = 4'd1;
 localparam [3:0] HVF_REC_DROP = 4'd2;
@@ -108,3 +110,4 @@ localparam integer HVF_EVT_RACE = 18;
 localparam integer HVF_EVT_GAP = 19;
 localparam integer HVF_EVT_GEN_BUMP = 20;
 localparam integer HVF_EVT_DROP_REASON0 = 21;
+/* verilator lint_on UNUSEDPARAM */

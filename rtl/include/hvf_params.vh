@@ -1,3 +1,5 @@
+// each module uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
 `include "hvf_build.vh"
 
 // build maximums
@@ -112,3 +114,4 @@ localparam integer HVF_CAND_W = 128;
 localparam integer HVF_REC_W = 64;
 localparam integer HVF_APB_AW = 18;
 localparam integer HVF_APB_DW = 32;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,3 +1,5 @@
+// each module uses only some of these constants
+/* verilator lint_off UNUSEDPARAM */
 // control registers
 localparam [17:0] HVF_REG_ID = 18'h00000;
 localparam [17:0] HVF_REG_BUILD = 18'h00004;
@@ -49,3 +51,4 @@ localparam [15:0] HVF_TBL_FIT_MODE = 16'hF010;
 localparam [15:0] HVF_TBL_MASK_MULT = 16'hF014;
 localparam [15:0] HVF_TBL_DET_THRESH = 16'hF018;
 localparam [15:0] HVF_TBL_WINDOW = 16'hF080;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,91 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it, recomputed its budgets and reported the faults they could show, each with a failing case. A second review of the plan added six more cases. The table keeps every finding, the change made, and the test or run that covers it. Test names refer to ``make test-<name>`` for unit tests and ``make top-<name>`` for top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A DM 0 candidate with one lost row inside its window had every subband marked GAP and unread. No beat reached the integrator, so the job made no record and held its delay slot and bank reference for good, and a second such job stopped dispatch. A GENERATION drop found at burst return had no way to the output.
+     - high
+     - Every subband of every job passes the beat path, an unread one as a token beat with its flags, and the last beat of a job frees its delay slot. A job dropped after dispatch carries the reason to the output, which emits a drop record in place of the result.
+     - ``top-gap``: a DM 0 candidate with a lost row in its window (all subbands GAP) and one with a single GAP subband, each with exactly one record, and the next job completing
+   * - R2
+     - A job needed short row 1000 of beam 3. While earlier subbands were read, 32 new invalid rows retired the range that held row 1000 and oldest valid moved past it. The span check then found no range, the return check looked only at issued and the generation, and a stale slot was integrated without a flag.
+     - high
+     - Spans and bursts are checked against oldest valid at issue and at return, as well as against the invalid-range table. Retiring a range and moving oldest valid are one broadcast event.
+     - ``test-tb_hvf_fetch`` (range retirement during a long job); the ring protocol model, which includes range retirement
+   * - R3
+     - A candidate read bank A's C_MAX and window at intake, a switch in the next cycle freed A, and an APB write to A was accepted before the candidate was admitted. The job then ran under an epoch whose tables had changed.
+     - high
+     - The candidate latches the active bank and takes its reference in the same cycle, ordered against a switch, and holds it until its record retires, drops included.
+     - ``test-tb_hvf_cfg`` (intake, release and switch in one cycle); the bank protocol model
+   * - R4
+     - A switch changed 16 x 256 channels to 32 x 128. Ten cycles later a candidate on beam 7 was admitted under the new layout, but beam 7 would record its generation start only at its next packet, so the job read old-layout rows at new-layout addresses without a flag.
+     - high
+     - A bump changes every beam's generation and generation start in the same cycle, and admissions wait until all beams are announced. A generation mismatch in either direction is stale.
+     - ``top-layout-switch``: a layout-changing switch followed at once by candidates needing pre-switch rows, expecting GENERATION drops while ingest loses nothing
+   * - R5
+     - With 1,024 channels in 32 subbands of 32, a row is 32 one-beat write bursts. At 16 outstanding and a 200-cycle response the writer managed 0.08 bursts per cycle against a row every 258 cycles, so the row buffer overflowed at full rate.
+     - high
+     - Up to 64 write bursts outstanding. The per-row write budget is part of the throughput budget.
+     - ``test-tb_hvf_ingest__narrow`` at full rate with a 200-cycle memory, counting no lost row
+   * - R6
+     - F = N * on - W * off is N times the fluence, and the variance of F is W (N + W) / (N - 1) times Q. With on 16 and pre = post = 32 the index error came out 4.5 times too small and chi-square 20 times too large.
+     - medium
+     - The weight exponent includes log2 W + log2 (N + W) - log2 (N - 1) per job, and y subtracts log2 N.
+     - ``top-widths``: two width codes with different variance factors against the float64 fit
+   * - R7
+     - The mask credit was taken at AR issue of a subband's last row, so the credit loop contained the memory latency, and 256-channel subbands with 12-row spans used about 60% of the read data cycles.
+     - medium
+     - The credit is taken when the reorder buffer releases a subband's last row. The mask buffer is a pool of 64 words allocated by words, and its passes overlap across subbands.
+     - ``top-throughput``: 200-cycle memory, largest DM and window, and DM 0 with the shortest window, on 256- and 32-channel subbands, measuring read-data use and integrator stalls
+   * - R8
+     - Four subbands of 1,024 channels at DM 0: the next job's first subband reached the integrator while the delay unit still wrote its fourth subband into the same slot, so a one-port slot lost reads or writes.
+     - medium
+     - Each delay slot is a 1R1W RAM.
+     - ``test-tb_hvf_delay`` (back-to-back short jobs on wide subbands); ``top-back-to-back`` with exact fluences
+   * - R9
+     - At index -10 over 1.2 to 1.5 GHz the 3 x 3 determinant cancels 31:1 and the index numerator 94:1, so 16-bit mantissas moved the index by 0.08.
+     - medium
+     - Two passes over the subband store, the moments taken about the weighted means of x and y, and at least 24-bit mantissas in the solve.
+     - ``test-tb_hvf_fit`` at index -10 and +10 in both modes against a float64 fit
+   * - S1
+     - F sums only the unmasked channels, but y did not divide by their count. A flat burst with half of one subband masked read an index of about -0.6 instead of 0, with no flag, and a fit of the block's own fluences had the same bias.
+     - high
+     - y = log2 F - log2 N - log2 n, with n the unmasked count. The weight is unchanged.
+     - ``top-masked-index``: a partly masked subband, compared with the injected index
+   * - S2
+     - The fit took its square root through the log and exp cores of the log unit, which the fit itself can stall. With the sink stalled, a solved job waiting for the cores and a subband waiting for the fit's input buffer blocked each other for good.
+     - high
+     - The fit has its own log2 and exp2 instances, so it never waits on the log unit.
+     - by construction; ``top-backpressure`` with long sink stalls
+   * - S3
+     - One sequence number with bit 30 flipped restarted the beam far ahead, and every later good packet was dropped as going backwards for 39 hours.
+     - high
+     - A jump of a depth or more, or a backward jump, restarts the beam only when the next packet confirms the new sequence. A restart changes the beam's generation, so its old jobs are dropped with GENERATION.
+     - ``test-tb_hvf_ingest`` (corrupt sequence, confirmed restart); ``top-bad-input``
+   * - S4
+     - A candidate on a beam whose feed stopped never became ready and never expired, and its age protected it from eviction. It produced no record and kept its bank referenced, so every later switch was refused.
+     - high
+     - A queue entry that waits TIMEOUT cycles is dropped with reason TIMEOUT, which releases its reference.
+     - ``test-tb_hvf_cand`` (timeout); ``top-dead-beam``
+   * - S5
+     - A reset during a write burst left the memory port expecting the rest of the burst, so the first beats of the next row completed the old burst at the old address.
+     - medium
+     - The specification requires the reset of the block to reset the attached interconnect and memory port. The testbench resets its memory model with the block.
+     - ``top-reset``: a reset in mid-traffic with a transfer on every port in the first cycle after it
+   * - S6
+     - In the running power law the centred fit gives the slope at the weighted mean frequency m, and only the intercept was moved back to the reference frequency. With m = 0.17 and c = -2 the reported index was off by 0.68.
+     - medium
+     - The index is b - 2 c m and its variance var(b) - 4 m cov(b, c) + 4 m^2 var(c).
+     - ``test-tb_hvf_fit`` (running power law with the mean away from zero)
+
+Fixed-point sizing is derived in the fixed-point chapter.
