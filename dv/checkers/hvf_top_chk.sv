@@ -76,9 +76,15 @@ module hvf_top_chk #(
     else was_in_reset <= in_reset;
   end
 
+  // The first clock edge of a run is not checked. From a random start a reset net
+  // made inside the block can begin low and sees no falling edge, so the simulator
+  // clears the flops behind it only at that edge.
+  bit run_started = 1'b0;
+  always @(posedge clk) run_started <= 1'b1;
+
   // ports idle in reset
   a_idle_in_reset :
-  assert property (@(posedge clk) in_reset |->
+  assert property (@(posedge clk) in_reset && run_started |->
       !s_axis_spec_tready && !s_axis_cand_tready && !pready && !pslverr && !m_axi_awvalid
       && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready && !m_axi_rready && !m_axis_rec_tvalid
       && !irq)

@@ -393,9 +393,9 @@ class Block:
         for beam, ring in enumerate(self.ring.beams):
             # packets still in flight may land on either side of the bump
             if ring.started and settled.beams[beam].started:
-                self.bump_window[beam] = (settled.beams[beam].expected, ring.expected)
+                self.bump_window[beam] = (settled.beams[beam].expected, ring.expected, ring.gen)
             elif ring.started:
-                self.bump_window[beam] = (ring.gen_start, ring.expected)
+                self.bump_window[beam] = (ring.gen_start, ring.expected, ring.gen)
         self.layout = layout
         self.geometry_written = False
         self.counters[m.CNT_GEN_BUMP].add()
@@ -522,7 +522,7 @@ class Block:
         window = self.bump_window.get(cand.beam)
         for v in outcomes:
             if window and v.reason in (m.DROP_NONE, m.DROP_GENERATION) and window[0] != window[1]:
-                lo, hi = window
+                lo, hi = window[:2]
                 if m.older(v.first, hi) and not m.older(v.first, lo):
                     raise ScenarioError("tag %d starts in rows whose generation the bump leaves open"
                                         % cand.tag)
@@ -672,6 +672,18 @@ class Block:
     def count_outcomes(self, alts):
         kinds = {a["kind"] for a in alts}
         certain = len(kinds) == 1
+        for flag, counter in ((m.FLAG_GAP, m.CNT_GAP), (m.FLAG_RACE, m.CNT_RACE)):
+            low = []
+            high = []
+            for a in alts:
+                if a["kind"] != "result":
+                    low.append(0)
+                    high.append(0)
+                    continue
+                low.append(sum(1 for sb in a["subbands"] if sb["flags"] & flag))
+                high.append(sum(1 for sb in a["subbands"] if (sb["flags"] | sb["free_flags"]) & flag))
+            self.counters[counter].lo += min(low)
+            self.counters[counter].hi += max(high)
         if "result" in kinds:
             self.counters[m.CNT_RESULT].add(1, certain)
             self.counters[m.CNT_DISPATCH].add(1, certain)
@@ -789,7 +801,9 @@ class Block:
     # end of test
 
     def dram_expect(self):
-        """Rows of the current generation that must still sit in DRAM."""
+        """Rows of the current generation that must still sit in DRAM, as
+        (beam, seq, slot, data, placement).  Where a bump left a beam's first
+        new row open, every possible first row is a placement of its own."""
         out = []
         layout = self.layout
         if layout is None:
@@ -797,11 +811,23 @@ class Block:
         for beam, ring in enumerate(self.ring.beams):
             if not ring.started:
                 continue
-            for (gen, seq), data in self.rows[beam].items():
-                if gen != ring.gen or not self.ring.readable(beam, seq):
-                    continue
-                slot = m.seq_diff(seq, ring.gen_start) % layout.depth
-                out.append((beam, seq, slot, data))
+            rows = {seq: data for (gen, seq), data in self.rows[beam].items()
+                    if gen == ring.gen and self.ring.readable(beam, seq)}
+            window = self.bump_window.get(beam)
+            starts = [ring.gen_start]
+            if window and window[0] != window[1] and window[1] == ring.gen_start:
+                old_gen = window[2]
+                starts = [m.seq_add(window[0], i) for i in range(m.seq_diff(window[1], window[0]) + 1)]
+                for (gen, seq), data in self.rows[beam].items():
+                    if (gen == old_gen and not m.older(seq, window[0]) and m.older(seq, window[1])
+                            and not m.older(seq, m.seq_add(ring.issued, -layout.depth))):
+                        rows.setdefault(seq, data)
+            for placement, start in enumerate(starts):
+                for seq, data in rows.items():
+                    if m.older(seq, start):
+                        continue
+                    slot = m.seq_diff(seq, start) % layout.depth
+                    out.append((beam, seq, slot, data, placement))
         return out
 
 

@@ -196,13 +196,14 @@ class Session:
         dram = []
         if dram_check:
             layout = self.block.layout
-            for beam, seq, slot, data in self.block.dram_expect():
+            for beam, seq, slot, data, placement in self.block.dram_expect():
                 for j in range(layout.subbands):
                     piece = data[j * layout.sb_channels:(j + 1) * layout.sb_channels]
                     addr = layout.address(beam, j, slot)
                     for o in range(0, layout.sb_channels, m.BEAT_BYTES):
-                        dram.append("%x %s %d %d\n" % (addr + o, piece[o:o + m.BEAT_BYTES].tobytes().hex(),
-                                                         beam, seq))
+                        dram.append("%x %s %d %d %d\n" % (
+                            addr + o, piece[o:o + m.BEAT_BYTES].tobytes().hex(), beam, seq,
+                            placement))
         with open(os.path.join(self.outdir, "dram_expect.txt"), "w") as f:
             f.writelines(dram)
         expect = {

@@ -255,6 +255,9 @@ def check_records(outdir, expect, report, accuracy):
     stream = []
     for fields in lines:
         era = int(fields[1])
+        if any(c in w for w in fields[3:] for c in "xXzZ"):
+            report.error("record with unknown bits: %s" % " ".join(fields[3:6]))
+            continue
         words = [int(w, 16) for w in fields[3:]]
         if len(words) != int(fields[2]) or not words:
             report.error("malformed record line: %s" % " ".join(fields))
@@ -358,25 +361,39 @@ def check_dram(outdir, expect, report, figures):
     """Ring rows still held in DRAM, beat by beat; a row with any wrong beat is lost."""
     if not expect["dram_check"]:
         return
-    want = {}
+    # a beam may have several placements when a bump left its first row open
+    placements = {}
     for fields in read_lines(os.path.join(outdir, "dram_expect.txt"), report):
-        want[int(fields[0], 16)] = (fields[1], (int(fields[2]), int(fields[3])))
+        beam, seq, alt = int(fields[2]), int(fields[3]), int(fields[4])
+        placements.setdefault(beam, {}).setdefault(alt, []).append((int(fields[0], 16), fields[1], seq))
     got = {}
     for fields in read_lines(os.path.join(outdir, "dram.txt"), report):
+        if any(c in fields[1] for c in "xXzZ"):
+            got[int(fields[0], 16)] = fields[1]
+            continue
         got[int(fields[0], 16)] = int(fields[1], 16).to_bytes(32, "little").hex()
     bad = 0
     lost = set()
-    for addr, (data, row) in want.items():
-        if got.get(addr) != data:
+    beats = 0
+    rows = 0
+    for beam, alts in sorted(placements.items()):
+        best = None
+        for alt, entries in alts.items():
+            wrong = [(a, d, q) for a, d, q in entries if got.get(a) != d]
+            if best is None or len(wrong) < len(best[1]):
+                best = (entries, wrong)
+        entries, wrong = best
+        beats += len(entries)
+        rows += len({q for _, _, q in entries})
+        for addr, data, seq in wrong:
             bad += 1
-            lost.add(row)
+            lost.add((beam, seq))
             if bad <= 5:
                 report.error("DRAM 0x%x (beam %d row %d) holds %s, expected %s"
-                             % (addr, row[0], row[1], got.get(addr), data))
+                             % (addr, beam, seq, got.get(addr), data))
     if bad:
-        report.error("%d of %d ring beats wrong in DRAM" % (bad, len(want)))
-    rows = len({row for _, row in want.values()})
-    print("dram: %d ring beats of %d rows checked" % (len(want), rows))
+        report.error("%d of %d ring beats wrong in DRAM" % (bad, beats))
+    print("dram: %d ring beats of %d rows checked" % (beats, rows))
     figures["lost_spectra"] = len(lost)
     print("FIGURE lost_spectra %d" % len(lost))
 
