@@ -540,6 +540,7 @@ class Block:
             self.counters[m.CNT_ADMIT].add(1, certain=not dropped)
         if admitted:
             self.queue_decision(job, admitted, certain)
+            admitted = [v for v in job.variants if v.reason == m.DROP_NONE]
         for v in job.variants:
             if v.reason != m.DROP_NONE:
                 self.count_drop(v.reason, certain=len(job.variants) == 1)
@@ -580,7 +581,6 @@ class Block:
                 if v.reason == m.DROP_NONE:
                     job.variants[i] = drop_variant(v, m.DROP_QUEUE_FULL)
             self.counters[m.CNT_ADMIT].add(-1)
-            self.count_drop(m.DROP_QUEUE_FULL)
 
     def count_drop(self, reason, certain=True):
         self.counters[m.CNT_DROP].add(1, certain)

@@ -279,6 +279,36 @@ def masked_index(s, p):
     s.wait_ingest()
 
 
+def queue(s, p):
+    t = tables_for(s)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 128
+    s.memory(20, 40, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=False)
+    beams = range(4)
+    # 64 entries waiting for rows fill the queue
+    waiting = []
+    for i in range(64):
+        waiting.append(inject(s, sky, t, i % 4, START + 40 + 4 * (i // 4), 0, 4,
+                              index=float(i % 5 - 2), snr=15.0, figure_snr=200 + i))
+    fill(s, sky, beams, START, 40)
+    s.wait_ingest()
+    s.candidates(waiting)
+    s.wait_cands()
+    # lower than every entry: refused; higher: the lowest entry is evicted
+    s.candidates([s.candidate(0, START + 45, 0, 4, snr=150)])
+    s.wait_cands()
+    s.candidates([inject(s, sky, t, 1, START + 106, 0, 4, snr=15.0, figure_snr=900)])
+    s.wait_cands()
+    s.candidates([s.candidate(2, START + 47, 0, 4, snr=200)])
+    s.wait_cands()
+    fill(s, sky, beams, START + 40, 72)
+    s.wait_ingest()
+    s.wait_records()
+    s.counters([m.CNT_DROP_REASON0 + m.DROP_QUEUE_FULL, m.CNT_DROP_REASON0 + m.DROP_EVICTED])
+    s.wait_ingest()
+
+
 def backpressure(s, p):
     t = tables_for(s)
     sky = Sky(t.channels, s.seed, sigma=SIGMA)
@@ -396,6 +426,7 @@ def switch(s, p):
     third = [inject(s, sky, t2, b, START + 100, 1, 4, index=1.0, curvature=10.0) for b in beams]
     third += [inject(s, sky, t2, b, START + 104, 2, 4, index=-1.0, curvature=-10.0) for b in beams]
     waiting = [inject(s, sky, t2, b, START + 140, 0, 0, index=-1.0) for b in range(2)]
+    waiting_new = [inject(s, sky, t1, b, START + 140, 0, 0, index=1.0) for b in range(2, 4)]
     fill(s, sky, beams, START, 120)
     s.wait_ingest()
 
@@ -418,6 +449,7 @@ def switch(s, p):
     s.wait_records()
     s.switch_watch(0)
     s.target("switch_done_cycles", "<=", 8)
+    s.target("switch_done_early", "==", 0)
     s.write(m.REG_IRQ_ENABLE, 0)
     s.read(m.REG_BANK_REFS)
 
@@ -429,14 +461,16 @@ def switch(s, p):
     s.candidates(third)
     s.wait_records()
 
-    # candidates waiting for rows hold bank 0, so a switch to bank 1 is taken and
-    # the switch back to bank 0 is refused while bank 0 is still referenced
+    # candidates waiting for rows hold bank 0, so a switch to bank 1 is taken; with
+    # both banks referenced the switch back to bank 0 is refused
     s.candidates(waiting)
     s.wait_cands()
     s.switch()
+    s.candidates(waiting_new)
+    s.wait_cands()
     s.switch()
     s.read(m.REG_STATUS)
-    fill(s, sky, range(2), START + 120, 50)
+    fill(s, sky, beams, START + 120, 50)
     s.wait_ingest()
     s.wait_records()
     s.counters([m.CNT_SWITCH_REFUSED, m.CNT_SWITCH_DONE])
@@ -562,6 +596,7 @@ SCENARIOS = {
     "gap": gap,
     "widths": widths,
     "masked-index": masked_index,
+    "queue": queue,
     "backpressure": backpressure,
     "reset": reset,
     "throughput": throughput,
