@@ -1,4 +1,5 @@
 rtl/fit/hvf_fit_mul.v
+rtl/fit/hvf_fit_acc.v
 rtl/fit/hvf_fit_fpmul.v
 rtl/fit/hvf_fit_fpadd.v
 rtl/fit/hvf_fit_fpdiv.v

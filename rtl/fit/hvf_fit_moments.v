@@ -376,92 +376,137 @@ module hvf_fit_moments (
   end
 
   // exact accumulation
-  reg signed [SUM_W-1:0] mom_acc_w;
-  reg signed [SUM_W-1:0] mom_acc_x;
-  reg signed [SUM_W-1:0] mom_acc_x2;
-  reg signed [SUM_W-1:0] mom_acc_x3;
-  reg signed [SUM_W-1:0] mom_acc_x4;
-  reg signed [SUM_W-1:0] mom_acc_r;
-  reg signed [SUM_W-1:0] mom_acc_xr;
-  reg signed [SUM_W-1:0] mom_acc_x2r;
-  reg signed [SUM_W-1:0] mom_acc_rr;
-
-  wire signed [SUM_W-1:0] mom_add_w = {{(SUM_W - WEIGHT_W) {1'b0}}, mom_term_w_s13};
-  wire signed [SUM_W-1:0] mom_add_x = {
-    {(SUM_W - WS_W - DX_W) {mom_term_x[WS_W+DX_W-1]}}, mom_term_x
-  };
-  wire signed [SUM_W-1:0] mom_add_x2 = {
-    {(SUM_W - WS_W - DX2_W) {mom_term_x2[WS_W+DX2_W-1]}}, mom_term_x2
-  };
-  wire signed [SUM_W-1:0] mom_add_x3 = {
-    {(SUM_W - WS_W - DX3_W) {mom_term_x3[WS_W+DX3_W-1]}}, mom_term_x3
-  };
-  wire signed [SUM_W-1:0] mom_add_x4 = {
-    {(SUM_W - WS_W - DX4_W) {mom_term_x4[WS_W+DX4_W-1]}}, mom_term_x4
-  };
-  wire signed [SUM_W-1:0] mom_add_r = {{(SUM_W - WS_W - R_W) {mom_term_r[WS_W+R_W-1]}}, mom_term_r};
-  wire signed [SUM_W-1:0] mom_add_xr = {
-    {(SUM_W - WS_W - DXR_W) {mom_term_xr[WS_W+DXR_W-1]}}, mom_term_xr
-  };
-  wire signed [SUM_W-1:0] mom_add_x2r = {
+  wire [SUM_W-1:0] mom_add_w = {{(SUM_W - WEIGHT_W) {1'b0}}, mom_term_w_s13};
+  wire [SUM_W-1:0] mom_add_x = {{(SUM_W - WS_W - DX_W) {mom_term_x[WS_W+DX_W-1]}}, mom_term_x};
+  wire [SUM_W-1:0] mom_add_x2 = {{(SUM_W - WS_W - DX2_W) {mom_term_x2[WS_W+DX2_W-1]}}, mom_term_x2};
+  wire [SUM_W-1:0] mom_add_x3 = {{(SUM_W - WS_W - DX3_W) {mom_term_x3[WS_W+DX3_W-1]}}, mom_term_x3};
+  wire [SUM_W-1:0] mom_add_x4 = {{(SUM_W - WS_W - DX4_W) {mom_term_x4[WS_W+DX4_W-1]}}, mom_term_x4};
+  wire [SUM_W-1:0] mom_add_r = {{(SUM_W - WS_W - R_W) {mom_term_r[WS_W+R_W-1]}}, mom_term_r};
+  wire [SUM_W-1:0] mom_add_xr = {{(SUM_W - WS_W - DXR_W) {mom_term_xr[WS_W+DXR_W-1]}}, mom_term_xr};
+  wire [SUM_W-1:0] mom_add_x2r = {
     {(SUM_W - WS_W - DX2R_W) {mom_term_x2r[WS_W+DX2R_W-1]}}, mom_term_x2r
   };
-  wire signed [SUM_W-1:0] mom_add_rr = {
-    {(SUM_W - WS_W - RR_W) {mom_term_rr[WS_W+RR_W-1]}}, mom_term_rr
-  };
+  wire [SUM_W-1:0] mom_add_rr = {{(SUM_W - WS_W - RR_W) {mom_term_rr[WS_W+RR_W-1]}}, mom_term_rr};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mom_acc_w   <= {SUM_W{1'b0}};
-      mom_acc_x   <= {SUM_W{1'b0}};
-      mom_acc_x2  <= {SUM_W{1'b0}};
-      mom_acc_x3  <= {SUM_W{1'b0}};
-      mom_acc_x4  <= {SUM_W{1'b0}};
-      mom_acc_r   <= {SUM_W{1'b0}};
-      mom_acc_xr  <= {SUM_W{1'b0}};
-      mom_acc_x2r <= {SUM_W{1'b0}};
-      mom_acc_rr  <= {SUM_W{1'b0}};
-    end else if (clear) begin
-      mom_acc_w   <= {SUM_W{1'b0}};
-      mom_acc_x   <= {SUM_W{1'b0}};
-      mom_acc_x2  <= {SUM_W{1'b0}};
-      mom_acc_x3  <= {SUM_W{1'b0}};
-      mom_acc_x4  <= {SUM_W{1'b0}};
-      mom_acc_r   <= {SUM_W{1'b0}};
-      mom_acc_xr  <= {SUM_W{1'b0}};
-      mom_acc_x2r <= {SUM_W{1'b0}};
-      mom_acc_rr  <= {SUM_W{1'b0}};
-    end else if (mom_valid[LATENCY]) begin
-      mom_acc_w   <= mom_acc_w + mom_add_w;
-      mom_acc_x   <= mom_acc_x + mom_add_x;
-      mom_acc_x2  <= mom_acc_x2 + mom_add_x2;
-      mom_acc_x3  <= mom_acc_x3 + mom_add_x3;
-      mom_acc_x4  <= mom_acc_x4 + mom_add_x4;
-      mom_acc_r   <= mom_acc_r + mom_add_r;
-      mom_acc_xr  <= mom_acc_xr + mom_add_xr;
-      mom_acc_x2r <= mom_acc_x2r + mom_add_x2r;
-      mom_acc_rr  <= mom_acc_rr + mom_add_rr;
-    end
-  end
+  wire [8:0] mom_acc_busy;
 
-  // pipeline occupancy, including the accumulate cycle
+  hvf_fit_acc #(
+      .WIDTH(SUM_W)
+  ) u_acc_w (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .add   (mom_valid[LATENCY]),
+      .addend(mom_add_w),
+      .busy  (mom_acc_busy[0]),
+      .sum   (sum_w)
+  );
+
+  hvf_fit_acc #(
+      .WIDTH(SUM_W)
+  ) u_acc_x (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .add   (mom_valid[LATENCY]),
+      .addend(mom_add_x),
+      .busy  (mom_acc_busy[1]),
+      .sum   (sum_wx)
+  );
+
+  hvf_fit_acc #(
+      .WIDTH(SUM_W)
+  ) u_acc_x2 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .add   (mom_valid[LATENCY]),
+      .addend(mom_add_x2),
+      .busy  (mom_acc_busy[2]),
+      .sum   (sum_wx2)
+  );
+
+  hvf_fit_acc #(
+      .WIDTH(SUM_W)
+  ) u_acc_x3 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .add   (mom_valid[LATENCY]),
+      .addend(mom_add_x3),
+      .busy  (mom_acc_busy[3]),
+      .sum   (sum_wx3)
+  );
+
+  hvf_fit_acc #(
+      .WIDTH(SUM_W)
+  ) u_acc_x4 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .add   (mom_valid[LATENCY]),
+      .addend(mom_add_x4),
+      .busy  (mom_acc_busy[4]),
+      .sum   (sum_wx4)
+  );
+
+  hvf_fit_acc #(
+      .WIDTH(SUM_W)
+  ) u_acc_r (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .add   (mom_valid[LATENCY]),
+      .addend(mom_add_r),
+      .busy  (mom_acc_busy[5]),
+      .sum   (sum_wr)
+  );
+
+  hvf_fit_acc #(
+      .WIDTH(SUM_W)
+  ) u_acc_xr (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .add   (mom_valid[LATENCY]),
+      .addend(mom_add_xr),
+      .busy  (mom_acc_busy[6]),
+      .sum   (sum_wxr)
+  );
+
+  hvf_fit_acc #(
+      .WIDTH(SUM_W)
+  ) u_acc_x2r (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .add   (mom_valid[LATENCY]),
+      .addend(mom_add_x2r),
+      .busy  (mom_acc_busy[7]),
+      .sum   (sum_wx2r)
+  );
+
+  hvf_fit_acc #(
+      .WIDTH(SUM_W)
+  ) u_acc_rr (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (clear),
+      .add   (mom_valid[LATENCY]),
+      .addend(mom_add_rr),
+      .busy  (mom_acc_busy[8]),
+      .sum   (sum_wr2)
+  );
+
+  // pipeline occupancy, including the accumulate cycles
   reg mom_busy;
   always @(*) begin
-    mom_busy = 1'b0;
+    mom_busy = |mom_acc_busy;
     for (stage = 1; stage <= LATENCY; stage = stage + 1) begin
       mom_busy = mom_busy | mom_valid[stage];
     end
   end
 
-  assign busy     = mom_busy;
-  assign sum_w    = mom_acc_w;
-  assign sum_wx   = mom_acc_x;
-  assign sum_wx2  = mom_acc_x2;
-  assign sum_wx3  = mom_acc_x3;
-  assign sum_wx4  = mom_acc_x4;
-  assign sum_wr   = mom_acc_r;
-  assign sum_wxr  = mom_acc_xr;
-  assign sum_wx2r = mom_acc_x2r;
-  assign sum_wr2  = mom_acc_rr;
+  assign busy = mom_busy;
 
 endmodule

@@ -386,25 +386,32 @@ module hvf_fit_solve (
   wire [FEXP_W-1:0] slv_shift_thrice = slv_shift_once + slv_shift_twice;
   wire [FEXP_W-1:0] slv_shift_four = {{(FEXP_W - 6) {1'b0}}, dx_shift, 2'b0};
 
-  function [FP_W-1:0] operand;
-    input [OPND_W-1:0] select;
-    input [FP_W-1:0] value;
-    begin
-      case (select)
-        K_ONE: operand = {1'b0, 12'sd0, slv_unit};
-        K_TWO: operand = {1'b0, 12'sd1, slv_unit};
-        K_FOUR: operand = {1'b0, 12'sd2, slv_unit};
-        S_VAR: operand = {1'b0, -slv_weight_shift, slv_unit};
-        S_CHI: operand = {1'b0, slv_weight_shift, slv_unit};
-        S_X1: operand = {1'b0, -slv_shift_once, slv_unit};
-        S_X2: operand = {1'b0, -slv_shift_twice, slv_unit};
-        default: operand = value;
-      endcase
-    end
-  endfunction
+  // read ports, the constants above the register file
+  reg [FP_W-1:0] slv_value_a;
+  reg [FP_W-1:0] slv_value_b;
+  always @(*) begin
+    case (slv_src_a)
+      K_ONE: slv_value_a = {1'b0, 12'sd0, slv_unit};
+      K_TWO: slv_value_a = {1'b0, 12'sd1, slv_unit};
+      K_FOUR: slv_value_a = {1'b0, 12'sd2, slv_unit};
+      S_VAR: slv_value_a = {1'b0, -slv_weight_shift, slv_unit};
+      S_CHI: slv_value_a = {1'b0, slv_weight_shift, slv_unit};
+      S_X1: slv_value_a = {1'b0, -slv_shift_once, slv_unit};
+      S_X2: slv_value_a = {1'b0, -slv_shift_twice, slv_unit};
+      default: slv_value_a = slv_reg[slv_src_a[REG_W-1:0]];
+    endcase
+    case (slv_src_b)
+      K_ONE: slv_value_b = {1'b0, 12'sd0, slv_unit};
+      K_TWO: slv_value_b = {1'b0, 12'sd1, slv_unit};
+      K_FOUR: slv_value_b = {1'b0, 12'sd2, slv_unit};
+      S_VAR: slv_value_b = {1'b0, -slv_weight_shift, slv_unit};
+      S_CHI: slv_value_b = {1'b0, slv_weight_shift, slv_unit};
+      S_X1: slv_value_b = {1'b0, -slv_shift_once, slv_unit};
+      S_X2: slv_value_b = {1'b0, -slv_shift_twice, slv_unit};
+      default: slv_value_b = slv_reg[slv_src_b[REG_W-1:0]];
+    endcase
+  end
 
-  wire [FP_W-1:0] slv_value_a = operand(slv_src_a, slv_reg[slv_src_a[REG_W-1:0]]);
-  wire [FP_W-1:0] slv_value_b = operand(slv_src_b, slv_reg[slv_src_b[REG_W-1:0]]);
   wire slv_a_pending = ~slv_src_a[OPND_W-1] & slv_pending_q[slv_src_a[REG_W-1:0]];
   wire slv_b_pending = ~slv_src_b[OPND_W-1] & slv_pending_q[slv_src_b[REG_W-1:0]];
   wire slv_dst_pending = slv_pending_q[slv_dst[REG_W-1:0]];

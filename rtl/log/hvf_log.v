@@ -73,9 +73,10 @@ module hvf_log (
   // 2 log2(ln 2) in units of 2^-16
   localparam signed [ARG_W-1:0] LOG_LN2_TWICE = -69306;
 
-  // side fields and results, both queued in arrival order
+  // side fields and results, queued in arrival order; the side fields take
+  // two queues so that neither array exceeds 4,096 bits
   localparam integer SIDE_W = HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
-      HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
+      HVF_REASON_W + HVF_SB_W + 1;
   localparam integer RES_W = HVF_LOG_W + HVF_WM_W + HVF_WE_W;
 
   wire log_accept = msk_sb_valid & msk_sb_ready;
@@ -108,6 +109,7 @@ module hvf_log (
 
   // input register
   reg log_valid_a;
+  reg log_flagged_a;
   reg [MAG_W-1:0] log_f_a;
   reg [HVF_Q_W-1:0] log_q_a;
   reg [HVF_SBCH_W-1:0] log_count_a;
@@ -133,6 +135,7 @@ module hvf_log (
       log_flank_a      <= log_flank;
       log_flank_on_a   <= log_flank_on;
       log_flank_less_a <= log_flank_less;
+      log_flagged_a    <= |log_flags_in;
     end
   end
 
@@ -251,13 +254,18 @@ module hvf_log (
     end
   end
 
-  // y waits for the exponential
+  // y waits for the exponential; the flag of a subband follows its operands
+  // so that a flagged result is zeroed before it is queued
+  localparam integer FLAG_DELAY = 9;
+  reg [FLAG_DELAY-1:0] log_flagged_d;
+
   always @(posedge clk) begin
+    log_flagged_d <= {log_flagged_d[FLAG_DELAY-2:0], log_flagged_a};
     log_arg_b <= log_arg_sum;
-    log_y_b   <= log_y_sum;
-    log_y_c   <= log_y_b;
-    log_y_d   <= log_y_c;
-    log_y_e   <= log_y_d;
+    log_y_b <= log_y_sum;
+    log_y_c <= log_y_b;
+    log_y_d <= log_y_c;
+    log_y_e <= log_y_d;
   end
 
   // weight
@@ -280,17 +288,10 @@ module hvf_log (
 
   // queues; every accepted subband owns a place in both
   wire [SIDE_W-1:0] log_side_in = {
-    msk_sb_f,
-    msk_sb_q,
-    msk_sb_x,
-    msk_sb_count,
-    log_flags_in,
-    msk_sb_drop,
-    msk_sb_idx,
-    msk_sb_last,
-    msk_sb_job
+    msk_sb_f, msk_sb_q, msk_sb_x, msk_sb_count, log_flags_in, msk_sb_drop, msk_sb_idx, msk_sb_last
   };
   wire [SIDE_W-1:0] log_side_out;
+  wire [HVF_JOB_W-1:0] log_job_out;
   wire log_side_full;
   wire [RES_W-1:0] log_res_out;
   wire log_res_empty;
@@ -313,13 +314,29 @@ module hvf_log (
   );
 
   hvf_fifo #(
+      .WIDTH(HVF_JOB_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_job_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (log_accept),
+      .push_data  (msk_sb_job),
+      .pop        (log_release),
+      .pop_data   (log_job_out),
+      .full       (),
+      .empty      (),
+      .almost_full(),
+      .count      ()
+  );
+
+  hvf_fifo #(
       .WIDTH(RES_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_res_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (log_valid_exp),
-      .push_data  ({log_y_e, log_wm_exp, log_we_exp}),
+      .push_data  (log_flagged_d[FLAG_DELAY-1] ? {RES_W{1'b0}} : {log_y_e, log_wm_exp, log_we_exp}),
       .pop        (log_release),
       .pop_data   (log_res_out),
       .full       (),
@@ -329,16 +346,14 @@ module hvf_log (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // outputs; a flagged subband carries no ordinate or weight
-  wire [HVF_FLAGS_W-1:0] log_flags_out = log_side_out[HVF_JOB_W+1+HVF_SB_W+HVF_REASON_W+:HVF_FLAGS_W];
-  wire log_clean = ~|log_flags_out;
-
+  // outputs
   assign msk_sb_ready = log_run_q & ~log_side_full;
   assign log_sb_valid = ~log_res_empty;
   assign {log_sb_f, log_sb_q, log_sb_x, log_sb_count, log_sb_flags, log_sb_drop, log_sb_idx,
-          log_sb_last, log_sb_job} = log_side_out;
-  assign log_sb_y = log_clean ? log_res_out[RES_W-1-:HVF_LOG_W] : {HVF_LOG_W{1'b0}};
-  assign log_sb_wm = log_clean ? log_res_out[HVF_WE_W+:HVF_WM_W] : {HVF_WM_W{1'b0}};
-  assign log_sb_we = log_clean ? log_res_out[HVF_WE_W-1:0] : {HVF_WE_W{1'b0}};
+          log_sb_last} = log_side_out;
+  assign log_sb_job = log_job_out;
+  assign log_sb_y = log_res_out[RES_W-1-:HVF_LOG_W];
+  assign log_sb_wm = log_res_out[HVF_WE_W+:HVF_WM_W];
+  assign log_sb_we = log_res_out[HVF_WE_W-1:0];
 
 endmodule

@@ -372,6 +372,8 @@ module tb_hvf_fit;
         xs[used] = real'(x_code) / 16384.0;
         ys[used] = y;
         ws[used] = w;
+        // +quantized fits the rounded values the unit receives, to separate
+        // its own arithmetic from the rounding of y and w at its input
         if ($test$plusargs("quantized")) begin
           ys[used] = real'($signed(sb[i].y)) / 65536.0;
           ws[used] = m * $pow(2.0, e - 17);
@@ -490,28 +492,6 @@ module tb_hvf_fit;
       return;
     end
     fitted++;
-    if ($test$plusargs("debug"))
-      $display(
-          "job mode %0d used %0d idx %f %f curv %f/%f mx %f my %f err %f %f",
-          int'(cfg_bank_param[fit_res_job[HVF_JOB_BANK_LSB]*HVF_BP_W+HVF_BP_MODE_LSB]),
-          res.used,
-          fixed_real(
-              fit_res_index, 16
-          ),
-          res.index,
-          fixed_real(
-              fit_res_curv, 16
-          ),
-          res.curv,
-          real'($signed(
-              dut.fit_centre_x
-          )) / 16384.0,
-          real'($signed(
-              dut.fit_centre_y
-          )) / 1048576.0,
-          real'(fit_res_err) / 65536.0,
-          res.err
-      );
     compare("index", fixed_real(fit_res_index, HVF_RES_FRAC), res.index, INDEX_LIMIT, worst_index);
     compare("amplitude", fixed_real(fit_res_amp, HVF_RES_FRAC), res.amp, AMP_LIMIT, worst_amp);
     compare("curvature", fixed_real(fit_res_curv, HVF_RES_FRAC), res.curv,
