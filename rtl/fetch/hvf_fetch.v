@@ -149,7 +149,7 @@ module hvf_fetch (
   output wire [HVF_BEAT_W-1:0] fch_bt_data;
   output wire [HVF_EVT_W-1:0] fch_evt;
 
-  // the whole read path accepts data at once, since every burst owns its buffer entry from issue
+  // every burst owns a buffer entry from issue, so read data is never refused
   assign m_axi_rready = rst_n;
 
   // ring view

@@ -359,7 +359,7 @@ module hvf_fetch_issue (
   wire fch_gen_bad_s9 = ~fch_started_s9 | (fch_ring_gen_s9 != fch_job_gen_s9);
   wire fch_dropped_s9 = fch_drop_known_q[fch_slot_s9] | fch_drop_s9 | fch_gen_bad_s9;
 
-  // every register here is ready or not from the previous cycle, so the stall has no long path
+  // the stall depends on registers only
   wire fch_ar_ready;
   reg fch_skip_q;
 
