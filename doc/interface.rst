@@ -308,7 +308,7 @@ A candidate that passes is admitted into the queue with the beam's current gener
 Queue
 ~~~~~
 
-An entry's priority is ``min(65535, S/N + age)``. Its age starts at zero and increments, saturating at 65,535, on every tick of a counter that divides ``clk`` by ``AGE_TICK`` (no aging when ``AGE_TICK`` is 0). An entry is ready when ``last`` is older than committed. It is dropped with GENERATION when its generation differs from its beam's or its ``first`` is older than gen_start, with EXPIRED when ``first`` is older than ``oldest valid + MARGIN``, and with TIMEOUT (10) when it has waited ``TIMEOUT`` cycles or more. These drops are made within 80 cycles of the condition arising.
+An entry's priority is ``min(65535, S/N + age)``. Its age starts at zero and increments, saturating at 65,535, on every tick of a counter that divides ``clk`` by ``AGE_TICK`` (no aging when ``AGE_TICK`` is 0). An entry is ready when ``last`` is older than committed. It is dropped with GENERATION when its generation differs from its beam's or its ``first`` is older than gen_start, with EXPIRED when ``first`` is older than ``oldest valid + MARGIN``, and with TIMEOUT (10) when it has waited ``TIMEOUT`` cycles or more since it entered the queue. When several apply, the reason is the first of GENERATION, EXPIRED and TIMEOUT. A queue drop is decided within 80 cycles of its condition arising (a MARGIN write is applied to queued entries within the same time), and its record then waits for the output like any other. A candidate that finds the queue full while an entry is leaving it, by dispatch or by a drop, takes that entry's place without an eviction.
 
 Dispatch takes the ready entry with the highest priority, the oldest of equal ones, when the job path can take a job. It repeats the generation and expiry checks against the current pointers, dropping the entry with that reason instead of dispatching it. A job carries the epoch and bank latched at intake and its generation. Jobs are processed one after another in dispatch order.
 
@@ -341,7 +341,7 @@ The following checks decide the subband flags. A subband with a flag is excluded
    * - before the subband's first burst
      - a row of the span is older than oldest valid, not older than committed, or in an invalid range of the beam
      - GAP; the subband is not read
-   * - at each burst issue
+   * - before the subband's first burst and at each burst issue
      - the beam's generation differs from the job's
      - the job is dropped with GENERATION, no further burst of the job is issued
    * - at each burst issue
@@ -354,10 +354,10 @@ The following checks decide the subband flags. A subband with a flag is excluded
      - the beam's generation differs from the job's
      - the job is dropped with GENERATION
    * - at the last beat of each burst
-     - for the oldest row r of the burst, ``issued - r > RING_DEPTH`` or r is older than oldest valid
+     - for the oldest row r of the burst, ``issued - r > RING_DEPTH`` or r is older than oldest valid, or for its newest row r, r is not older than issued
      - RACE
 
-The checks at burst return use the pointers as they are in the cycle the last beat is accepted or later, which can only turn a clean burst into RACE. A job dropped after dispatch produces a drop record with reason GENERATION in place of its result.
+The checks at burst return use the pointers as they are in the cycle the last beat is accepted or later, which can only turn a clean burst into RACE. The ring geometry used to read a job is the one latched at the job's generation, so geometry registers written later (with ingest disabled) do not move the reads of jobs already admitted. A job dropped after dispatch produces a drop record with reason GENERATION in place of its result. The rest of a subband that was being read when the drop was found passes with zero data, and the later subbands of the job pass as tokens.
 
 Integration
 ~~~~~~~~~~~
@@ -369,7 +369,7 @@ Masking
 
 For each channel of a subband the variance numerator is ``V_k = N * S_2 - S_1^2`` and the fluence numerator is ``X_k = N * S_on - W * S_1``.
 
-Channels set in the bank's static mask are excluded first. The remaining n0 channels are sorted into 64 bins by V. With ``e = floor(log2 V)`` and h the bit of V below its leading one (0 when e is 0), the bin is ``min(63, max(0, 2e + h - 12))`` for V >= 1 and 0 for V = 0. The median bin is the lowest bin m whose cumulative count reaches ``ceil(n0 / 2)``. Its value is ``M = (2 + b mod 2) * 2^(floor(b / 2) - 1)`` with ``b = m + 12``. A channel is masked when ``256 * V_k > MASK_MULT * M``. The unmasked count is n. A subband with n = 0 is flagged MASKED.
+Channels set in the bank's static mask are excluded first. The remaining n0 channels are sorted into 64 bins by V. With ``e = floor(log2 V)`` and h the bit of V below its leading one (0 when e is 0), the bin is ``min(63, max(0, 2e + h - 12))`` for V >= 1 and 0 for V = 0. The median bin is the lowest bin m whose cumulative count reaches ``ceil(n0 / 2)``. Its value is ``M = (2 + b mod 2) * 2^(floor(b / 2) - 1)`` with ``b = m + 12``. A channel is masked when ``256 * V_k > MASK_MULT * M``. The unmasked count is n. A subband with n = 0 is flagged MASKED and has x = 0. A subband that was not read (a token) has F = Q = 0, n = 0 and x = 0, keeps its read flags and is not flagged MASKED.
 
 With ``g_k`` the bank's gain of channel k's 64-channel gain group for the job's beam, the subband results are the exact integers
 
@@ -378,14 +378,14 @@ With ``g_k`` the bank's gain of channel k's 64-channel gain group for the job's 
    F = sum over unmasked k of g_k * X_k
    Q = sum over unmasked k of g_k^2 * V_k
 
-F is signed and Q unsigned. The variance of F is ``W * (N + W) / (N - 1) * Q``. The subband's log-frequency ``x`` is the mean of the channels' log-frequency table values over the n unmasked channels, ``floor((2 * L + n) / (2 * n))`` for their sum L, in the table's format (signed, 14 fractional bits). A MASKED subband has x = 0.
+F is signed and Q unsigned. The variance of F is ``W * (N + W) / (N - 1) * Q``. The subband's log-frequency ``x`` is the mean of the channels' log-frequency table values over the n unmasked channels, ``floor((2 * L + n) / (2 * n))`` for their sum L, in the table's format (signed, 14 fractional bits). 
 
 Logarithms
 ~~~~~~~~~~
 
 log2 takes an unsigned integer of up to 96 bits and returns a signed value with 16 fractional bits, within 2^-15 of the exact logarithm for every input from 1 upward. exp2 takes a signed value with 16 fractional bits and returns an 18-bit mantissa m in [2^17, 2^18) and a signed exponent e, meaning ``m * 2^(e - 17)``, within a relative error of 2^-16.
 
-A subband with F <= 0 or Q = 0 is flagged NEG. For the others
+A subband with F <= 0 or Q = 0 that has no other flag is flagged NEG. For the unflagged subbands
 
 ::
 
@@ -417,14 +417,14 @@ The fit uses the subbands without a flag, with abscissa x and ordinate y. In pow
    * - subband count
      - number of subbands used
 
-The fit is SINGULAR, and nothing is divided, when fewer than 2 (power law) or 3 (running power law) subbands are used, or when the normalized determinant is below ``DET_THRESH`` / 2^32. With weighted central moments ``m_k = sum w (x - mean)^k / sum w``, the normalized determinant is ``m_2`` in power-law mode and ``m_2 m_4 - m_3^2 - m_2^3`` in running-power-law mode. A SINGULAR result reports zeros in index, error, curvature, amplitude and chi-square.
+The fit is SINGULAR, and nothing is divided, when fewer than 2 (power law) or 3 (running power law) subbands are used, or when the normalized determinant is below ``DET_THRESH`` / 2^32 or not positive. ``FIT_MODE`` and ``DET_THRESH`` are those of the job's bank. A subband whose weight is below 2^-31 of the job's largest weight adds nothing to the sums but is counted. With weighted central moments ``m_k = sum w (x - mean)^k / sum w``, the normalized determinant is ``m_2`` in power-law mode and ``m_2 m_4 - m_3^2 - m_2^3`` in running-power-law mode. A SINGULAR result reports zeros in index, error, curvature, amplitude and chi-square.
 
-Against a float64 weighted least-squares fit of the same subbands, using y and w computed from the exact F, Q, N, W and n and the block's x, the index is within 0.005, the index error within 2%, the amplitude within 0.005, the curvature within 0.01 plus 1%, and the chi-square within 2% plus 0.01.
+Against a float64 weighted least-squares fit of the same subbands, using y and w computed from the exact F, Q, N, W and n and the block's x, the index is within 0.005, the index error within 2% (or half a unit of its last place, whichever is larger), the amplitude within 0.005, the curvature within 0.01 plus 1%, and the chi-square within 2% plus 0.01 while every weight is below 2^20.
 
 Records
 -------
 
-Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word of each record. There are three kinds: a result (5 words), a drop (2 words) and a fluence vector (1 + 3 x subbands words), which follows its result at once when ``CTRL.VECTOR_EN`` is set as the result is formed. Words 0 and 1 have one format for all kinds.
+Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word of each record. There are three kinds: a result (5 words), a drop (2 words) and a fluence vector (1 + 3 x subbands words), which follows its result at once when ``CTRL.VECTOR_EN`` is set when the job's solve ends. Words 0 and 1 have one format for all kinds.
 
 .. list-table::
    :header-rows: 1
@@ -521,7 +521,7 @@ A vector record has word 0 only, followed by three words per subband of the job'
      - [15:0]
      - x, signed, 14 fractional bits
 
-Flags are one bit each: GAP (0), RACE (1), RDERR (2), MASKED (3), NEG (4), TABLE (5), SINGULAR (6). The flags of a result are the OR of its subbands' flags and SINGULAR. Index, error, curvature and amplitude saturate at the limits of their format.
+Flags are one bit each: GAP (0), RACE (1), RDERR (2), MASKED (3), NEG (4), TABLE (5), SINGULAR (6). The flags of a result are the OR of its subbands' flags and SINGULAR. A drop record, including that of a job dropped after dispatch, has flags 0 and subband count 0. Index, error, curvature and amplitude saturate at the limits of their format.
 
 Records are emitted in job completion order with drop records interleaved. Their order relative to candidate arrival is free. A drop record made at intake or in the queue and a result compete at record boundaries and are served alternately when both wait. A vector is never separated from its result.
 

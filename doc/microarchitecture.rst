@@ -265,7 +265,7 @@ The delay RAM has two slots of ``HVF_GROUPS_MAX`` words of ``HVF_DWORD_W`` bits,
 hvf_fetch
 ---------
 
-Inputs: the span stream, the ring broadcast, ``cfg_ring_base``, ``cfg_beam_stride``, ``cfg_ring_depth``, ``cfg_bank_param``, the AXI read data channel, and the mask credit return ``msk_credit_valid``/``msk_credit_words`` (``HVF_POOLCNT_W``). Outputs: the AXI read address channel, ``m_axi_rready``, ``fch_evt`` and the beat interface (valid-only).
+Inputs: the span stream, the ring broadcast with ``ing_bump_busy`` (the fetch latches the ring geometry while it is high), ``cfg_ring_base``, ``cfg_beam_stride``, ``cfg_ring_depth``, ``cfg_bank_param``, the AXI read data channel, and the mask credit return ``msk_credit_valid``/``msk_credit_words`` (``HVF_POOLCNT_W``). Outputs: the AXI read address channel, ``m_axi_rready``, ``fch_evt`` and the beat interface (valid-only).
 
 .. list-table::
    :header-rows: 1
@@ -313,7 +313,7 @@ Inputs: the span stream, the ring broadcast, ``cfg_ring_base``, ``cfg_beam_strid
      - ``HVF_BEAT_W``
      - channel ``32 * chgroup + i`` in byte i
 
-Beats of a subband come row by row, and within a row in group order. Every subband of every job passes: a subband that is not read, or every subband after a job is known to be dropped, passes as one token beat. A burst that is not issued because of a GAP found at issue is still released as beats with zero data, so a subband is either one token or every row of its span. The fetch takes ``B/32`` credits before it releases the first beat of a subband's last row and never holds more than ``HVF_POOL_WORDS``.
+Beats of a subband come row by row, and within a row in group order. Every subband of every job passes: a subband that is not read, or every subband after a job is known to be dropped, passes as one token beat. A burst that is not issued because of a GAP found at issue is still released as beats with zero data, so a subband is either one token or every row of its span. The fetch takes ``B/32`` credits before it releases the first beat of a subband's last row, and one credit before it releases a token. The mask returns them when pass two of the subband ends, so the credits bound both the words and the subbands held in the mask. The fetch never holds more than ``HVF_POOL_WORDS`` credits. A token's row is the span's first row, its group 0 and its channel group the subband's first.
 
 hvf_integ
 ---------
@@ -343,7 +343,7 @@ Inputs: the beat interface, ``dly_rd_data`` and ``dly_slot_job``. Outputs: ``int
      - the subband is a token (no data)
    * - ``int_fw_flags``, ``int_fw_drop``
      - ``HVF_FLAGS_W``, ``HVF_REASON_W``
-     - subband flags and job drop reason
+     - OR of the flags of every beat of the subband so far, and the first drop reason seen in the job
    * - ``int_fw_job_end``
      - 1
      - last word of the job
