@@ -1,0 +1,104 @@
+module hvf_cfg_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic [17:0] paddr,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        cfg_ob_wr,
+    input logic        cfg_ob_rd,
+    input logic        cfg_active_valid,
+    input logic        cfg_active_bank,
+    input logic [31:0] bank_refs,
+    input logic        cnd_ref_take,
+    input logic        out_ref_release,
+    input logic        out_ref_bank,
+    input logic        cfg_gen_bump,
+    input logic        cfg_intake_hold,
+    input logic        ing_bump_busy
+);
+
+  logic [15:0] refs[2];
+  assign refs[0] = bank_refs[15:0];
+  assign refs[1] = bank_refs[31:16];
+
+  // apb response
+  a_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr)
+  else $error("%m: pready or pslverr during reset");
+
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("%m: pready outside an access phase");
+
+  a_pready_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
+  else $error("%m: pready held for two cycles");
+
+  a_pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("%m: pslverr without pready");
+
+  a_access_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> ##[0:3] pready)
+  else $error("%m: access not complete within 4 cycles of its setup");
+
+  a_ob_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_ob_wr && cfg_ob_rd))
+  else $error("%m: forwarded read and write together");
+
+  // references
+  a_take_needs_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) cnd_ref_take |-> cfg_active_valid)
+  else $error("%m: reference taken with no active bank");
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_ref_release |-> refs[out_ref_bank] != 16'd0 ||
+      (cnd_ref_take && cfg_active_bank == out_ref_bank))
+  else $error("%m: release on bank %0d without a reference", out_ref_bank);
+
+  a_take_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnd_ref_take |-> refs[cfg_active_bank] != 16'hFFFF)
+  else $error("%m: reference count overflow");
+
+  // bank isolation
+  a_bank_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && !pslverr && paddr[17] |->
+      !(cfg_active_valid && cfg_active_bank == paddr[16]) && refs[paddr[16]] == 16'd0)
+  else $error("%m: access to bank %0d accepted while active or referenced", paddr[16]);
+
+  a_switch_to_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cfg_active_valid
+  ) || (cfg_active_valid && $changed(
+      cfg_active_bank
+  )) |-> refs[cfg_active_bank] == 16'd0)
+  else $error("%m: switched to a referenced bank");
+
+  // generation bump
+  a_bump_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_gen_bump |=> !cfg_gen_bump)
+  else $error("%m: gen bump longer than one cycle");
+
+  a_bump_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_gen_bump |-> cfg_intake_hold)
+  else $error("%m: gen bump without intake hold");
+
+  a_bump_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_gen_bump |-> ##[0:3] ing_bump_busy)
+  else $error("%m: ingest did not announce the bump");
+
+  a_hold_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_bump_busy |-> cfg_intake_hold)
+  else $error("%m: intake released while the bump is announced");
+
+  c_switch_with_take :
+  cover property (@(posedge clk) disable iff (!rst_n) cnd_ref_take && cfg_active_valid && $changed(
+      cfg_active_bank
+  ));
+
+endmodule
