@@ -28,10 +28,10 @@ top_generate = $(PYTHON) dv/top/gen.py $(call top_case,$(1)) $(2)
 top_compare = $(PYTHON) dv/top/compare.py $(2)
 
 top_sim_run = $(call top_files,$(call top_build,$(1)),$(2)/files.f) && \
-  $(call sim_command,$(2)/files.f,tb_hvf_top,hvf_top) $$(cat $(2)/plusargs.txt)
+  $(call sim_command,$(2)/files.f,tb_hvf_top,hvf_top) $$$$(cat $(2)/plusargs.txt)
 
 top_verilator_run = $(call top_obj,$(1))/sim +verilator+seed+$(SEED) \
-  $(if $(call top_tag,$(1)),$(VERILATOR_RANDOM_RUN)) $$(cat $(2)/plusargs.txt)
+  $(if $(call top_tag,$(1)),$(VERILATOR_RANDOM_RUN)) $$$$(cat $(2)/plusargs.txt)
 
 define top_test
 $(call top_dir,$(1))/status: RANDOM_INIT := $(call top_random,$(1))
