@@ -18,7 +18,7 @@ top_field = $(shell sed -n 's/.*"$(2)": *"\{0,1\}\([A-Za-z0-9_]*\).*/\1/p' $(cal
 top_build = $(or $(call top_field,$(1),build),hvf)
 top_random = $(if $(filter true,$(call top_field,$(1),random_init)),1,$(RANDOM_INIT))
 top_tag = $(if $(filter 1,$(call top_random,$(1))),-random-init)
-top_dir = $(TOP_DIR)/$(1)/$(TOP_SIM)$(call top_tag,$(1))
+top_dir = $(TOP_DIR)/$(1)/$(or $(2),$(TOP_SIM))$(call top_tag,$(1))
 top_obj = $(TOP_DIR)/verilator-$(call top_build,$(1))$(call top_tag,$(1))
 
 # $(call top_files,BUILD,FILE): the file list of one build
@@ -28,23 +28,28 @@ top_generate = $(PYTHON) dv/top/gen.py $(call top_case,$(1)) $(2)
 top_compare = $(PYTHON) dv/top/compare.py $(2)
 
 top_sim_run = $(call top_files,$(call top_build,$(1)),$(2)/files.f) && \
-  $(call sim_command,$(2)/files.f,tb_hvf_top,hvf_top) $$$$(cat $(2)/plusargs.txt)
+  $(call sim_command,$(2)/files.f,tb_hvf_top,hvf_top) $$(cat $(2)/plusargs.txt)
 
 top_verilator_run = $(call top_obj,$(1))/sim +verilator+seed+$(SEED) \
-  $(if $(call top_tag,$(1)),$(VERILATOR_RANDOM_RUN)) $$$$(cat $(2)/plusargs.txt)
+  $(if $(call top_tag,$(1)),$(VERILATOR_RANDOM_RUN)) $$(cat $(2)/plusargs.txt)
 
+# $(call top_test,TEST,SIM): the status rule of one test in one simulator
 define top_test
-$(call top_dir,$(1))/status: RANDOM_INIT := $(call top_random,$(1))
-$(call top_dir,$(1))/status: $(if $(filter verilator,$(TOP_SIM)),$(call top_obj,$(1))/sim) FORCE
+$(call top_dir,$(1),$(2))/status: RANDOM_INIT := $(call top_random,$(1))
+$(call top_dir,$(1),$(2))/status: $(if $(filter verilator,$(2)),$(call top_obj,$(1))/sim) FORCE
 	@rm -f $$(@D)/records.txt $$(@D)/done.txt
 	@$(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && \
-	  $(if $(filter verilator,$(TOP_SIM)),$(call top_verilator_run,$(1),$$(@D)),$(call top_sim_run,$(1),$$(@D))) && \
+	  $(if $(filter verilator,$(2)),$$(call top_verilator_run,$(1),$$(@D)),$$(call top_sim_run,$(1),$$(@D))) && \
 	  $(call top_compare,$(1),$$(@D))' test
+endef
+$(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_test,$(t),sim)))
+$(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_test,$(t),verilator)))
 
+define top_target
 top-$(1): $(call top_dir,$(1))/status
 	@$(SUMMARY) $(call top_dir,$(1))/figures.txt $$<
 endef
-$(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_test,$(t))))
+$(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_target,$(t))))
 
 # one Verilator model per build, shared by the tests of that build
 $(TOP_DIR)/verilator-%/sim: $(TOP_SOURCES)
@@ -55,11 +60,12 @@ $(TOP_DIR)/verilator-%/sim: $(TOP_SOURCES)
 	  -f $(@D)/files.f --top-module tb_hvf_top -Mdir $(@D)/obj -o ../sim \
 	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-TOP_STATUS := $(foreach t,$(TOP_TESTS),$(call top_dir,$(t))/status)
+TOP_STATUS := $(foreach t,$(TOP_TESTS),$(call top_dir,$(t),sim)/status)
+TOP_VERILATOR_STATUS := $(foreach t,$(TOP_TESTS),$(call top_dir,$(t),verilator)/status)
 
 .PHONY: top top-long top-refmodel $(addprefix top-,$(TOP_ALL_TESTS))
 
-top: $(TOP_STATUS)
+top: $(foreach t,$(TOP_TESTS),$(call top_dir,$(t))/status)
 	@$(SUMMARY) $(TOP_DIR)/figures.txt $^
 
 top-long: $(foreach t,$(TOP_LONG_TESTS),$(call top_dir,$(t))/status)
@@ -73,3 +79,4 @@ top-refmodel: $(TOP_DIR)/refmodel/status
 	@$(SUMMARY) $(TOP_DIR)/refmodel/figures.txt $<
 
 TOP_STATUS += $(TOP_DIR)/refmodel/status
+TOP_VERILATOR_STATUS += $(TOP_DIR)/refmodel/status
