@@ -139,20 +139,22 @@ were forced by counterexamples of the ring model.
    started complete without moving its pointers.
 #. A span that fails the invalid-range or oldest-valid test at span issue is
    not read and is flagged GAP. A burst that fails the oldest-valid or
-   committed test at issue is not issued, its subband is flagged RACE and the
-   rest of the subband is not read. A burst that fails the ``issued`` or oldest-valid test at its last
+   committed test at issue is not issued and its subband is flagged (GAP in
+   the block, where the rest of the subband passes with zero data; the model
+   does not tell GAP from RACE, since both exclude the subband). A burst that fails the ``issued`` or oldest-valid test at its last
    beat is used but its subband is flagged RACE. A generation mismatch at any
    of these points drops the job with GENERATION.
 #. A burst keeps its reorder-buffer slot until it is released, also when its
    job has been dropped.
 #. Within one cycle, an intake latches the bank that was active at the start
    of the cycle, and its reference increment is applied at the end of the
-   cycle together with the switch. A switch, a table write and switch-done
-   all use the reference counts registered at the start of the cycle. A
-   switch in the same cycle as an intake therefore makes the other bank active
-   for the next intake only.
+   cycle together with the switch. A table write and switch-done use the
+   reference counts registered at the start of the cycle. A switch in the
+   same cycle as an intake therefore makes the other bank active for the next
+   intake only.
 #. After reset no bank is active and both banks accept table writes. The
-   first switch activates bank 0 with epoch 0 if it has been written. A
+   first switch activates bank 0 with the first epoch number if it has been
+   written. A
    candidate taken while no bank is active is dropped with DISABLED and holds
    no reference.
 #. Switch-done is raised in the cycle after the old bank's registered count is
@@ -162,7 +164,8 @@ were forced by counterexamples of the ring model.
 Two other orderings were checked and are also safe, so rule 7 is a choice
 rather than a constraint. The checker found no error when an intake in the
 cycle of a switch latched the new bank, nor when a switch counted the
-retirement of the same cycle.
+retirement of the same cycle. The block uses the second of these: a switch
+counts a retirement of its own cycle.
 
 Results
 -------
@@ -273,7 +276,7 @@ trace at a depth of 2 and are scaled to the depth of the test.
      - Load bank 0 and switch. Candidate X arrives, the next cycle a switch to
        the loaded bank 1 is requested, and the cycle after that a table write
        to bank 0.
-     - The table write is refused with PSLVERR, X's record carries epoch 0,
+     - The table write is refused with PSLVERR, X's record carries bank 0's epoch,
        and switch-done follows the retirement of X's record.
    * - dropped candidate holds its bank
      - With bank 0 active, a candidate is dropped at intake (for example
