@@ -49,12 +49,9 @@ module hvf_cfg (
     cfg_evt
 );
 
-  // the shared headers carry more names than one unit uses
-  /* verilator lint_off UNUSEDPARAM */
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
   `include "hvf_regs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BANKS = 2;
   localparam integer REFS_W = 16;

@@ -20,11 +20,8 @@ module hvf_cfg_bank (
     cfg_bank_win
 );
 
-  // the shared headers carry more names than one unit uses
-  /* verilator lint_off UNUSEDPARAM */
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BANKS = 2;
   localparam integer LAYOUT_W = 40;

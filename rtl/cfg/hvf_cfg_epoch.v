@@ -25,11 +25,8 @@ module hvf_cfg_epoch (
     evt_gen_bump
 );
 
-  // the shared headers carry more names than one unit uses
-  /* verilator lint_off UNUSEDPARAM */
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BANKS = 2;
   localparam integer REFS_W = 16;

@@ -24,11 +24,8 @@ module hvf_cfg_tbl (
     cfg_gain_rd_data
 );
 
-  // the shared headers carry more names than one unit uses
-  /* verilator lint_off UNUSEDPARAM */
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BANKS = 2;
   localparam integer INDEX_W = HVF_CH_W;

@@ -35,11 +35,8 @@ module hvf_out (
     irq
 );
 
-  // the shared headers carry more names than one unit uses
-  /* verilator lint_off UNUSEDPARAM */
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer OB_AW = 7;
   localparam integer COUNT_W = 7;

@@ -12,12 +12,9 @@ module hvf_out_regs (
     irq
 );
 
-  // the shared headers carry more names than one unit uses
-  /* verilator lint_off UNUSEDPARAM */
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
   `include "hvf_regs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer OB_AW = 7;
   localparam integer CNT_W = 32;
