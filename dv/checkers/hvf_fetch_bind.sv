@@ -88,6 +88,7 @@ bind hvf_fetch_rob hvf_fetch_rob_chk #(
     .fch_credits_q(fch_credits_q),
     .fch_fire_o0  (fch_fire_o0),
     .fch_data_o0  (fch_data_o0),
+    .fch_token_o0 (fch_token_o0),
     .fch_take_o0  (fch_take_o0),
     .fch_b32_o0   (fch_b32_o0),
     .fch_done_q   (fch_done_q),

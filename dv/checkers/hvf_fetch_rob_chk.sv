@@ -13,6 +13,7 @@ module hvf_fetch_rob_chk #(
     input logic [POOLCNT_W-1:0] fch_credits_q,
     input logic                 fch_fire_o0,
     input logic                 fch_data_o0,
+    input logic                 fch_token_o0,
     input logic                 fch_take_o0,
     input logic [    B32_W-1:0] fch_b32_o0,
     input logic [  ENTRIES-1:0] fch_done_q,
@@ -31,10 +32,18 @@ module hvf_fetch_rob_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(fch_credits_q) <= POOL_WORDS)
   else $error("%m: %0d credits held, above the pool", fch_credits_q);
 
+  // a token takes one credit, a data subband b32
+  logic [B32_W-1:0] cost;
+  assign cost = fch_token_o0 ? B32_W'(1) : fch_b32_o0;
+
   a_credit_take :
   assert property (@(posedge clk) disable iff (!rst_n) fch_take_o0 |->
-      fch_credits_q >= POOLCNT_W'(fch_b32_o0) && fch_b32_o0 != '0)
-  else $error("%m: %0d credits taken with %0d held", fch_b32_o0, fch_credits_q);
+      fch_credits_q >= POOLCNT_W'(cost) && cost != '0)
+  else $error("%m: %0d credits taken with %0d held", cost, fch_credits_q);
+
+  a_token_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) fch_fire_o0 && fch_token_o0 |-> fch_take_o0)
+  else $error("%m: token released without its credit");
 
   a_release_done :
   assert property (@(posedge clk) disable iff (!rst_n) fch_fire_o0 && fch_data_o0 |->
@@ -46,5 +55,9 @@ module hvf_fetch_rob_chk #(
 
   c_credit_wait :
   cover property (@(posedge clk) disable iff (!rst_n) int'(fch_credits_q) < int'(fch_b32_o0));
+
+  c_token_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fch_count_q != '0 && fch_token_o0 && fch_credits_q == '0);
 
 endmodule

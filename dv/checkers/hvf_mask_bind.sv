@@ -46,6 +46,7 @@ bind hvf_mask hvf_mask_chk #(
     .p2_quarter(msk_p2_quarter),
     .p2_base(u_pass2.p2_base_q),
     .p2_words(u_pass2.p2_words_q),
+    .p2_token(u_pass2.p2_token_q),
     .desc_push(msk_sb_in),
     .desc_full(u_desc_fifo.full),
     .job_push(msk_sb_in & msk_job_new_q),

@@ -35,6 +35,7 @@ module hvf_mask_chk #(
     input logic [           1:0] p2_quarter,
     input logic [    POOL_W-1:0] p2_base,
     input logic [SBGRPCNT_W-1:0] p2_words,
+    input logic                  p2_token,
     input logic                  desc_push,
     input logic                  desc_full,
     input logic                  job_push,
@@ -76,14 +77,14 @@ module hvf_mask_chk #(
       int_fw_valid && int_fw_token |-> int_fw_sb_end && next_group_q == '0)
   else $error("%m: token word inside a subband");
 
-  // pool words are live from their write until their credit returns
+  // pool words are live from their write until their credit returns; a token's credit frees none
   logic [POOL_WORDS-1:0] live_q;
   logic [POOL_WORDS-1:0] freed;
   int                    occupancy_q;
 
   always_comb begin
     freed = '0;
-    if (msk_credit_valid) begin
+    if (msk_credit_valid && !p2_token) begin
       for (int word = 0; word < POOL_WORDS; word++) begin
         if (((word - int'(p2_base)) & (POOL_WORDS - 1)) < int'(p2_words)) freed[word] = 1'b1;
       end
@@ -96,7 +97,8 @@ module hvf_mask_chk #(
       occupancy_q <= 0;
     end else begin
       live_q <= (live_q & ~freed) | (pool_wen ? (POOL_WORDS'(1) << pool_waddr) : '0);
-      occupancy_q <= occupancy_q + int'(pool_wen) - (msk_credit_valid ? int'(msk_credit_words) : 0);
+      occupancy_q <= occupancy_q + int'(pool_wen) -
+          ((msk_credit_valid && !p2_token) ? int'(msk_credit_words) : 0);
     end
   end
 
@@ -114,8 +116,25 @@ module hvf_mask_chk #(
 
   a_credit_frees_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msk_credit_valid |-> (freed & ~live_q) == '0 && int'(msk_credit_words) == int'(p2_words))
+      msk_credit_valid && !p2_token |->
+      (freed & ~live_q) == '0 && int'(msk_credit_words) == int'(p2_words))
   else $error("%m: credit of %0d words returns words that are not live", msk_credit_words);
+
+  a_token_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_credit_valid && p2_token |-> int'(msk_credit_words) == 1)
+  else $error("%m: token subband returns %0d credits, expected 1", msk_credit_words);
+
+  // every subband holds at least one credit from its entry until pass two ends
+  int held_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= 0;
+    else held_q <= held_q + int'(desc_push) - int'(msk_credit_valid);
+  end
+
+  a_subbands_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q >= 0 && held_q <= POOL_WORDS)
+  else $error("%m: %0d subbands between entry and credit return", held_q);
 
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,7 +151,7 @@ module hvf_mask_chk #(
   // queues
   a_desc_room :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> !desc_full)
-  else $error("%m: subband queue overflow (token subbands are not credited)");
+  else $error("%m: subband queue overflow");
 
   a_job_room :
   assert property (@(posedge clk) disable iff (!rst_n) job_push |-> !job_full)

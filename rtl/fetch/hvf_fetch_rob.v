@@ -432,8 +432,10 @@ module hvf_fetch_rob (
   wire fch_is_last_o0 = fch_token_o0 | (fch_row_o0 == fch_last_row_q[fch_head_q]);
   wire fch_entry_end_o0 = fch_token_o0 | ({1'b0, fch_bidx_q} == fch_len_q[fch_head_q] - 4'd1);
   wire fch_sb_end_o0 = fch_token_o0 | (fch_sb_last_q[fch_head_q] & fch_entry_end_o0);
-  wire fch_need_credit_o0 = ~fch_token_o0 & fch_is_last_o0 & (fch_group_o0 == {HVF_SBGRP_W{1'b0}});
-  wire fch_credit_ok_o0 = (fch_credits_q >= {{(HVF_POOLCNT_W - FCH_B32_W) {1'b0}}, fch_b32_o0});
+  // a token takes one credit, a data subband b32
+  wire [FCH_B32_W-1:0] fch_cost_o0 = fch_token_o0 ? {{(FCH_B32_W - 1) {1'b0}}, 1'b1} : fch_b32_o0;
+  wire fch_need_credit_o0 = fch_is_last_o0 & (fch_token_o0 | (fch_group_o0 == {HVF_SBGRP_W{1'b0}}));
+  wire fch_credit_ok_o0 = (fch_credits_q >= {{(HVF_POOLCNT_W - FCH_B32_W) {1'b0}}, fch_cost_o0});
   wire fch_ready_o0 = (fch_count_q != {ROB_CNT_W{1'b0}}) & (~fch_data_o0 | fch_done_q[fch_head_q]);
   wire fch_fire_o0 = fch_ready_o0 & (~fch_need_credit_o0 | fch_credit_ok_o0);
   wire fch_take_o0 = fch_fire_o0 & fch_need_credit_o0;
@@ -477,7 +479,7 @@ module hvf_fetch_rob (
 
   // credits of the mask word pool
   wire [HVF_POOLCNT_W-1:0] fch_credit_take = fch_take_o0 ?
-      {{(HVF_POOLCNT_W - FCH_B32_W) {1'b0}}, fch_b32_o0} : {HVF_POOLCNT_W{1'b0}};
+      {{(HVF_POOLCNT_W - FCH_B32_W) {1'b0}}, fch_cost_o0} : {HVF_POOLCNT_W{1'b0}};
   wire [HVF_POOLCNT_W-1:0] fch_credit_back = msk_credit_valid ? msk_credit_words :
       {HVF_POOLCNT_W{1'b0}};
 

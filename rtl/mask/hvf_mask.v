@@ -51,7 +51,7 @@ module hvf_mask (
   localparam integer SHIFT_MAX = (HVF_HIST_BINS - 1) / 2 + HVF_HIST_OFFSET / 2 - 1;
   localparam integer THR_W = HVF_MULT_W + 2 + SHIFT_MAX;
 
-  // queue depths: every subband in the pool, and as many token subbands again
+  // queue depths: every subband holds a pool credit until pass two ends
   localparam integer DESC_DEPTH = 2 * HVF_POOL_WORDS;
   localparam integer JOB_DEPTH = 32;
   localparam integer MID_DEPTH = 4;
@@ -189,7 +189,7 @@ module hvf_mask (
   wire              msk_desc_empty;
   wire              msk_desc_pop;
 
-  // the pool credits bound the data subbands; nothing bounds token subbands here
+  // the pool credits bound every subband, a token holding one
   /* verilator lint_off PINCONNECTEMPTY */
   hvf_fifo #(
       .WIDTH(DESC_W),

@@ -111,8 +111,10 @@ module hvf_mask_pass2 (
       p2_credit_valid_q <= 1'b0;
       p2_credit_words_q <= {HVF_POOLCNT_W{1'b0}};
     end else begin
-      p2_credit_valid_q <= p2_issue & p2_row_end & ~p2_token_q;
-      p2_credit_words_q <= {{(HVF_POOLCNT_W - HVF_SBGRPCNT_W) {1'b0}}, p2_words_q};
+      // a token returns its one credit
+      p2_credit_valid_q <= p2_issue & p2_row_end;
+      p2_credit_words_q <= p2_token_q ? {{(HVF_POOLCNT_W - 1) {1'b0}}, 1'b1} :
+          {{(HVF_POOLCNT_W - HVF_SBGRPCNT_W) {1'b0}}, p2_words_q};
       if (!p2_run_q) begin
         p2_run_q <= p2_start;
         p2_row_q <= {ROW_W{1'b0}};

@@ -335,6 +335,7 @@ module tb_hvf_fetch;
   // counts
   int n_beats = 0;
   int n_token = 0;
+  int n_token_last_credit = 0;
   int n_gap_sb = 0;
   int n_race_sb = 0;
   int n_rderr_sb = 0;
@@ -977,10 +978,9 @@ module tb_hvf_fetch;
       if (slot_job[jobs[jid].slot] == jid) slot_job[jobs[jid].slot] = -1;
       if (jid == rate_job) rate_on = 1'b0;
     end
-    if (!token) begin
-      credit_words.push_back(layouts[jobs[jid].layout].b32);
-      credit_due.push_back(cyc + $urandom_range(credit_delay_min, credit_delay_max));
-    end
+    // the mask returns b32 credits for a data subband, one for a token
+    credit_words.push_back(token ? 1 : layouts[jobs[jid].layout].b32);
+    credit_due.push_back(cyc + $urandom_range(credit_delay_min, credit_delay_max));
     sb_span++;
     sb_beat = 0;
     sb_zero_gap = 0;
@@ -1032,6 +1032,11 @@ module tb_hvf_fetch;
           fail($sformatf("span %0d token after a read was issued", sb_span));
         bursts[i].status = 2;
       end
+      // one credit before the token
+      tb_credits -= 1;
+      if (tb_credits == 0) n_token_last_credit++;
+      if (tb_credits < min_credits) min_credits = tb_credits;
+      if (tb_credits < 0) fail($sformatf("token released with %0d credits", tb_credits + 1));
       finish_subband(s, 1'b1);
       return;
     end
@@ -1468,6 +1473,26 @@ module tb_hvf_fetch;
       credit_delay_min = 1;
     end
 
+    // jobs dropped by a restart pass as tokens, and with a slow mask the tokens wait for credits;
+    // one-credit subbands empty the pool exactly
+    begin
+      int tokens_before;
+      new_layout(1, HVF_SB_MAX, 64);
+      announce_layout();
+      fill_beam(0, 40);
+      tokens_before = n_token_last_credit;
+      credit_delay_min = 2000;
+      credit_delay_max = 2400;
+      for (int n = 0; n < 12; n++) begin
+        start_job(0, 2, 1'b0);
+        restart(0, tb_issued[0] + 100000);
+        fill_beam(0, 8);
+      end
+      wait_idle();
+      if (n_token_last_credit == tokens_before) fail("no token waited for a credit");
+      credit_delay_min = 1;
+    end
+
     // random traffic with a writer racing the reads
     ar_ready_pct = 70;
     err_pct = 4;
@@ -1538,6 +1563,7 @@ module tb_hvf_fetch;
     if (ar_wait.size() != 0) fail($sformatf("%0d reads never released", ar_wait.size()));
     $display("fetch: %0d jobs, %0d beats, %0d tokens, %0d GAP, %0d RACE, %0d RDERR, %0d dropped",
              n_jobs_done, n_beats, n_token, n_gap_sb, n_race_sb, n_rderr_sb, n_drop_jobs);
+    $display("fetch: %0d tokens took the last credit", n_token_last_credit);
     $display("fetch: %0d bursts read, %0d not read, %0d region wraps, %0d outstanding at most",
              ar_count, n_zero_bursts, n_wrap, max_outstanding);
     if (n_race_sb == 0 || n_gap_sb == 0 || n_rderr_sb == 0 || n_drop_jobs == 0 || n_wrap == 0)

@@ -9,8 +9,8 @@ module tb_hvf_mask;
   localparam int ROW_LANES = 8;
   localparam int TBL_AW = HVF_CH_W - 3;
   localparam int GAIN_GROUPS = HVF_GAINS_PER_BEAM;
-  // token subbands are not credited, so the test keeps their number in flight bounded
-  localparam int TOKENS_IN_FLIGHT_MAX = 48;
+  // subbands past their credit return wait in the result queue
+  localparam int AFTER_CREDIT_MAX = 4;
 
   typedef struct {
     logic [HVF_WORD_W-1:0]   data;
@@ -119,7 +119,10 @@ module tb_hvf_mask;
   int                           errors = 0;
   int                           cycle = 0;
   int                           credits = HVF_POOL_WORDS;
-  int                           tokens_in_flight = 0;
+  int                           credit_due                [$];
+  int                           sb_sent = 0;
+  int                           sb_taken = 0;
+  int                           in_flight_max = 0;
   int                           results_checked = 0;
   int                           masked_seen = 0;
   int                           thresh_masked = 0;
@@ -408,7 +411,7 @@ module tb_hvf_mask;
     end
   endtask
 
-  // driver: credits are taken before the words of a subband, tokens take none
+  // driver: credits are taken before the words of a subband, one before a token
   int words_left_in_sb = 0;
 
   task automatic send(input word_t w);
@@ -425,14 +428,32 @@ module tb_hvf_mask;
   endtask
 
   function automatic bit can_send(input word_t w);
-    if (w.token) return tokens_in_flight < TOKENS_IN_FLIGHT_MAX;
+    if (w.token) return credits >= 1;
     if (words_left_in_sb > 0) return 1'b1;
     return credits >= w.words;
+  endfunction
+
+  // credits come back in subband order, b32 for data and one for a token
+  function automatic void take_credit(input word_t w);
+    int cost = w.token ? 1 : w.words;
+    credits -= cost;
+    credit_due.push_back(cost);
   endfunction
 
   always @(posedge clk) begin
     if (!in_reset && rst_n) begin
       if (msk_credit_valid) begin
+        if (credit_due.size() == 0) begin
+          errors++;
+          $error("credit of %0d returned with none due", msk_credit_words);
+        end else begin
+          int due;
+          due = credit_due.pop_front();
+          if (int'(msk_credit_words) != due) begin
+            errors++;
+            $error("credit of %0d returned, expected %0d", msk_credit_words, due);
+          end
+        end
         credits += int'(msk_credit_words);
         if (credits > HVF_POOL_WORDS) begin
           errors++;
@@ -443,12 +464,13 @@ module tb_hvf_mask;
         word_t w;
         w = words.pop_front();
         if (w.token) begin
-          tokens_in_flight++;
+          take_credit(w);
         end else if (words_left_in_sb == 0) begin
-          credits -= w.words;
+          take_credit(w);
           words_left_in_sb = w.words;
         end
         if (!w.token) words_left_in_sb--;
+        if (w.sb_end) sb_sent++;
         send(w);
       end else begin
         int_fw_valid <= 1'b0;
@@ -463,6 +485,11 @@ module tb_hvf_mask;
     end
   end
 
+  // subbands sent and not yet taken at the output
+  always @(negedge clk) begin
+    if (sb_sent - sb_taken > in_flight_max) in_flight_max = sb_sent - sb_taken;
+  end
+
   // monitor
   always @(posedge clk) begin
     if (!in_reset && rst_n && msk_sb_valid && msk_sb_ready) begin
@@ -475,7 +502,7 @@ module tb_hvf_mask;
         results_checked++;
         if (r.flags[HVF_FLAG_MASKED]) masked_seen++;
         if (r.x < 0) negative_x++;
-        if (r.token) tokens_in_flight--;
+        sb_taken++;
         if ($signed(msk_sb_f) != HVF_F_W'(r.f) || msk_sb_q != HVF_Q_W'(r.q)) begin
           errors++;
           $error("subband %0d: F %0d Q %0d, expected %0d %0d", r.idx, $signed(msk_sb_f), msk_sb_q,
@@ -508,9 +535,10 @@ module tb_hvf_mask;
       waited++;
     end
     repeat (40) @(posedge clk);
-    if (credits != HVF_POOL_WORDS) begin
+    if (credits != HVF_POOL_WORDS || credit_due.size() != 0) begin
       errors++;
-      $error("%0d credits returned of %0d", credits, HVF_POOL_WORDS);
+      $error("%0d credits returned of %0d, %0d returns missing", credits, HVF_POOL_WORDS,
+             credit_due.size());
     end
   endtask
 
@@ -569,6 +597,27 @@ module tb_hvf_mask;
     ready_pct = 70;
     wait_drained(200000);
 
+    // a flood of token subbands under a long stall: the credits hold them back
+    ready_pct = 0;
+    idle_pct = 0;
+    in_flight_max = 0;
+    for (int index = 0; index < 48; index++) begin
+      make_job(32, 4, 100, ((index % 8) == 5) ? 0 : -1, 10, 0, 1'b0);
+    end
+    repeat (20000) @(posedge clk);
+    if (words.size() == 0 || can_send(words[0])) begin
+      errors++;
+      $error("token flood not held back: %0d credits, %0d words waiting", credits, words.size());
+    end
+    if (in_flight_max < HVF_POOL_WORDS || in_flight_max > HVF_POOL_WORDS + AFTER_CREDIT_MAX) begin
+      errors++;
+      $error("%0d subbands in flight at most, expected %0d to %0d", in_flight_max, HVF_POOL_WORDS,
+             HVF_POOL_WORDS + AFTER_CREDIT_MAX);
+    end
+    $display("token flood: %0d subbands in flight at most", in_flight_max);
+    ready_pct = 60;
+    wait_drained(400000);
+
     // full scale, largest window, extreme tables and multiples
     fill_tables(0);
     for (int ch = 0; ch < HVF_CH_MAX; ch++) tbl_lf[0][ch] = (ch % 2) ? 16'sh7fff : -16'sh8000;
@@ -610,13 +659,16 @@ module tb_hvf_mask;
     words.delete();
     expected.delete();
     credits = HVF_POOL_WORDS;
-    tokens_in_flight = 0;
+    credit_due.delete();
+    sb_sent = 0;
+    sb_taken = 0;
     words_left_in_sb = 0;
     make_job(32, 4, 0, -1, 15, 0, 1'b0);
     begin
       automatic word_t w = words.pop_front();
-      credits -= w.words;
+      take_credit(w);
       words_left_in_sb = w.words - 1;
+      if (w.sb_end) sb_sent++;
       send(w);
     end
     rst_n = 1'b1;
