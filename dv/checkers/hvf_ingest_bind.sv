@@ -1,0 +1,84 @@
+bind hvf_ingest hvf_ingest_chk #(
+    .AXI_AW    (HVF_AXI_AW),
+    .SEQ_W     (HVF_SEQ_W),
+    .BEAM_W    (HVF_BEAM_W),
+    .RANGE_OP_W(HVF_RANGE_OP_W)
+) u_hvf_ingest_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axis_spec_tready(s_axis_spec_tready),
+    .cfg_gen_bump      (cfg_gen_bump),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awlen       (m_axi_awlen),
+    .m_axi_awsize      (m_axi_awsize),
+    .m_axi_awburst     (m_axi_awburst),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_bready      (m_axi_bready),
+    .ing_bc_valid      (ing_bc_valid),
+    .ing_bc_beam       (ing_bc_beam),
+    .ing_bc_started    (ing_bc_started),
+    .ing_bc_issued     (ing_bc_issued),
+    .ing_bc_committed  (ing_bc_committed),
+    .ing_bc_oldest     (ing_bc_oldest),
+    .ing_bc_gen_start  (ing_bc_gen_start),
+    .ing_bc_range_op   (ing_bc_range_op),
+    .ing_bc_range_first(ing_bc_range_first),
+    .ing_bc_range_last (ing_bc_range_last),
+    .ing_bump_busy     (ing_bump_busy)
+);
+
+bind hvf_ingest_rx hvf_ingest_rx_chk #(
+    .BUF_ROWS (BUF_ROWS),
+    .BUF_ROW_W(BUF_ROW_W)
+) u_hvf_ingest_rx_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ing_buf_busy_q  (ing_buf_busy_q),
+    .ing_dec_buffered(ing_dec_buffered),
+    .ing_buf_pick    (ing_buf_pick),
+    .wr_slot_free    (wr_slot_free),
+    .wr_slot_free_idx(wr_slot_free_idx),
+    .ing_ctx_nobuf_q (ing_ctx_nobuf_q),
+    .ing_end_row     (ing_end_row),
+    .ing_dec_valid_d2(ing_dec_valid_d2),
+    .ing_dec_valid_d1(ing_dec_valid_d1)
+);
+
+bind hvf_ingest_ranges hvf_ingest_ranges_chk #(
+    .ENTRIES(ENTRIES),
+    .IDX_W  (IDX_W),
+    .CNT_W  (CNT_W)
+) u_hvf_ingest_ranges_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rt_add       (rt_add),
+    .rt_retire    (rt_retire),
+    .rt_retire_idx(rt_retire_idx),
+    .rt_valid_q   (rt_valid_q),
+    .rt_used_q    (rt_used_q),
+    .rt_rank_q    (rt_rank_q)
+);
+
+bind hvf_ingest_wr hvf_ingest_wr_chk #(
+    .OUT_W      (OUT_W),
+    .LIVE_W     (LIVE_W),
+    .OUTSTANDING(HVF_WR_OUTSTANDING),
+    .LIVE_MAX   (ROWS_LIVE_MAX)
+) u_hvf_ingest_wr_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .wr_out_q    (wr_out_q),
+    .wr_live_q   (wr_live_q),
+    .m_axi_bvalid(m_axi_bvalid),
+    .wr_bq_empty (wr_bq_empty),
+    .wr_rq_empty (wr_rq_empty),
+    .wr_b_row_end(wr_b_row_end),
+    .wr_slot_free(wr_slot_free)
+);
