@@ -711,7 +711,7 @@ class Block:
         reason_b = m.dispatch_check(view, state_b, self.margin)
         if reason_b:
             # dropped in the queue, at dispatch or, for GENERATION, later on
-            alts.append(drop_alt(job, drop_variant(v, reason_b), free_flags=True))
+            alts.append(drop_alt(job, drop_variant(v, reason_b), free_flags=False))
             if reason_b == m.DROP_EXPIRED:
                 self.counters[m.CNT_DROP_REASON0 + reason_b].add(1, False)
         if reason_b == m.DROP_GENERATION and state_b.beams[job.cand.beam].gen != v.gen:
@@ -737,12 +737,12 @@ class Block:
             gap_b = any(not state_b.readable(beam, r) for r in rows)
             ring_b = state_b.beams[beam]
             race_b = any(m.seq_diff(ring_b.issued, r) > layout.depth or m.older(r, ring_b.oldest)
-                         for r in rows)
+                         or not m.older(r, ring_b.issued) for r in rows)
             if gap_a:
+                # a token: F = Q = n = x = 0 with its read flags
                 sb = m.SubbandResult()
                 sb.flags = m.FLAG_GAP
-                sb.values_free = True
-                sb.free_flags = m.FLAG_NEG | m.FLAG_TABLE
+                sb.free_flags = m.FLAG_TABLE
                 subbands.append(sb)
                 continue
             def row_data(r, beam=beam, gen=v.gen):
@@ -760,8 +760,7 @@ class Block:
             if gap_b or race_b or gen_b != v.gen:
                 sb.free_flags |= m.FLAG_GAP | m.FLAG_RACE
                 sb.values_free = True
-            if sb.flags & (m.FLAG_MASKED | m.FLAG_RDERR) or sb.values_free:
-                sb.free_flags |= m.FLAG_NEG
+            sb.settle_neg()
             subbands.append(sb)
         vector = None if job.vector_free else self.vector_enabled()
         return {

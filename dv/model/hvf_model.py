@@ -529,6 +529,8 @@ class SubbandResult:
         self.free_flags = 0
         # when set, F, Q, n and x are not predicted (the data are not trusted)
         self.values_free = False
+        # F <= 0 or Q = 0: NEG when the subband carries no other flag
+        self.neg = False
 
     def to_json(self):
         return {
@@ -539,7 +541,17 @@ class SubbandResult:
             "flags": self.flags,
             "free_flags": self.free_flags,
             "values_free": self.values_free,
+            "neg": self.neg,
         }
+
+    def settle_neg(self):
+        """NEG goes only to a subband without another flag."""
+        if not self.neg:
+            return
+        if self.flags == 0 and self.free_flags == 0:
+            self.flags |= FLAG_NEG
+        elif self.flags == 0:
+            self.free_flags |= FLAG_NEG
 
 
 def integrate_subband(bank, beam, cand, window, delays, sb, rows):
@@ -592,8 +604,7 @@ def integrate_subband(bank, beam, cand, window, delays, sb, rows):
     res.q = sum(int(gains[k]) ** 2 * v[k] for k in keep)
     lsum = sum(int(bank.logfreq[ch0 + k]) for k in keep)
     res.x = (2 * lsum + res.n) // (2 * res.n)
-    if res.f <= 0 or res.q == 0:
-        res.flags |= FLAG_NEG
+    res.neg = res.f <= 0 or res.q == 0
     return res
 
 
@@ -622,6 +633,7 @@ class FitResult:
         self.det = 0.0
         # the determinant lies so close to the threshold that either verdict is accepted
         self.singular_free = False
+        self.max_weight = 0.0
 
     def to_json(self):
         return dict(self.__dict__)
@@ -639,22 +651,34 @@ def normalized_determinant(x, w, mode):
     return m2 * m4 - m3 * m3 - m2 ** 3
 
 
+WEIGHT_FLOOR = 2.0 ** -31
+
+
 def wls_fit(x, y, w, mode, det_thresh):
-    """NumPy float64 weighted least-squares fit with the SINGULAR rule."""
+    """NumPy float64 weighted least-squares fit with the SINGULAR rule.
+
+    A subband whose weight is below 2^-31 of the largest is counted but
+    adds nothing to the sums."""
     res = FitResult()
     x = np.asarray(x, dtype=np.float64)
     y = np.asarray(y, dtype=np.float64)
     w = np.asarray(w, dtype=np.float64)
     res.count = len(x)
+    res.max_weight = float(w.max()) if len(w) else 0.0
     need = 3 if mode else 2
     if res.count < need:
+        res.singular = True
+        return res
+    keep = w >= WEIGHT_FLOOR * w.max()
+    x, y, w = x[keep], y[keep], w[keep]
+    if len(x) < need:
         res.singular = True
         return res
     res.det = float(normalized_determinant(x, w, mode))
     threshold = det_thresh / 2.0 ** 32
     if abs(res.det - threshold) <= 1e-3 * max(threshold, 1e-300):
         res.singular_free = True
-    if res.det < threshold:
+    if res.det < threshold or res.det <= 0:
         res.singular = True
         if not res.singular_free:
             return res

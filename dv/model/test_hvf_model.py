@@ -86,6 +86,15 @@ def test_singular():
           "determinant above the threshold")
 
 
+def test_weight_floor():
+    x = [-0.1, 0.0, 0.1, 0.2]
+    y = [1.0, 1.1, 1.2, 5.0]
+    w = [1.0, 1.0, 1.0, 1e-12]
+    res = m.wls_fit(x, y, w, 0, 1)
+    check(res.count == 4, "a negligible subband is still counted")
+    check(abs(res.index - 1.0) < 1e-9, "a negligible subband adds nothing to the fit")
+
+
 def test_admission_order():
     build = m.Build("hvf")
     bank = m.Bank(build)
@@ -129,7 +138,7 @@ def test_integration():
     res = m.integrate_subband(bank, 0, cand, window, delays, 0, lambda r: rows[r])
     # per channel: S_on = 50, S_1 = 40, S_2 = 400; X = 4 * 50 - 2 * 40; V = 0
     check(res.f == 32 * 120 and res.q == 0 and res.n == 32, "flat subband sums")
-    check(res.flags & m.FLAG_NEG, "Q = 0 is NEG")
+    check(res.neg and not res.flags, "Q = 0 marks NEG, set once the other flags are known")
 
 
 def main():

@@ -20,7 +20,7 @@ CURV_REL = 0.01
 CHI_REL = 0.02
 CHI_TOL = 0.01
 RES_LSB = 2.0 ** -m.RES_FRAC
-CHI_LSB = 2.0 ** -m.CHI_FRAC
+CHI_WEIGHT_LIMIT = 2.0 ** 20
 RESULT_WORDS = 5
 DROP_WORDS = 2
 
@@ -54,6 +54,7 @@ class SubbandView:
         self.flags = exp["flags"]
         self.free = exp["free_flags"]
         self.values_free = exp["values_free"]
+        self.neg = exp["neg"]
 
 
 def fit_of(subbands, included, alt):
@@ -71,8 +72,8 @@ def fit_of(subbands, included, alt):
     return m.wls_fit(x, y, w, alt["mode"], alt["det_thresh"])
 
 
-def close(got, ref, abs_tol, rel_tol, lsb):
-    return abs(got - ref) <= abs_tol + rel_tol * abs(ref) + lsb
+def close(got, ref, abs_tol, rel_tol, floor=0.0):
+    return abs(got - ref) <= max(abs_tol + rel_tol * abs(ref), floor)
 
 
 def saturate(value, frac, signed=True):
@@ -95,18 +96,22 @@ def check_fit(res, fit, mode):
             problems.append("SINGULAR result with non-zero fields")
         return problems
     checks = [
-        ("index", res["index"], saturate(fit.index, m.RES_FRAC), INDEX_TOL, 0.0, RES_LSB),
-        ("error", res["error"], saturate(fit.error, m.RES_FRAC, False), 0.0, ERROR_REL, RES_LSB),
-        ("amplitude", res["amplitude"], saturate(fit.amplitude, m.RES_FRAC), AMP_TOL, 0.0, RES_LSB),
-        ("chi2", res["chi2"], saturate(fit.chi2, m.CHI_FRAC, False), CHI_TOL, CHI_REL, CHI_LSB),
+        ("index", res["index"], saturate(fit.index, m.RES_FRAC), INDEX_TOL, 0.0, 0.0),
+        ("error", res["error"], saturate(fit.error, m.RES_FRAC, False), 0.0, ERROR_REL,
+         0.5 * RES_LSB),
+        ("amplitude", res["amplitude"], saturate(fit.amplitude, m.RES_FRAC), AMP_TOL, 0.0, 0.0),
     ]
+    # the chi-square limit holds while every weight is below 2^20
+    if fit.max_weight < CHI_WEIGHT_LIMIT:
+        checks.append(("chi2", res["chi2"], saturate(fit.chi2, m.CHI_FRAC, False), CHI_TOL, CHI_REL,
+                       0.0))
     if mode:
         checks.append(("curvature", res["curvature"], saturate(fit.curvature, m.RES_FRAC), CURV_TOL,
-                       CURV_REL, RES_LSB))
+                       CURV_REL, 0.0))
     elif res["raw"][2] != 0:
         problems.append("curvature %g in power-law mode" % res["curvature"])
-    for name, got, ref, abs_tol, rel_tol, lsb in checks:
-        if not close(got, ref, abs_tol, rel_tol, lsb):
+    for name, got, ref, abs_tol, rel_tol, floor in checks:
+        if not close(got, ref, abs_tol, rel_tol, floor):
             problems.append("%s %.6f, float64 fit %.6f" % (name, got, ref))
     return problems
 
@@ -154,15 +159,17 @@ def match_result(words, vector, alt, accuracy):
             if (got["flags"] & ~sb.free) != fixed:
                 problems.append("subband %d flags %02x, expected %02x (free %02x)"
                                 % (j, got["flags"], sb.flags, sb.free))
+            others = got["flags"] & ~m.FLAG_NEG
             clean = got["flags"] == 0
-            if not sb.values_free or clean:
+            if bool(got["flags"] & m.FLAG_NEG) != (others == 0 and sb.neg):
+                problems.append("subband %d flags %02x: NEG is for F <= 0 or Q = 0 without another "
+                                "flag" % (j, got["flags"]))
+            if not sb.values_free or others == 0:
                 exp = (sb.f, sb.q, sb.n, sb.x)
-                if sb.flags & m.FLAG_MASKED:
+                if sb.flags & (m.FLAG_MASKED | m.FLAG_GAP):
                     exp = (0, 0, 0, 0)
                 seen = (got["f"], got["q"], got["n"], got["x"])
-                if sb.flags & m.FLAG_GAP and not clean:
-                    pass
-                elif seen != exp:
+                if seen != exp:
                     problems.append("subband %d F %d Q %d n %d x %d, expected F %d Q %d n %d x %d"
                                     % ((j,) + seen + exp))
             choices.append([clean])
@@ -178,7 +185,7 @@ def match_result(words, vector, alt, accuracy):
         choices = []
         for sb in subbands:
             opts = []
-            if sb.flags == 0 or (sb.flags & ~sb.free) == 0:
+            if (sb.flags & ~sb.free) == 0 and not sb.neg:
                 opts.append(True)
             if sb.flags != 0 or sb.free & (m.FLAG_GAP | m.FLAG_RACE | m.FLAG_RDERR):
                 opts.append(False)

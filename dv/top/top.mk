@@ -38,9 +38,9 @@ define top_test
 $(call top_dir,$(1),$(2))/status: RANDOM_INIT := $(call top_random,$(1))
 $(call top_dir,$(1),$(2))/status: $(if $(filter verilator,$(2)),$(call top_obj,$(1))/sim) FORCE
 	@rm -f $$(@D)/records.txt $$(@D)/done.txt
-	@$(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && \
-	  $(if $(filter verilator,$(2)),$$(call top_verilator_run,$(1),$$(@D)),$$(call top_sim_run,$(1),$$(@D))) && \
-	  $(call top_compare,$(1),$$(@D))' test
+	@$(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && { \
+	  $(if $(filter verilator,$(2)),$$(call top_verilator_run,$(1),$$(@D)),$$(call top_sim_run,$(1),$$(@D))); \
+	  run=$$$$?; $(call top_compare,$(1),$$(@D)) && exit $$$$run; }' test
 endef
 $(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_test,$(t),sim)))
 $(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_test,$(t),verilator)))
