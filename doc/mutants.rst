@@ -1,0 +1,167 @@
+Mutation check
+==============
+
+The mutation check measures how well the unit tests catch faults in the RTL.
+A mutant is a deliberate test bug: one line of a unit's RTL is changed in a
+copy of the ``rtl`` tree under ``build/mutants/<id>``, and the unit test named
+for it is run on that copy. The files in ``rtl`` are never changed, and no
+mutant is a define or parameter of the product. The check takes 30 mutants,
+three in each of the ten units, half of them in control logic.
+
+Every mutant is a row of ``dv/mutants/table.tsv``. The table is committed
+before any of its mutants is run, so the result of a run cannot steer the
+choice of lines.
+
+Running the mutants
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Runs
+   * - ``make mutants``
+     - every row whose ``ci`` column is ``yes``
+   * - ``make mutants-all``
+     - every row of the table
+   * - ``make mutant-ID``
+     - one row, for example ``make mutant-m07``
+
+For each row, the named test is first run on the unchanged RTL, as
+``make test-NAME`` runs it, and must pass. The ``rtl`` tree is then copied,
+the row's line is replaced, and the test bench and mutated RTL are parsed by
+slang. The test then runs in the simulator with the same command and seed as
+``make test``, under a wall-clock limit of ``MUTANT_TIMEOUT`` seconds (300 by
+default). Mutants run in parallel, as tests do. Each mutant prints one line
+when it ends, and the target closes with a summary of all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - ``KILLED``
+     - The test failed: a mismatch, a failed assertion or the testbench's
+       own cycle watchdog reported an error, or the run ended without
+       ``TEST PASSED``.
+   * - ``SURVIVED``
+     - The test passed with the mutant in place.
+   * - ``WAIVED``
+     - The test passed, and the row carries a waiver.
+   * - ``FAIL``
+     - No verdict: the line was not found, the copy did not parse, the test
+       fails without the mutant, the wall-clock limit was reached, or the
+       simulator exited non-zero without an error line.
+
+A target fails on any ``SURVIVED`` or ``FAIL`` verdict, when the table holds
+more than two waivers, and when ``make mutants`` finds no row marked for CI.
+A build error or a time-out is never counted as a kill.
+
+When other edits move a line, the runner finds its old text elsewhere in the
+same file and reports the new line number. If the old text is found nowhere,
+or more than once, the row fails.
+
+The table
+---------
+
+The table has one row per mutant and one tab between fields. Text fields hold
+the line without its indentation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Content
+   * - ``id``
+     - ``m`` and a serial number, never reused
+   * - ``unit``
+     - Unit folder under ``rtl``
+   * - ``class``
+     - ``control`` or ``data``
+   * - ``file``
+     - RTL file of the line
+   * - ``line``
+     - Line number when drawn
+   * - ``operator``
+     - Fault applied, from the list below
+   * - ``old``
+     - Line as drawn
+   * - ``new``
+     - Line with the fault
+   * - ``test``
+     - Unit test in ``dv/unit/<unit>`` that must catch it
+   * - ``ci``
+     - ``yes`` once the unit's own tests pass, so ``make mutants`` runs it
+   * - ``waiver``
+     - Empty, or the reason a surviving mutant is accepted
+
+Rows are only ever added. A row leaves the table only when its mutant does
+not build or its line is gone from the RTL, and a later draw then adds a row
+for the same unit. A mutant that survives gets a new or stronger test in the
+unit's own test folder. A survivor that no test can kill must be shown
+equivalent to the original with eqy, and is then waived with the proof named
+in its reason. At most two rows carry a waiver.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/mutants.py draw UNIT...`` adds the rows of the named units,
+reading the files listed in ``rtl/<unit>/<unit>.f`` that lie in the unit's
+own folder. Files whose first line says they are generated are left out,
+because a fault there belongs to the generator.
+
+A candidate line belongs to a statement that can be mutated: a continuous or
+procedural assignment, a net declaration with an assignment, an ``if`` or
+``case`` condition, or the condition of a procedural ``for`` loop. Module
+headers, declarations, instance connections, generate loops, comments and
+the reset test of an always block are skipped. A line of a statement that
+spans several lines is a candidate of its own. Within a line, the fault may
+touch an expression but not the assigned target, an index, a part select,
+a replication count or a system function argument.
+
+A line is control when it is a condition, assigns a counter (the target
+appears in its own sum), or assigns a target whose name marks a handshake,
+enable, state, count, pointer, credit or event (for example ``valid``,
+``ready``, ``en``, ``busy``, ``cnt``, ``ptr``, ``done``, ``take``). Every
+other line is data. Each unit gets three rows. The units ``cfg``, ``cand``,
+``fetch``, ``mask`` and ``fit`` get two control lines and one data line, and
+``ingest``, ``delay``, ``integ``, ``log`` and ``out`` get one control line
+and two data lines.
+
+Lines are drawn with ``shuf --random-source``. The random source of each draw
+is a stream of SHA-256 blocks of the seed in ``dv/mutants/seed`` and the
+draw's key (the unit and class for lines, the file and line for a fault), so
+the same RTL and seed give the same rows in any order of units. Lines already
+in the table are skipped.
+
+The fault of a drawn line is picked the same way: first an operator among
+those that apply to the line, then one of its places in the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Fault
+   * - ``not-cond``
+     - Invert an ``if`` condition
+   * - ``eq``
+     - Swap ``==`` and ``!=``
+   * - ``rel``
+     - Swap ``<`` and ``<=``, or ``>`` and ``>=``
+   * - ``arith``
+     - Swap binary ``+`` and ``-``
+   * - ``bitwise``
+     - Swap ``&`` and ``|``
+   * - ``logical``
+     - Swap ``&&`` and ``||``
+   * - ``drop-not``
+     - Remove a ``~`` or ``!``
+   * - ``const``
+     - Swap ``1'b0`` and ``1'b1``, which also covers a wrong reset value
+   * - ``drop-or``
+     - Drop one term of an OR
+   * - ``off-by-one``
+     - Add one to a decimal constant (subtract one where it would overflow)
+
+The test named in a row is the unit test that covers the module of the line
+(``tb_<module>``), or else the unit's main test ``tb_hvf_<unit>``.

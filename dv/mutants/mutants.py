@@ -1,0 +1,578 @@
+#!/usr/bin/env python3
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+UNITS = ["cfg", "ingest", "cand", "delay", "fetch", "integ", "mask", "log", "fit", "out"]
+ROWS_PER_UNIT = 3
+MAX_WAIVERS = 2
+COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "ci", "waiver"]
+OPERATORS = ["not-cond", "eq", "rel", "arith", "bitwise", "logical", "drop-not", "const",
+             "drop-or", "off-by-one"]
+
+TABLE = Path("dv/mutants/table.tsv")
+SEED = Path("dv/mutants/seed")
+WORK = Path(os.environ.get("MUTANT_DIR", "build/mutants"))
+ERROR_LINE = re.compile(r"^(\[[^]]*\] )?(%Error|%Fatal|ERROR|FATAL|Error:|Fatal:)|[Aa]ssertion failed")
+
+CONTROL_WORDS = {
+    "valid", "ready", "en", "enable", "state", "busy", "active", "count", "cnt", "ptr",
+    "credit", "credits", "take", "fire", "done", "end", "pop", "push", "empty", "req",
+    "ack", "sel", "next", "stall", "idx", "phase", "start", "started", "run", "go", "tick",
+    "step", "issue", "issued", "claim", "live", "wait", "grant", "head", "tail", "room", "used",
+    "free", "skip", "kind", "ok", "hit", "wr", "rd", "we", "wen", "ren", "load", "new", "drop", "accept", "release",
+    "idle", "send", "evict", "insert", "refuse", "unclaim", "scanned", "reload",
+    "expired", "fail", "bad", "err", "pending", "doomed",
+}
+STAGE_SUFFIX = re.compile(r"^([qd]|[a-z]\d+)$")
+SKIP_WORDS = {"input", "output", "inout", "localparam", "parameter", "integer", "genvar",
+              "module", "endmodule", "function", "endfunction", "generate", "endgenerate",
+              "always", "initial", "begin", "end", "endcase", "else"}
+
+
+# table
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    lines = TABLE.read_text().splitlines()
+    if not lines or lines[0].split("\t") != COLUMNS:
+        sys.exit(f"{TABLE}: header must be: {' '.join(COLUMNS)}")
+    rows = []
+    for number, text in enumerate(lines[1:], 2):
+        fields = text.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"{TABLE}:{number}: {len(fields)} fields, expected {len(COLUMNS)}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    text = "\t".join(COLUMNS) + "\n"
+    for row in rows:
+        text += "\t".join(row[column] for column in COLUMNS) + "\n"
+    TABLE.write_text(text)
+
+
+def find_row(ident):
+    for row in read_table():
+        if row["id"] == ident:
+            return row
+    sys.exit(f"{TABLE}: no row {ident}")
+
+
+# source scanning
+
+def strip_comment(text, in_block):
+    code = ""
+    i = 0
+    while i < len(text):
+        if in_block:
+            end = text.find("*/", i)
+            if end < 0:
+                return code, True
+            i = end + 2
+            in_block = False
+        elif text.startswith("/*", i):
+            in_block = True
+            i += 2
+        elif text.startswith("//", i):
+            break
+        else:
+            code += text[i]
+            i += 1
+    return code, in_block
+
+
+# true where a character sits in an expression that a mutant may change
+def depth_mask(code):
+    ok = [True] * len(code)
+    depth = 0
+    for i, char in enumerate(code):
+        if char == "[":
+            depth += 1
+        if depth:
+            ok[i] = False
+        if char == "]":
+            depth = max(depth - 1, 0)
+    for match in re.finditer(r"\{\s*(\([^{}]*\)|\w+)\s*\{", code):
+        for i in range(match.start(1), match.end(1)):
+            ok[i] = False
+    for match in re.finditer(r"\$\w+\s*\(", code):
+        level = 0
+        for i in range(match.start(), len(code)):
+            ok[i] = False
+            if code[i] == "(":
+                level += 1
+            elif code[i] == ")":
+                level -= 1
+                if level == 0:
+                    break
+    return ok
+
+
+# index just past the assignment operator at depth 0, or 0
+def assignment_split(code):
+    depth = 0
+    i = 0
+    while i < len(code):
+        char = code[i]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char == "=" and code[i + 1:i + 2] != "=" and code[i - 1:i] not in ("=", "!", ">"):
+            return i + 1
+        i += 1
+    return 0
+
+
+def condition_span(code):
+    match = re.match(r"\s*(end\s+)?(else\s+)?(if|while|case[zx]?)\s*\(", code)
+    if not match:
+        return None
+    start = match.end() - 1
+    level = 0
+    for i in range(start, len(code)):
+        if code[i] == "(":
+            level += 1
+        elif code[i] == ")":
+            level -= 1
+            if level == 0:
+                return match.group(3), start + 1, i
+    return match.group(3), start + 1, len(code)
+
+
+def lvalue_words(lvalue):
+    names = re.findall(r"[A-Za-z_]\w*", re.sub(r"\[[^\]]*\]", "", lvalue))
+    words = set()
+    for name in names:
+        for part in name.lower().split("_"):
+            if not STAGE_SUFFIX.match(part):
+                words.add(part)
+                words.update(w for w in ("valid", "ready", "err") if part.endswith(w))
+    return words
+
+
+# (line number, class, code, eligible mask) of every statement line
+def scan_file(path):
+    lines = Path(path).read_text().splitlines()
+    if lines and "generated by" in lines[0]:
+        return
+    genvars = set()
+    in_block = False
+    header = False
+    instance = False
+    open_class = None
+    open_depth = 0
+    for number, text in enumerate(lines, 1):
+        was_block = in_block
+        code, in_block = strip_comment(text, in_block)
+        stripped = code.strip()
+        if not stripped:
+            continue
+        if was_block or "/*" in text:
+            continue
+        first = stripped.split()[0]
+        if first == "module":
+            header = not stripped.endswith(");")
+            continue
+        if header:
+            header = not stripped.endswith(");")
+            continue
+        if instance:
+            instance = not stripped.endswith(");")
+            continue
+        if first == "genvar":
+            genvars.update(re.findall(r"\w+", stripped[len("genvar"):]))
+            continue
+
+        if open_class:
+            statement_class = open_class
+            ok = depth_mask(code)
+            open_depth += code.count("(") - code.count(")")
+            if stripped.endswith(";") or (open_class == "control" and open_depth <= 0 and ";" not in stripped):
+                open_class = None
+            yield number, statement_class, code, ok
+            continue
+
+        if first.startswith("`") or first.startswith(".") or first in SKIP_WORDS - {"end", "else"}:
+            continue
+        if re.match(r"\w+\s*(#\s*\(|\w+\s*\()", stripped) and first not in (
+                "if", "for", "while", "case", "casez", "assign", "wire", "reg", "end", "else"):
+            instance = not stripped.endswith(");")
+            continue
+
+        ok = depth_mask(code)
+        loop = re.match(r"\s*for\s*\((\s*(\w+)[^;]*);([^;]*);", code)
+        if loop:
+            if loop.group(2) in genvars:
+                continue
+            ok = [loop.start(3) <= i < loop.end(3) and ok[i] for i in range(len(code))]
+            yield number, "control", code, ok
+            continue
+
+        if re.match(r"\s*if\s*\(\s*!\s*rst_n\s*\)", code):
+            continue
+        condition = condition_span(code)
+        if condition:
+            _, start, stop = condition
+            signals = set(re.findall(r"(?<!')\b[A-Za-z_]\w*", code[start:stop])) - genvars
+            if not any(name != name.upper() for name in signals):
+                continue
+            rest = code[stop + 1:]
+            split = assignment_split(rest)
+            for i in range(stop + 1, stop + 1 + split):
+                ok[i] = False
+            if stop >= len(code):
+                open_class = "control"
+                open_depth = code.count("(") - code.count(")")
+            yield number, "control", code, ok
+            continue
+
+        body = code
+        offset = 0
+        label = re.match(r"\s*[\w'`]+(\s*,\s*[\w'`]+)*\s*:\s*(?!=)", code)
+        if label and not re.match(r"\s*(assign|wire|reg)\b", code):
+            offset = label.end()
+            body = code[offset:]
+            for i in range(offset):
+                ok[i] = False
+        split = assignment_split(body)
+        if not split:
+            continue
+        lvalue = re.sub(r"^\s*(assign|wire|reg)\b(\s*signed)?(\s*\[[^\]]*\])?", "", body[:split - 1])
+        for i in range(offset + split):
+            ok[i] = False
+        names = re.findall(r"[A-Za-z_]\w*", lvalue)
+        counter = names and re.search(rf"\b{names[0]}\b\s*[+-]", body[split:])
+        statement_class = "control" if counter or lvalue_words(lvalue) & CONTROL_WORDS else "data"
+        if not stripped.endswith(";"):
+            open_class = statement_class
+            open_depth = 0
+        yield number, statement_class, code, ok
+
+
+# operators
+
+def operand_end(code, i):
+    j = i - 1
+    while j >= 0 and code[j] == " ":
+        j -= 1
+    return j >= 0 and (code[j].isalnum() or code[j] in "_)]}'")
+
+
+# (operator, new code) of every place in a line, in operator order
+def sites(code, ok):
+    found = {name: [] for name in OPERATORS}
+
+    def put(name, start, stop, text):
+        if all(ok[start:stop]) and code[start:stop] != text:
+            found[name].append(code[:start] + text + code[stop:])
+
+    condition = condition_span(code)
+    if condition and condition[0] in ("if", "while") and condition[2] < len(code):
+        _, start, stop = condition
+        if all(ok[start:stop]):
+            found["not-cond"].append(code[:start] + "!(" + code[start:stop] + ")" + code[stop:])
+
+    for match in re.finditer(r"(?<![=!<>])(==|!=)(?!=)", code):
+        put("eq", match.start(), match.end(), "!=" if match.group() == "==" else "==")
+
+    for match in re.finditer(r"(?<![<>=-])(<=|>=|<|>)(?![<>=])", code):
+        if match.group() in ("<", ">") and code[match.end():match.end() + 1] == "=":
+            continue
+        swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group()]
+        put("rel", match.start(), match.end(), swap)
+
+    for match in re.finditer(r"(?<![+\-])[+\-](?![+\-:=])", code):
+        if operand_end(code, match.start()):
+            put("arith", match.start(), match.end(), "-" if match.group() == "+" else "+")
+
+    for match in re.finditer(r"(?<![&|~])[&|](?![&|])", code):
+        put("bitwise", match.start(), match.end(), "|" if match.group() == "&" else "&")
+
+    for match in re.finditer(r"&&|\|\|", code):
+        put("logical", match.start(), match.end(), "||" if match.group() == "&&" else "&&")
+
+    for match in re.finditer(r"~(?![&|^])|!(?!=)", code):
+        put("drop-not", match.start(), match.end(), "")
+
+    for match in re.finditer(r"\b1'[bB]([01])\b", code):
+        put("const", match.start(), match.end(), "1'b" + ("0" if match.group(1) == "1" else "1"))
+
+    term = r"~?[A-Za-z_]\w*(\[[^\[\]]*\])?"
+    for match in re.finditer(r"\s*\|\|?\s*" + term + r"(?=\s*([);|?]|$))", code):
+        bar = code.index("|", match.start())
+        if code[bar - 1:bar] not in ("|", "~") and operand_end(code, bar):
+            put("drop-or", match.start(), match.end(), "")
+
+    for match in re.finditer(r"(?<![\w'.])(\d+)'[dD](\d+)\b|(?<![\w'.])(\d+)\b(?!')", code):
+        if match.group(3):
+            put("off-by-one", match.start(), match.end(), str(int(match.group(3)) + 1))
+        else:
+            width, value = int(match.group(1)), int(match.group(2))
+            value = value + 1 if value + 1 < (1 << width) else value - 1
+            put("off-by-one", match.start(), match.end(), f"{width}'d{value}")
+
+    return [(name, new) for name in OPERATORS for new in found[name]]
+
+
+# drawing
+
+def random_source(key):
+    seed = SEED.read_text().strip()
+    path = WORK / "random" / hashlib.sha256(key.encode()).hexdigest()[:16]
+    path.parent.mkdir(parents=True, exist_ok=True)
+    blocks = [hashlib.sha256(f"{seed} {key} {n}".encode()).digest() for n in range(4096)]
+    path.write_bytes(b"".join(blocks))
+    return path
+
+
+def shuffle(items, key):
+    if not items:
+        return []
+    result = subprocess.run(["shuf", f"--random-source={random_source(key)}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True,
+                            check=True)
+    return result.stdout.splitlines()
+
+
+def file_list(path, seen=None):
+    seen = set() if seen is None else seen
+    files = []
+    for text in Path(path).read_text().splitlines():
+        text = text.strip()
+        if text.startswith("-f "):
+            included = text[3:].strip()
+            if included not in seen:
+                seen.add(included)
+                files += file_list(included, seen)
+        elif text and not text.startswith(("+", "-", "//", "#")):
+            files.append(text)
+    return files
+
+
+def unit_files(unit):
+    return [f for f in file_list(f"rtl/{unit}/{unit}.f") if f.startswith(f"rtl/{unit}/")]
+
+
+def unit_test(unit, path):
+    tests = sorted(Path(f"dv/unit/{unit}").glob("*.f"))
+    covering = [t.stem for t in tests if "__" not in t.stem and path in file_list(t)]
+    for name in (f"tb_{Path(path).stem}", f"tb_hvf_{unit}"):
+        if name in covering:
+            return name
+    return covering[0] if covering else ""
+
+
+def candidates(unit):
+    lines = []
+    for path in unit_files(unit):
+        text = Path(path).read_text().splitlines()
+        for number, statement_class, code, ok in scan_file(path):
+            options = sites(code, ok)
+            if options:
+                lines.append((path, number, statement_class, text[number - 1], options))
+    return lines
+
+
+def control_share(unit):
+    return 2 if UNITS.index(unit) % 2 == 0 else 1
+
+
+def draw(units):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    serial = max([int(row["id"][1:]) for row in rows] + [0])
+    for unit in units:
+        if not Path(f"rtl/{unit}/{unit}.f").exists() or not list(Path(f"dv/unit/{unit}").glob("*.f")):
+            sys.exit(f"{unit}: no file list or no unit test yet")
+        pool = candidates(unit)
+        share = {"control": control_share(unit)}
+        share["data"] = ROWS_PER_UNIT - share["control"]
+        for statement_class in ("control", "data"):
+            have = sum(1 for row in rows if row["unit"] == unit and row["class"] == statement_class)
+            need = share[statement_class] - have
+            by_key = {f"{p}:{n}": (p, n, t, o) for p, n, c, t, o in pool if c == statement_class}
+            for key in shuffle(sorted(by_key), f"{unit} {statement_class}"):
+                if need <= 0:
+                    break
+                path, number, text, options = by_key[key]
+                if (path, str(number)) in taken:
+                    continue
+                operator = shuffle(sorted({name for name, _ in options}), key)[0]
+                choices = [new for name, new in options if name == operator]
+                new = choices[int(shuffle([str(i) for i in range(len(choices))], f"{key} {operator}")[0])]
+                comment = text[len(text.split("//")[0]):]
+                serial += 1
+                rows.append({
+                    "id": f"m{serial:02d}", "unit": unit, "class": statement_class,
+                    "file": path, "line": str(number), "operator": operator,
+                    "old": text.strip(), "new": (new + comment).strip(),
+                    "test": unit_test(unit, path), "ci": "no", "waiver": "",
+                })
+                taken.add((path, str(number)))
+                need -= 1
+            if need > 0:
+                sys.exit(f"{unit}: only {share[statement_class] - need} {statement_class} lines")
+    write_table(rows)
+
+
+# running
+
+def apply(row, copy):
+    target = copy / row["file"]
+    if not target.is_file():
+        return f"{row['file']} is gone", ""
+    lines = target.read_text().split("\n")
+    number = int(row["line"])
+    note = ""
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # an edit above the line moves it; the text must still be found exactly once
+        found = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+        if len(found) != 1:
+            where = f"at lines {', '.join(map(str, found))}" if found else "gone"
+            return f"old text of line {number} {where}", ""
+        number = found[0]
+        note = f" (now line {number})"
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    return "", note
+
+
+def run_step(command, cwd, log, limit):
+    with open(log, "w") as out:
+        process = subprocess.Popen(["bash", "-c", command], cwd=cwd, stdout=out,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def judge(row, baseline, build_command, sim_command, limit):
+    root = Path.cwd()
+    copy = WORK / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    shutil.copytree(root / "rtl", copy / "rtl")
+    (copy / "dv").symlink_to(root / "dv")
+
+    if row["old"] == row["new"]:
+        return "FAIL", "new text equals old text"
+    if not Path(f"dv/unit/{row['unit']}/{row['test']}.f").is_file():
+        return "FAIL", f"no test {row['test']} in dv/unit/{row['unit']}"
+    verdict = Path(baseline).read_text().split() if Path(baseline).is_file() else []
+    if not verdict or verdict[0] not in ("PASS", "KNOWN-PASS"):
+        return "FAIL", f"{row['test']} does not pass without the mutant"
+    problem, note = apply(row, copy)
+    if problem:
+        return "FAIL", problem
+
+    code = run_step(build_command, copy, copy / "build.log", limit)
+    if code != 0:
+        return "FAIL", "does not build" if code is not None else f"build timed out after {limit} s"
+
+    code = run_step(sim_command, copy, copy / "log", limit)
+    if code is None:
+        return "FAIL", f"timed out after {limit} s"
+    log = (copy / "log").read_text(errors="replace").splitlines()
+    errors = [text for text in log if ERROR_LINE.search(text)]
+    if code == 0 and not errors and "TEST PASSED" in log:
+        if row["waiver"]:
+            return "WAIVED", row["waiver"] + note
+        return "SURVIVED", "test passed" + note
+    if errors:
+        return "KILLED", errors[0].strip()[:100] + note
+    if code == 0:
+        return "KILLED", "no TEST PASSED line" + note
+    return "FAIL", f"exit code {code} with no error line" + note
+
+
+def run(ident, baseline, build_command, sim_command, limit):
+    row = find_row(ident)
+    start = time.time()
+    result, reason = judge(row, baseline, build_command, sim_command, limit)
+    seconds = round(time.time() - start)
+    line = f"{result:<9} {ident:<4} {row['unit']:<7} {row['test']:<26} {seconds:4d}s  {reason}"
+    (WORK / ident / "status").write_text(line + "\n")
+    print(line, flush=True)
+
+
+def summary(statuses):
+    rows = read_table()
+    counts = {}
+    failed = False
+    print("\nMutants")
+    for status in statuses:
+        path = Path(status)
+        if not path.is_file() or not path.read_text().strip():
+            print(f"FAIL      {path.parent.name:<4} no verdict")
+            counts["FAIL"] = counts.get("FAIL", 0) + 1
+            continue
+        line = path.read_text().strip()
+        print(line)
+        result = line.split()[0]
+        counts[result] = counts.get(result, 0) + 1
+    waivers = sum(1 for row in rows if row["waiver"])
+    print()
+    if waivers > MAX_WAIVERS:
+        print(f"{waivers} waivers in {TABLE}, at most {MAX_WAIVERS} allowed")
+        failed = True
+    if not statuses:
+        print("no mutant is marked for CI")
+        failed = True
+    print(", ".join(f"{counts.get(k, 0)} {k.lower()}" for k in ("KILLED", "SURVIVED", "WAIVED", "FAIL")))
+    if counts.get("SURVIVED") or counts.get("FAIL"):
+        failed = True
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    command = commands.add_parser("draw", help="add the rows of units that lack their share")
+    command.add_argument("units", nargs="+", choices=UNITS)
+    command = commands.add_parser("candidates", help="list the lines a draw chooses from")
+    command.add_argument("unit", choices=UNITS)
+    command = commands.add_parser("rows", help="print id and test of rows")
+    command.add_argument("--ci", action="store_true")
+    command = commands.add_parser("run", help="apply one mutant to a copy and run its test")
+    command.add_argument("id")
+    command.add_argument("baseline", help="status of the test run without the mutant")
+    command.add_argument("build_command")
+    command.add_argument("sim_command")
+    command.add_argument("--timeout", type=int, default=300)
+    command = commands.add_parser("summary", help="print the verdicts and fail on a survivor")
+    command.add_argument("statuses", nargs="*")
+    args = parser.parse_args()
+
+    if args.command == "draw":
+        draw(args.units)
+    elif args.command == "candidates":
+        for path, number, statement_class, text, options in candidates(args.unit):
+            print(f"{statement_class:<8}{path}:{number}: {text.strip()}  [{len(options)}]")
+    elif args.command == "rows":
+        for row in read_table():
+            if row["ci"] == "yes" or not args.ci:
+                print(f"{row['id']}:{row['test']}")
+    elif args.command == "run":
+        run(args.id, args.baseline, args.build_command, args.sim_command, args.timeout)
+    elif args.command == "summary":
+        sys.exit(summary(args.statuses))
+
+
+if __name__ == "__main__":
+    main()
