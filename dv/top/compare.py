@@ -354,6 +354,9 @@ def check_apb(outdir, expect, report):
             report.error("APB %s 0x%05x: pslverr %d, expected %d" % (op, addr, err, want["err"]))
             continue
         if op == "r" and not err:
+            if any(c in got[2] for c in "xXzZ"):
+                report.error("APB read 0x%05x returned unknown bits %s" % (addr, got[2]))
+                continue
             data = int(got[2], 16)
             if "lo" in want:
                 if not want["lo"] <= data <= want["hi"]:

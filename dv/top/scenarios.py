@@ -56,6 +56,7 @@ def basic(s, p):
     depth = p.get("depth", 256)
     s.memory(*p.get("memory", (20, 60, 1, 1, 0, 0, 0)))
     s.bring_up(t, depth, vector=p.get("vector", True))
+    registers(s)
     beams = [0, 1, 2, 3]
     cands = [
         inject(s, sky, t, 0, START + 40, 0, 0, index=-2.0),
@@ -80,6 +81,21 @@ def basic(s, p):
     s.wait_records()
     s.counters([m.CNT_ROW_OK, m.CNT_CAND_IN, m.CNT_ADMIT, m.CNT_RESULT, m.CNT_DROP])
     s.wait_ingest()
+
+
+def registers(s):
+    """Read-back of the registers and the accesses that must be refused."""
+    for reg in (m.REG_ID, m.REG_BUILD, m.REG_BUILD2, m.REG_CTRL, m.REG_STATUS, m.REG_RING_DEPTH,
+                m.REG_MARGIN, m.REG_TIMEOUT, m.REG_RING_BASE_LO, m.REG_BEAM_STRIDE_LO,
+                m.REG_IRQ_COUNT):
+        s.read(reg)
+    s.write(m.REG_ID, 0)
+    s.write(m.REG_MARGIN, 16, strobe=0x3)
+    s.read(0x0FC)
+    s.write(m.REG_RING_DEPTH, 64)
+    s.read(m.BANK_BASE[0] + m.TBL_CHANNELS)
+    s.read(m.BANK_BASE[1] + m.TBL_DET_THRESH + 4)
+    s.counters([m.CNT_APB_REFUSED])
 
 
 def dm_large(s, p):
