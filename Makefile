@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 MAKEFLAGS += -j$(JOBS)
 
 BUILDS := hvf hvf_narrow hvf_wide
-LINT_TOPS ?= hvf_reset_sync hvf_fifo hvf_skid hvf_ram_1p hvf_ram_1r1w
+LINT_TOPS ?= hvf_top
 ELAB_DEFINES := +define+HVF_ASAP7_MACROS
 MACRO_MODELS := $(wildcard rtl/common/macros/*.v)
 
@@ -49,6 +49,9 @@ ELAB_STATUS := $(foreach b,$(BUILDS),$(foreach t,$(LINT_TOPS),$(BUILD)/elab/$(b)
 RUN_CHECK := scripts/run_check.sh
 SUMMARY := scripts/summary.sh
 
+# top-level tests
+include dv/top/top.mk
+
 .PHONY: help lint test test-verilator elab model ci clean FORCE
 
 help:
@@ -87,7 +90,7 @@ $(BUILD)/elab/$(1)/$(2)/status: FORCE
 endef
 $(foreach b,$(BUILDS),$(foreach t,$(LINT_TOPS),$(eval $(call build_checks,$(b),$(t)))))
 
-test: $(SIM_STATUS)
+test: $(SIM_STATUS) $(TOP_STATUS)
 	@$(SUMMARY) $(BUILD)/figures.txt $^
 
 test-verilator: $(VERILATOR_STATUS)
@@ -105,7 +108,7 @@ lint: $(LINT_STATUS)
 elab: $(ELAB_STATUS)
 	@$(SUMMARY) $(BUILD)/elab/figures.txt $^
 
-ci: $(LINT_STATUS) $(SIM_STATUS) $(ELAB_STATUS)
+ci: $(LINT_STATUS) $(SIM_STATUS) $(TOP_STATUS) $(ELAB_STATUS)
 	@$(SUMMARY) $(BUILD)/figures.txt $^
 
 # protocol models, outside ci
