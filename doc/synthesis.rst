@@ -1,0 +1,100 @@
+Synthesis
+=========
+
+``make synth`` synthesizes ``hvf_top`` of the default build (``rtl/hvf.f``)
+with ``HVF_ASAP7_MACROS`` defined, so every array over 4,096 bits is an ASAP7
+macro. It uses the slow-corner (SS) RVT standard cells of the ASAP7 platform,
+the Liberty files of the macros and ``syn/hvf_synth.sdc`` at a period of
+2,353 ps (425 MHz). ``make synth-TOP`` does the same for one unit top, with
+the same constraints, so each unit is timed out of context with its inputs
+arriving and its outputs due at 40% of the period. The netlist, the report
+and the log are written to ``build/synth/TOP``. Settings are in
+``syn/synth.mk``.
+
+The run fails if a section of the report is missing or the worst setup slack
+is negative. Setup slack is taken from the layout estimate of the synthesis
+tool, which counts wire loads, the clock tree and the buffers that placement
+adds. The report also gives timing at ideal clocks before buffering. Nets of
+high fan-out are still unbuffered there, so those slacks are negative and
+are not checked. Hold is not timed.
+
+Results
+-------
+
+Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst setup slack (ps)
+     - Latest path
+   * - ``hvf_cfg``
+     - 43,476
+     - 23,091
+     - 11
+     - ``cnd_ref_take`` to the reference count of an epoch
+   * - ``hvf_ingest``
+     - 74,129
+     - 17,374
+     - 68
+     - beam context to the row address in ``hvf_ingest_rx``
+   * - ``hvf_cand``
+     - 115,717
+     - 16,997
+     - 38
+     - ``cnd_job_ready`` to ``s_axis_cand_tready``
+   * - ``hvf_delay``
+     - 9,531
+     - 5,807
+     - 185
+     - delay product, upper partial sum
+   * - ``hvf_fetch``
+     - 51,552
+     - 10,325
+     - 50
+     - reorder buffer index to the absolute row
+   * - ``hvf_integ``
+     - 26,190
+     - 7,738
+     - 4
+     - forwarding select to the channel state
+   * - ``hvf_mask``
+     - 138,135
+     - 30,571
+     - -11
+     - variance adder tree, first to second level
+   * - ``hvf_log``
+     - 38,557
+     - 5,635
+     - 10
+     - log2 segment offset to the first interpolation product
+   * - ``hvf_fit``
+     - 61,384
+     - 9,626
+     - 41
+     - moment product, partial sums
+   * - ``hvf_out``
+     - 7,804
+     - 1,155
+     - 90
+     - ``cnd_drop_valid`` to ``fit_res_ready``
+   * - ``hvf_top``
+     - 532,560
+     - 123,106
+     - 10
+     - gain product control to the subband sum in ``hvf_mask``
+
+The two descriptor FIFOs of ``hvf_mask`` (128 x 68 bits, 8,704 bits each)
+are ``hvf_fifo`` arrays of flops, not RAM wrappers, so ``make synth`` and
+``make synth-hvf_mask`` stop at the 4,096-bit array limit. The rows of
+``hvf_mask`` and ``hvf_top`` were measured with the limit raised to 9,000
+bits, which the make targets do not allow. The miss of ``hvf_mask`` alone
+is a register-to-register path of the variance adder tree, which is not
+among the latest paths of the whole design.
+
+Only synthesis was run. No placement, routing, hold timing, fast corner,
+equivalence check or synthesis of the narrow and wide builds was run for
+these figures.
