@@ -51,6 +51,7 @@ SUMMARY := scripts/summary.sh
 
 # top-level tests
 include dv/top/top.mk
+include syn/synth.mk tools/synth.mk
 
 .PHONY: help lint test test-verilator elab model ci clean FORCE
 
