@@ -98,6 +98,50 @@ def registers(s):
     s.counters([m.CNT_APB_REFUSED])
 
 
+def accuracy(s, p):
+    """Many bursts over the index range, in both fit modes, against the float64 fit."""
+    count = p.get("count", 2000)
+    subbands = p.get("subbands", 8)
+    t0 = tables_for(s, subbands=subbands, sb_channels=32, fit_mode=0, det_thresh=16)
+    t1 = tables_for(s, subbands=subbands, sb_channels=32, fit_mode=1, det_thresh=1)
+    t1.gain = t0.gain.copy()
+    for t in (t0, t1):
+        t.set_window(7, 2, 4, 4, 1)
+    sky = Sky(t0.channels, s.seed, sigma=SIGMA)
+    rng = np.random.default_rng(s.seed)
+    depth = 1024
+    spacing = 14
+    batch = 48
+    s.memory(20, 80, 1, 1, 0, 0, 0)
+    s.bring_up(t0, depth, vector=False)
+    start = START
+    for phase, t in enumerate((t0, t1)):
+        if phase:
+            s.load_bank(1, t1)
+            s.switch()
+            s.wait(64)
+        per_beam = (count // 2 + m.BEAMS - 1) // m.BEAMS
+        cands = []
+        for k in range(per_beam):
+            for beam in range(m.BEAMS):
+                if len(cands) == count // 2:
+                    break
+                index = float(rng.uniform(-10.0, 10.0))
+                curvature = float(rng.uniform(-20.0, 20.0)) if phase else 0.0
+                snr = float(rng.uniform(5.0, 20.0))
+                dm = int(rng.integers(0, 5))
+                cands.append(inject(s, sky, t, beam, start + 30 + spacing * k, dm, 7, index=index,
+                                    curvature=curvature, snr=snr))
+        rows = 30 + spacing * per_beam + 20
+        fill(s, sky, range(m.BEAMS), start, rows)
+        s.wait_ingest()
+        for i in range(0, len(cands), batch):
+            s.candidates(cands[i:i + batch])
+            s.wait_records()
+        start += rows
+    s.wait_ingest()
+
+
 def dm_large(s, p):
     t = tables_for(s)
     sky = Sky(t.channels, s.seed, sigma=SIGMA)
@@ -604,6 +648,7 @@ def m_error(text):
 
 SCENARIOS = {
     "basic": basic,
+    "accuracy": accuracy,
     "dm-large": dm_large,
     "wrap": wrap,
     "fit-modes": fit_modes,

@@ -7,7 +7,7 @@ TOP_DIR := $(BUILD)/top
 TOP_CASES := $(sort $(wildcard dv/tests/cases/*.json))
 TOP_ALL_TESTS := $(notdir $(basename $(TOP_CASES)))
 # longer runs, outside make test
-TOP_LONG_TESTS := throughput-full
+TOP_LONG_TESTS := throughput-full accuracy
 TOP_TESTS := $(filter-out $(TOP_LONG_TESTS),$(TOP_ALL_TESTS))
 TOP_CHECKER_FILES := $(sort $(wildcard dv/checkers/*.sv))
 TOP_TB_LIST := dv/tb/hvf_tb.f
