@@ -162,7 +162,6 @@ module hvf_ingest_rx (
   wire [HVF_BP_W-1:0] ing_bp_active = cfg_bank_param[cfg_active_bank*HVF_BP_W+:HVF_BP_W];
   wire [HVF_SBCNT_W-1:0] ing_bp_subbands = ing_bp_active[HVF_BP_SUBBANDS_LSB+:HVF_SBCNT_W];
   wire [SBW_W-1:0] ing_bp_sbw = ing_bp_active[HVF_BP_SBCH_LSB+5+:SBW_W];
-  wire [SLOTPROD_W-1:0] ing_bp_sbstride_words = cfg_ring_depth * ing_bp_sbw;
   wire [BEAT_W-1:0] ing_bp_beats = {
     {(BEAT_W - HVF_CHCNT_W + 2) {1'b0}}, ing_bp_active[HVF_BP_CHANNELS_LSB+2+:HVF_CHCNT_W-2]
   };
@@ -173,7 +172,6 @@ module hvf_ingest_rx (
   reg [HVF_DEPTH_W-1:0] ing_lay_depth_q;
   reg [SBW_W-1:0] ing_lay_sbw_q;
   reg [HVF_SBCNT_W-1:0] ing_lay_sbcnt_q;
-  reg [SBS_W-1:0] ing_lay_sbstride_q;
   reg [BEAT_W-1:0] ing_lay_beats_m1_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -184,7 +182,6 @@ module hvf_ingest_rx (
       ing_lay_depth_q    <= {HVF_DEPTH_W{1'b0}};
       ing_lay_sbw_q      <= {SBW_W{1'b0}};
       ing_lay_sbcnt_q    <= {HVF_SBCNT_W{1'b0}};
-      ing_lay_sbstride_q <= {SBS_W{1'b0}};
       ing_lay_beats_m1_q <= {BEAT_W{1'b0}};
     end else if (cfg_gen_bump) begin
       ing_lay_valid_q    <= ing_bp_active[HVF_BP_VALID_LSB];
@@ -193,7 +190,6 @@ module hvf_ingest_rx (
       ing_lay_depth_q    <= cfg_ring_depth;
       ing_lay_sbw_q      <= ing_bp_sbw;
       ing_lay_sbcnt_q    <= ing_bp_subbands;
-      ing_lay_sbstride_q <= {ing_bp_sbstride_words, 5'b0};
       ing_lay_beats_m1_q <= ing_bp_beats - BEAT_ONE;
     end
   end
@@ -443,7 +439,7 @@ module hvf_ingest_rx (
   reg [HVF_AXI_AW-1:0] ing_ctx_stride_q;
   reg [SBW_W-1:0] ing_ctx_sbw_q;
   reg [HVF_SBCNT_W-1:0] ing_ctx_sbcnt_q;
-  reg [SBS_W-1:0] ing_ctx_sbstride_q;
+  reg [HVF_DEPTH_W-1:0] ing_ctx_depth_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,15 +470,17 @@ module hvf_ingest_rx (
       ing_ctx_stride_q    <= ing_lay_stride_q;
       ing_ctx_sbw_q       <= ing_lay_sbw_q;
       ing_ctx_sbcnt_q     <= ing_lay_sbcnt_q;
-      ing_ctx_sbstride_q  <= ing_lay_sbstride_q;
+      ing_ctx_depth_q     <= ing_lay_depth_q;
     end
   end
 
-  // row address: base + beam * stride + slot * channels per subband
+  // row address: base + beam * stride + slot * channels per subband, the beam product in two halves
   reg ing_adr_valid_d4;
   reg ing_adr_valid_d5;
-  reg [HVF_AXI_AW-1:0] ing_adr_beam_off_d4;
+  reg [HVF_AXI_AW-1:0] ing_adr_beam_lo_d4;
+  reg [HVF_AXI_AW-4:0] ing_adr_beam_hi_d4;
   reg [SLOTPROD_W-1:0] ing_adr_slot_off_d4;
+  reg [SLOTPROD_W-1:0] ing_adr_sbstride_d4;
   reg [HVF_AXI_AW-1:0] ing_adr_addr_d5;
 
   reg ing_adr_go_q;
@@ -502,11 +500,13 @@ module hvf_ingest_rx (
 
   always @(posedge clk) begin
     if (ing_adr_start_d3) begin
-      ing_adr_beam_off_d4 <= ing_ctx_stride_q * ing_ctx_beam_q;
+      ing_adr_beam_lo_d4  <= ing_ctx_stride_q * ing_ctx_beam_q[2:0];
+      ing_adr_beam_hi_d4  <= ing_ctx_stride_q[HVF_AXI_AW-4:0] * ing_ctx_beam_q[HVF_BEAM_W-1:3];
       ing_adr_slot_off_d4 <= ing_ctx_rslot_q * ing_ctx_sbw_q;
+      ing_adr_sbstride_d4 <= ing_ctx_depth_q * ing_ctx_sbw_q;
     end
     if (ing_adr_valid_d4) begin
-      ing_adr_addr_d5 <= ing_ctx_base_q + ing_adr_beam_off_d4 +
+      ing_adr_addr_d5 <= ing_ctx_base_q + ing_adr_beam_lo_d4 + {ing_adr_beam_hi_d4, 3'b0} +
           {{(HVF_AXI_AW - SLOTPROD_W - 5) {1'b0}}, ing_adr_slot_off_d4, 5'b0};
     end
   end
@@ -528,7 +528,7 @@ module hvf_ingest_rx (
       ing_info_addr_q[ing_ctx_bslot_q]     <= ing_adr_addr_d5;
       ing_info_sbw_q[ing_ctx_bslot_q]      <= ing_ctx_sbw_q;
       ing_info_sbcnt_q[ing_ctx_bslot_q]    <= ing_ctx_sbcnt_q;
-      ing_info_sbstride_q[ing_ctx_bslot_q] <= ing_ctx_sbstride_q;
+      ing_info_sbstride_q[ing_ctx_bslot_q] <= {ing_adr_sbstride_d4, 5'b0};
     end
   end
 
