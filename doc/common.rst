@@ -166,6 +166,20 @@ FIFO ignores it and the bound checker reports it.
      - ``COUNT_WIDTH``
      - Words held
 
+RAM FIFO
+--------
+
+``hvf_fifo_ram`` has the parameters, ports and port behaviour of
+``hvf_fifo``, with its words in an ``hvf_ram_1r1w`` of ``DEPTH`` words, so
+a queue of more than 4,096 bits takes macros when ``HVF_ASAP7_MACROS`` is
+defined. The two oldest words wait in a two-word output stage of flops, so
+``pop_data`` is a register and shows the oldest word in the cycle that
+``empty`` falls, as in ``hvf_fifo``. A push goes straight to the stage while
+the RAM holds no word and the stage has room; otherwise it is written to the
+RAM, and the oldest word of the RAM is read as soon as the stage has room
+for it in the next cycle. The RAM never reads the word being written. The bound checker applies the
+rules of ``hvf_fifo`` and also checks ``pop_data`` against the words pushed.
+
 Register slice
 --------------
 

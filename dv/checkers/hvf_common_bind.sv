@@ -14,6 +14,32 @@ bind hvf_fifo hvf_common_fifo_chk #(
     .count      (count)
 );
 
+bind hvf_fifo_ram hvf_common_fifo_ram_chk #(
+    .WIDTH      (WIDTH),
+    .DEPTH      (DEPTH),
+    .AFULL_LEVEL(AFULL_LEVEL),
+    .PTR_WIDTH  (PTR_WIDTH),
+    .COUNT_WIDTH(COUNT_WIDTH)
+) u_hvf_common_fifo_ram_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push       (push),
+    .push_data  (push_data),
+    .pop        (pop),
+    .pop_data   (pop_data),
+    .full       (full),
+    .empty      (empty),
+    .almost_full(almost_full),
+    .count      (count),
+    .out_cnt    (fifo_out_cnt_q),
+    .rd_busy    (fifo_rd_busy_q),
+    .ram_cnt    (fifo_ram_cnt_q),
+    .ram_wen    (fifo_ram_wen),
+    .ram_waddr  (fifo_wr_ptr_q),
+    .ram_ren    (fifo_ram_ren),
+    .ram_raddr  (fifo_rd_ptr_q)
+);
+
 bind hvf_skid hvf_common_skid_chk #(
     .WIDTH(WIDTH)
 ) u_hvf_common_skid_chk (
