@@ -183,7 +183,7 @@ The block keeps five sequence numbers per beam.
    * - expected
      - next sequence the beam should deliver
    * - issued
-     - one past the newest row of the current generation whose write has started; it advances before the first AW of the row is presented, and at least one cycle earlier
+     - one past the newest row of the current generation that has been accepted, written or recorded invalid; for a written row it advances at least one cycle before the first AW of the row is presented
    * - committed
      - one past the newest row of the current generation such that it and every older row of the generation is either written with OKAY responses or recorded invalid
    * - oldest valid
@@ -191,7 +191,7 @@ The block keeps five sequence numbers per beam.
    * - gen_start
      - first row of the beam's current generation
 
-Each beam also has an 8-bit generation number. A beam that has received no packet since reset or since its generation changed is not started. The first packet of a beam that is not started sets expected, issued, committed, oldest valid and gen_start to its sequence number, and is then handled normally.
+Each beam also has an 8-bit generation number. A beam that has received no packet since reset is not started. The first packet of a beam that is not started sets expected, issued, committed, oldest valid and gen_start to its sequence number, and is then handled normally.
 
 A row r of a beam is readable when ``oldest valid <= r < committed`` and r lies in no invalid range of the beam.
 
@@ -223,12 +223,12 @@ A row whose packet is short (``tlast`` before its C/4-th sample beat) or long (n
 Invalid ranges
 ~~~~~~~~~~~~~~
 
-Invalid rows are kept as ranges (beam, first, last) in a table of 32 entries shared by all beams. A range is added for each gap and for each row recorded invalid. When the table is full and a range must be added, the oldest entry is retired, and its beam's oldest valid moves to one past its last row if that is newer. The retirement and the move of oldest valid are one event, seen by every part of the block in the same cycle. An entry whose last row has become older than its beam's oldest valid is retired without moving anything.
+Invalid rows are kept as ranges (beam, first, last) in a table of 32 entries shared by all beams. A range is added for each gap and for each row recorded invalid, and a gap directly followed by an invalid row is one range. When the table is full and a range must be added, an entry that no longer matters (wholly older than its beam's oldest valid, or of an earlier generation) is retired first. Only when there is none is the oldest entry retired, and its beam's oldest valid then moves to one past its last row if that is newer. The retirement and the move of oldest valid are one event, seen by every part of the block in the same cycle. An entry whose last row has become older than its beam's oldest valid is retired without moving anything.
 
 Generation
 ~~~~~~~~~~
 
-The ring layout (``RING_BASE``, ``BEAM_STRIDE``, ``RING_DEPTH``, and the channel count, subband count and channels per subband of the active bank) is latched at a generation bump. A bump happens at the first switch after reset, at a switch to a bank whose channel count, subband count or channels per subband differ from the latched layout, and when ingest is enabled after a ring geometry register was written. At a bump every beam, in the same cycle, increments its generation and sets gen_start, issued, committed and oldest valid to its expected sequence, and every invalid range is retired. A beam that is not started stays not started. Rows accepted before the bump are still written, in the layout they were accepted under, and are never readable afterwards. Admissions are held from the bump until every beam's new pointers are visible to the whole block, which takes at most 40 cycles.
+The ring layout (``RING_BASE``, ``BEAM_STRIDE``, ``RING_DEPTH``, and the channel count, subband count and channels per subband of the active bank) is latched at a generation bump. A bump happens at the first switch after reset, at a switch to a bank whose channel count, subband count or channels per subband differ from the latched layout, and when ingest is enabled after a ring geometry register was written. At a bump every beam, in the same cycle, increments its generation and sets gen_start, issued, committed and oldest valid to its expected sequence, and every invalid range is retired. A beam that is not started stays not started, and a started beam stays started. A packet whose sequence is decided in the cycle of the bump belongs to the old generation, and a remembered restart point is kept across the bump. Rows accepted before the bump are still written, in the layout they were accepted under, and are never readable afterwards. Admissions are held from the bump until every beam's new pointers are visible to the whole block, which takes about 35 cycles and longer while many short packets arrive.
 
 Candidates
 ----------
@@ -655,7 +655,7 @@ Counters
    * - i
      - counts
    * - 0
-     - rows committed with OKAY responses
+     - rows whose write bursts all had OKAY responses
    * - 1
      - invalid ranges recorded
    * - 2, 3
