@@ -109,6 +109,7 @@ def accuracy(s, p):
         t.set_window(7, 2, 4, 4, 1)
     sky = Sky(t0.channels, s.seed, sigma=SIGMA)
     rng = np.random.default_rng(s.seed)
+    beams = p.get("beams", m.BEAMS)
     depth = 1024
     spacing = 14
     batch = 48
@@ -120,10 +121,10 @@ def accuracy(s, p):
             s.load_bank(1, t1)
             s.switch()
             s.wait(64)
-        per_beam = (count // 2 + m.BEAMS - 1) // m.BEAMS
+        per_beam = (count // 2 + beams - 1) // beams
         cands = []
         for k in range(per_beam):
-            for beam in range(m.BEAMS):
+            for beam in range(beams):
                 if len(cands) == count // 2:
                     break
                 index = float(rng.uniform(-10.0, 10.0))
@@ -133,7 +134,7 @@ def accuracy(s, p):
                 cands.append(inject(s, sky, t, beam, start + 30 + spacing * k, dm, 7, index=index,
                                     curvature=curvature, snr=snr))
         rows = 30 + spacing * per_beam + 20
-        fill(s, sky, range(m.BEAMS), start, rows)
+        fill(s, sky, range(beams), start, rows)
         s.wait_ingest()
         for i in range(0, len(cands), batch):
             s.candidates(cands[i:i + batch])
