@@ -62,10 +62,10 @@ Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
      - 4
      - forwarding select to the channel state
    * - ``hvf_mask``
-     - 138,135
-     - 30,571
-     - -11
-     - variance adder tree, first to second level
+     - 86,311
+     - 23,561
+     - 0.7
+     - subband Q accumulator, low half
    * - ``hvf_log``
      - 38,557
      - 5,635
@@ -82,18 +82,15 @@ Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
      - 90
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 532,560
-     - 123,106
-     - 10
-     - gain product control to the subband sum in ``hvf_mask``
+     - 488,441
+     - 118,145
+     - 37
+     - moment weight to a partial product in ``hvf_fit``
 
-The two descriptor FIFOs of ``hvf_mask`` (128 x 68 bits, 8,704 bits each)
-are ``hvf_fifo`` arrays of flops, not RAM wrappers, so ``make synth`` and
-``make synth-hvf_mask`` stop at the 4,096-bit array limit. The rows of
-``hvf_mask`` and ``hvf_top`` were measured with the limit raised to 9,000
-bits, which the make targets do not allow. The miss of ``hvf_mask`` alone
-is a register-to-register path of the variance adder tree, which is not
-among the latest paths of the whole design.
+The subband and job queues of ``hvf_mask`` (64 x 68 and 32 x 227 bits) are
+``hvf_fifo_ram`` queues, so they take register-file macros. The row adder
+trees of ``hvf_mask`` add the low halves of their sums a cycle before the
+high halves.
 
 Only synthesis was run. No placement, routing, hold timing, fast corner,
 equivalence check or synthesis of the narrow and wide builds was run for

@@ -51,11 +51,15 @@ module hvf_mask (
   localparam integer SHIFT_MAX = (HVF_HIST_BINS - 1) / 2 + HVF_HIST_OFFSET / 2 - 1;
   localparam integer THR_W = HVF_MULT_W + 2 + SHIFT_MAX;
 
-  // queue depths: every subband holds a pool credit until pass two ends
-  localparam integer DESC_DEPTH = 2 * HVF_POOL_WORDS;
-  localparam integer JOB_DEPTH = 32;
+  // queue depths: a subband holds a pool credit from entry until pass two
+  // ends, and at most RES_DEPTH more wait past it; a job has at least
+  // SB_MIN subbands, and all but the oldest and newest job are whole
   localparam integer MID_DEPTH = 4;
   localparam integer RES_DEPTH = 4;
+  localparam integer SB_MIN = 4;
+  localparam integer DESC_DEPTH = HVF_POOL_WORDS;
+  localparam integer JOB_MAX = 2 + (HVF_POOL_WORDS + RES_DEPTH - 2) / SB_MIN;
+  localparam integer JOB_DEPTH = 1 << $clog2(JOB_MAX);
   localparam integer MID_CNT_W = $clog2(MID_DEPTH + 1);
   localparam integer RES_CNT_W = $clog2(RES_DEPTH + 1);
 
@@ -191,7 +195,7 @@ module hvf_mask (
 
   // the pool credits bound every subband, a token holding one
   /* verilator lint_off PINCONNECTEMPTY */
-  hvf_fifo #(
+  hvf_fifo_ram #(
       .WIDTH(DESC_W),
       .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (
@@ -220,7 +224,7 @@ module hvf_mask (
     end
   end
 
-  hvf_fifo #(
+  hvf_fifo_ram #(
       .WIDTH(HVF_JOB_W),
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (

@@ -44,6 +44,7 @@ module hvf_mask_pass2 (
   localparam integer THR_W = HVF_MULT_W + 2 + SHIFT_MAX;
   localparam integer SUM_W = HVF_LF_W + $clog2(HVF_SBCH_MAX);
   localparam integer VAR_LAT = 4;
+  localparam integer TREE_LAT = 4;
   localparam integer ONS_LSB = 0;
   localparam integer OFS_LSB = HVF_ONS_W;
   localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
@@ -320,19 +321,19 @@ module hvf_mask_pass2 (
     end
   end
 
-  // row sums: three levels of pairs
-  wire [ROW_SON_W-1:0] p2_son_row_e11;
-  wire [ROW_S1_W-1:0] p2_s1_row_e11;
-  wire [ROW_V_W-1:0] p2_v_row_e11;
-  wire [ROW_LF_W-1:0] p2_lf_row_e11;
-  wire [3:0] p2_cnt_row_e11;
+  // row sums: three levels of pairs, each split in halves
+  wire [ROW_SON_W-1:0] p2_son_row_e12;
+  wire [ROW_S1_W-1:0] p2_s1_row_e12;
+  wire [ROW_V_W-1:0] p2_v_row_e12;
+  wire [ROW_LF_W-1:0] p2_lf_row_e12;
+  wire [3:0] p2_cnt_row_e12;
 
   hvf_mask_tree #(
       .WIDTH(ROW_SON_W)
   ) u_tree_son (
       .clk(clk),
       .in (p2_son_e8),
-      .sum(p2_son_row_e11)
+      .sum(p2_son_row_e12)
   );
 
   hvf_mask_tree #(
@@ -340,7 +341,7 @@ module hvf_mask_pass2 (
   ) u_tree_s1 (
       .clk(clk),
       .in (p2_s1_e8),
-      .sum(p2_s1_row_e11)
+      .sum(p2_s1_row_e12)
   );
 
   hvf_mask_tree #(
@@ -348,7 +349,7 @@ module hvf_mask_pass2 (
   ) u_tree_v (
       .clk(clk),
       .in (p2_v_e8),
-      .sum(p2_v_row_e11)
+      .sum(p2_v_row_e12)
   );
 
   hvf_mask_tree #(
@@ -356,7 +357,7 @@ module hvf_mask_pass2 (
   ) u_tree_lf (
       .clk(clk),
       .in (p2_lf_e8),
-      .sum(p2_lf_row_e11)
+      .sum(p2_lf_row_e12)
   );
 
   hvf_mask_tree #(
@@ -364,33 +365,33 @@ module hvf_mask_pass2 (
   ) u_tree_cnt (
       .clk(clk),
       .in (p2_cnt_e8),
-      .sum(p2_cnt_row_e11)
+      .sum(p2_cnt_row_e12)
   );
 
-  wire                  p2_valid_e11;
-  wire [     CTL_W-1:0] p2_ctl_e11;
-  wire [HVF_GAIN_W-1:0] p2_gain_e11;
+  wire                  p2_valid_e12;
+  wire [     CTL_W-1:0] p2_ctl_e12;
+  wire [HVF_GAIN_W-1:0] p2_gain_e12;
 
   hvf_mask_delay #(
       .WIDTH (1),
-      .STAGES(3),
+      .STAGES(TREE_LAT),
       .RESET (1)
-  ) u_valid_e11 (
+  ) u_valid_e12 (
       .clk  (clk),
       .rst_n(rst_n),
       .d    (p2_valid_e8),
-      .q    (p2_valid_e11)
+      .q    (p2_valid_e12)
   );
 
   hvf_mask_delay #(
       .WIDTH (CTL_W + HVF_GAIN_W),
-      .STAGES(3),
+      .STAGES(TREE_LAT),
       .RESET (0)
-  ) u_ctl_e11 (
+  ) u_ctl_e12 (
       .clk  (clk),
       .rst_n(rst_n),
       .d    ({p2_ctl_e8, p2_gain_e8}),
-      .q    ({p2_ctl_e11, p2_gain_e11})
+      .q    ({p2_ctl_e12, p2_gain_e12})
   );
 
   // gain group and subband sums
@@ -399,21 +400,21 @@ module hvf_mask_pass2 (
   reg [GRP_V_W-1:0] p2_gv_q;
   reg [SUM_W-1:0] p2_lsum_q;
   reg [CNT_W-1:0] p2_count_q;
-  wire p2_gfirst_e11 = p2_ctl_e11[CTL_GFIRST];
-  wire p2_first_e11 = p2_ctl_e11[CTL_FIRST];
-  wire [GRP_SON_W-1:0] p2_gson_next = (p2_gfirst_e11 ? {GRP_SON_W{1'b0}} : p2_gson_q) +
-      {3'd0, p2_son_row_e11};
-  wire [GRP_S1_W-1:0] p2_gs1_next = (p2_gfirst_e11 ? {GRP_S1_W{1'b0}} : p2_gs1_q) +
-      {3'd0, p2_s1_row_e11};
-  wire [GRP_V_W-1:0] p2_gv_next = (p2_gfirst_e11 ? {GRP_V_W{1'b0}} : p2_gv_q) +
-      {3'd0, p2_v_row_e11};
-  wire [SUM_W-1:0] p2_lsum_next = (p2_first_e11 ? {SUM_W{1'b0}} : p2_lsum_q) +
-      {{(SUM_W - ROW_LF_W) {p2_lf_row_e11[ROW_LF_W-1]}}, p2_lf_row_e11};
-  wire [CNT_W-1:0] p2_count_next = (p2_first_e11 ? {CNT_W{1'b0}} : p2_count_q) +
-      {{(CNT_W - 4) {1'b0}}, p2_cnt_row_e11};
+  wire p2_gfirst_e12 = p2_ctl_e12[CTL_GFIRST];
+  wire p2_first_e12 = p2_ctl_e12[CTL_FIRST];
+  wire [GRP_SON_W-1:0] p2_gson_next = (p2_gfirst_e12 ? {GRP_SON_W{1'b0}} : p2_gson_q) +
+      {3'd0, p2_son_row_e12};
+  wire [GRP_S1_W-1:0] p2_gs1_next = (p2_gfirst_e12 ? {GRP_S1_W{1'b0}} : p2_gs1_q) +
+      {3'd0, p2_s1_row_e12};
+  wire [GRP_V_W-1:0] p2_gv_next = (p2_gfirst_e12 ? {GRP_V_W{1'b0}} : p2_gv_q) +
+      {3'd0, p2_v_row_e12};
+  wire [SUM_W-1:0] p2_lsum_next = (p2_first_e12 ? {SUM_W{1'b0}} : p2_lsum_q) +
+      {{(SUM_W - ROW_LF_W) {p2_lf_row_e12[ROW_LF_W-1]}}, p2_lf_row_e12};
+  wire [CNT_W-1:0] p2_count_next = (p2_first_e12 ? {CNT_W{1'b0}} : p2_count_q) +
+      {{(CNT_W - 4) {1'b0}}, p2_cnt_row_e12};
 
   always @(posedge clk) begin
-    if (p2_valid_e11) begin
+    if (p2_valid_e12) begin
       p2_gson_q  <= p2_gson_next;
       p2_gs1_q   <= p2_gs1_next;
       p2_gv_q    <= p2_gv_next;
@@ -432,56 +433,56 @@ module hvf_mask_pass2 (
   localparam integer GCTL_COUNT = GCTL_SUM + SUM_W;
   localparam integer GCTL_W = GCTL_COUNT + CNT_W;
 
-  reg                  p2_g_valid_e12;
-  reg [    GCTL_W-1:0] p2_g_ctl_e12;
-  reg [ GRP_SON_W-1:0] p2_g_son_e12;
-  reg [  GRP_S1_W-1:0] p2_g_s1_e12;
-  reg [   GRP_V_W-1:0] p2_g_v_e12;
-  reg [HVF_GAIN_W-1:0] p2_g_gain_e12;
+  reg                  p2_g_valid_e13;
+  reg [    GCTL_W-1:0] p2_g_ctl_e13;
+  reg [ GRP_SON_W-1:0] p2_g_son_e13;
+  reg [  GRP_S1_W-1:0] p2_g_s1_e13;
+  reg [   GRP_V_W-1:0] p2_g_v_e13;
+  reg [HVF_GAIN_W-1:0] p2_g_gain_e13;
   reg                  p2_g_sbfirst_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p2_g_valid_e12 <= 1'b0;
+      p2_g_valid_e13 <= 1'b0;
       p2_g_sbfirst_q <= 1'b1;
     end else begin
-      p2_g_valid_e12 <= p2_valid_e11 & p2_ctl_e11[CTL_CLOSE];
-      if (p2_valid_e11 && p2_ctl_e11[CTL_CLOSE]) p2_g_sbfirst_q <= p2_ctl_e11[CTL_LAST];
+      p2_g_valid_e13 <= p2_valid_e12 & p2_ctl_e12[CTL_CLOSE];
+      if (p2_valid_e12 && p2_ctl_e12[CTL_CLOSE]) p2_g_sbfirst_q <= p2_ctl_e12[CTL_LAST];
     end
   end
 
   always @(posedge clk) begin
-    p2_g_ctl_e12 <= {
+    p2_g_ctl_e13 <= {
       p2_count_next,
       p2_lsum_next,
-      p2_ctl_e11[CTL_W_LSB+:HVF_WIN_W],
-      p2_ctl_e11[CTL_N+:HVF_N_W],
-      p2_ctl_e11[CTL_TOKEN],
-      p2_ctl_e11[CTL_LAST],
+      p2_ctl_e12[CTL_W_LSB+:HVF_WIN_W],
+      p2_ctl_e12[CTL_N+:HVF_N_W],
+      p2_ctl_e12[CTL_TOKEN],
+      p2_ctl_e12[CTL_LAST],
       p2_g_sbfirst_q
     };
-    p2_g_son_e12 <= p2_gson_next;
-    p2_g_s1_e12 <= p2_gs1_next;
-    p2_g_v_e12 <= p2_gv_next;
-    p2_g_gain_e12 <= p2_gain_e11;
+    p2_g_son_e13 <= p2_gson_next;
+    p2_g_s1_e13 <= p2_gs1_next;
+    p2_g_v_e13 <= p2_gv_next;
+    p2_g_gain_e13 <= p2_gain_e12;
   end
 
   // gain products and subband results
   hvf_mask_sum u_sum (
       .clk          (clk),
       .rst_n        (rst_n),
-      .sum_g_valid  (p2_g_valid_e12),
-      .sum_g_sbfirst(p2_g_ctl_e12[GCTL_SBFIRST]),
-      .sum_g_sblast (p2_g_ctl_e12[GCTL_SBLAST]),
-      .sum_g_token  (p2_g_ctl_e12[GCTL_TOKEN]),
-      .sum_g_n      (p2_g_ctl_e12[GCTL_N+:HVF_N_W]),
-      .sum_g_w      (p2_g_ctl_e12[GCTL_W_LSB+:HVF_WIN_W]),
-      .sum_g_lsum   (p2_g_ctl_e12[GCTL_SUM+:SUM_W]),
-      .sum_g_count  (p2_g_ctl_e12[GCTL_COUNT+:CNT_W]),
-      .sum_g_son    (p2_g_son_e12),
-      .sum_g_s1     (p2_g_s1_e12),
-      .sum_g_v      (p2_g_v_e12),
-      .sum_g_gain   (p2_g_gain_e12),
+      .sum_g_valid  (p2_g_valid_e13),
+      .sum_g_sbfirst(p2_g_ctl_e13[GCTL_SBFIRST]),
+      .sum_g_sblast (p2_g_ctl_e13[GCTL_SBLAST]),
+      .sum_g_token  (p2_g_ctl_e13[GCTL_TOKEN]),
+      .sum_g_n      (p2_g_ctl_e13[GCTL_N+:HVF_N_W]),
+      .sum_g_w      (p2_g_ctl_e13[GCTL_W_LSB+:HVF_WIN_W]),
+      .sum_g_lsum   (p2_g_ctl_e13[GCTL_SUM+:SUM_W]),
+      .sum_g_count  (p2_g_ctl_e13[GCTL_COUNT+:CNT_W]),
+      .sum_g_son    (p2_g_son_e13),
+      .sum_g_s1     (p2_g_s1_e13),
+      .sum_g_v      (p2_g_v_e13),
+      .sum_g_gain   (p2_g_gain_e13),
       .sum_res_valid(p2_res_valid),
       .sum_res_token(p2_res_token),
       .sum_res_f    (p2_res_f),

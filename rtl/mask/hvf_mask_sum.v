@@ -76,30 +76,30 @@ module hvf_mask_sum (
   localparam integer GCTL_COUNT = GCTL_SUM + SUM_W;
   localparam integer GCTL_W = GCTL_COUNT + CNT_W;
 
-  wire sum_g_valid_e12 = sum_g_valid;
-  wire [GCTL_W-1:0] sum_g_ctl_e12 = {
+  wire sum_g_valid_e13 = sum_g_valid;
+  wire [GCTL_W-1:0] sum_g_ctl_e13 = {
     sum_g_count, sum_g_lsum, sum_g_w, sum_g_n, sum_g_token, sum_g_sblast, sum_g_sbfirst
   };
-  wire [GRP_SON_W-1:0] sum_g_son_e12 = sum_g_son;
-  wire [GRP_S1_W-1:0] sum_g_s1_e12 = sum_g_s1;
-  wire [GRP_V_W-1:0] sum_g_v_e12 = sum_g_v;
-  wire [HVF_GAIN_W-1:0] sum_g_gain_e12 = sum_g_gain;
+  wire [GRP_SON_W-1:0] sum_g_son_e13 = sum_g_son;
+  wire [GRP_S1_W-1:0] sum_g_s1_e13 = sum_g_s1;
+  wire [GRP_V_W-1:0] sum_g_v_e13 = sum_g_v;
+  wire [HVF_GAIN_W-1:0] sum_g_gain_e13 = sum_g_gain;
 
   // times the gain, and the variance sum times it once more
-  wire [GSON_W-1:0] sum_gson_e15;
-  wire [GS1_W-1:0] sum_gs1_e15;
-  wire [GV_W-1:0] sum_gv_e15;
-  wire [GGV_W-1:0] sum_ggv_e18;
-  wire [HVF_GAIN_W-1:0] sum_gain_e15;
+  wire [GSON_W-1:0] sum_gson_e16;
+  wire [GS1_W-1:0] sum_gs1_e16;
+  wire [GV_W-1:0] sum_gv_e16;
+  wire [GGV_W-1:0] sum_ggv_e19;
+  wire [HVF_GAIN_W-1:0] sum_gain_e16;
 
   hvf_mask_mul #(
       .A_W(HVF_GAIN_W),
       .B_W(GRP_SON_W)
   ) u_mul_son (
       .clk(clk),
-      .a  (sum_g_gain_e12),
-      .b  (sum_g_son_e12),
-      .p  (sum_gson_e15)
+      .a  (sum_g_gain_e13),
+      .b  (sum_g_son_e13),
+      .p  (sum_gson_e16)
   );
 
   hvf_mask_mul #(
@@ -107,9 +107,9 @@ module hvf_mask_sum (
       .B_W(GRP_S1_W)
   ) u_mul_s1 (
       .clk(clk),
-      .a  (sum_g_gain_e12),
-      .b  (sum_g_s1_e12),
-      .p  (sum_gs1_e15)
+      .a  (sum_g_gain_e13),
+      .b  (sum_g_s1_e13),
+      .p  (sum_gs1_e16)
   );
 
   hvf_mask_mul #(
@@ -117,20 +117,20 @@ module hvf_mask_sum (
       .B_W(GRP_V_W)
   ) u_mul_v (
       .clk(clk),
-      .a  (sum_g_gain_e12),
-      .b  (sum_g_v_e12),
-      .p  (sum_gv_e15)
+      .a  (sum_g_gain_e13),
+      .b  (sum_g_v_e13),
+      .p  (sum_gv_e16)
   );
 
   hvf_mask_delay #(
       .WIDTH (HVF_GAIN_W),
       .STAGES(MUL_LAT),
       .RESET (0)
-  ) u_gain_e15 (
+  ) u_gain_e16 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (sum_g_gain_e12),
-      .q    (sum_gain_e15)
+      .d    (sum_g_gain_e13),
+      .q    (sum_gain_e16)
   );
 
   hvf_mask_mul #(
@@ -138,57 +138,57 @@ module hvf_mask_sum (
       .B_W(GV_W)
   ) u_mul_gv (
       .clk(clk),
-      .a  (sum_gain_e15),
-      .b  (sum_gv_e15),
-      .p  (sum_ggv_e18)
+      .a  (sum_gain_e16),
+      .b  (sum_gv_e16),
+      .p  (sum_ggv_e19)
   );
 
-  wire [GSON_W-1:0] sum_gson_e18;
-  wire [ GS1_W-1:0] sum_gs1_e18;
-  wire              sum_g_valid_e18;
-  wire [GCTL_W-1:0] sum_g_ctl_e18;
+  wire [GSON_W-1:0] sum_gson_e19;
+  wire [ GS1_W-1:0] sum_gs1_e19;
+  wire              sum_g_valid_e19;
+  wire [GCTL_W-1:0] sum_g_ctl_e19;
 
   hvf_mask_delay #(
       .WIDTH (GSON_W + GS1_W),
       .STAGES(MUL_LAT),
       .RESET (0)
-  ) u_g_e18 (
+  ) u_g_e19 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({sum_gson_e15, sum_gs1_e15}),
-      .q    ({sum_gson_e18, sum_gs1_e18})
+      .d    ({sum_gson_e16, sum_gs1_e16}),
+      .q    ({sum_gson_e19, sum_gs1_e19})
   );
 
   hvf_mask_delay #(
       .WIDTH (1),
       .STAGES(2 * MUL_LAT),
       .RESET (1)
-  ) u_g_valid_e18 (
+  ) u_g_valid_e19 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (sum_g_valid_e12),
-      .q    (sum_g_valid_e18)
+      .d    (sum_g_valid_e13),
+      .q    (sum_g_valid_e19)
   );
 
   hvf_mask_delay #(
       .WIDTH (GCTL_W),
       .STAGES(2 * MUL_LAT),
       .RESET (0)
-  ) u_g_ctl_e18 (
+  ) u_g_ctl_e19 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (sum_g_ctl_e12),
-      .q    (sum_g_ctl_e18)
+      .d    (sum_g_ctl_e13),
+      .q    (sum_g_ctl_e19)
   );
 
   // subband sums
-  wire [SB_SON_W-1:0] sum_sb_son_e20;
-  wire [ SB_S1_W-1:0] sum_sb_s1_e20;
-  wire [ HVF_Q_W-1:0] sum_sb_q_e20;
-  wire                sum_sb_valid_e20;
-  wire [  GCTL_W-1:0] sum_sb_ctl_e20;
-  wire                sum_sbfirst_e18 = sum_g_ctl_e18[GCTL_SBFIRST];
-  wire                sum_sblast_e18 = sum_g_ctl_e18[GCTL_SBLAST];
+  wire [SB_SON_W-1:0] sum_sb_son_e21;
+  wire [ SB_S1_W-1:0] sum_sb_s1_e21;
+  wire [ HVF_Q_W-1:0] sum_sb_q_e21;
+  wire                sum_sb_valid_e21;
+  wire [  GCTL_W-1:0] sum_sb_ctl_e21;
+  wire                sum_sbfirst_e19 = sum_g_ctl_e19[GCTL_SBFIRST];
+  wire                sum_sblast_e19 = sum_g_ctl_e19[GCTL_SBLAST];
 
   hvf_mask_acc #(
       .WIDTH(SB_SON_W),
@@ -196,12 +196,12 @@ module hvf_mask_sum (
   ) u_acc_son (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sum_g_valid_e18),
-      .in_first (sum_sbfirst_e18),
-      .in_last  (sum_sblast_e18),
-      .in_data  ({{(SB_SON_W - GSON_W) {1'b0}}, sum_gson_e18}),
-      .out_valid(sum_sb_valid_e20),
-      .out_data (sum_sb_son_e20)
+      .in_valid (sum_g_valid_e19),
+      .in_first (sum_sbfirst_e19),
+      .in_last  (sum_sblast_e19),
+      .in_data  ({{(SB_SON_W - GSON_W) {1'b0}}, sum_gson_e19}),
+      .out_valid(sum_sb_valid_e21),
+      .out_data (sum_sb_son_e21)
   );
 
   // the other two accumulators run in step with the first
@@ -212,12 +212,12 @@ module hvf_mask_sum (
   ) u_acc_s1 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sum_g_valid_e18),
-      .in_first (sum_sbfirst_e18),
-      .in_last  (sum_sblast_e18),
-      .in_data  ({{(SB_S1_W - GS1_W) {1'b0}}, sum_gs1_e18}),
+      .in_valid (sum_g_valid_e19),
+      .in_first (sum_sbfirst_e19),
+      .in_last  (sum_sblast_e19),
+      .in_data  ({{(SB_S1_W - GS1_W) {1'b0}}, sum_gs1_e19}),
       .out_valid(),
-      .out_data (sum_sb_s1_e20)
+      .out_data (sum_sb_s1_e21)
   );
 
   hvf_mask_acc #(
@@ -226,12 +226,12 @@ module hvf_mask_sum (
   ) u_acc_q (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sum_g_valid_e18),
-      .in_first (sum_sbfirst_e18),
-      .in_last  (sum_sblast_e18),
-      .in_data  ({{(HVF_Q_W - GGV_W) {1'b0}}, sum_ggv_e18}),
+      .in_valid (sum_g_valid_e19),
+      .in_first (sum_sbfirst_e19),
+      .in_last  (sum_sblast_e19),
+      .in_data  ({{(HVF_Q_W - GGV_W) {1'b0}}, sum_ggv_e19}),
       .out_valid(),
-      .out_data (sum_sb_q_e20)
+      .out_data (sum_sb_q_e21)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -239,25 +239,25 @@ module hvf_mask_sum (
       .WIDTH (GCTL_W),
       .STAGES(2),
       .RESET (0)
-  ) u_sb_ctl_e20 (
+  ) u_sb_ctl_e21 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (sum_g_ctl_e18),
-      .q    (sum_sb_ctl_e20)
+      .d    (sum_g_ctl_e19),
+      .q    (sum_sb_ctl_e21)
   );
 
   // F = N * sum(g S_on) - W * sum(g S_1)
-  wire [NA_W-1:0] sum_na_e23;
-  wire [WB_W-1:0] sum_wb_e23;
+  wire [NA_W-1:0] sum_na_e24;
+  wire [WB_W-1:0] sum_wb_e24;
 
   hvf_mask_mul #(
       .A_W(HVF_N_W),
       .B_W(SB_SON_W)
   ) u_mul_n (
       .clk(clk),
-      .a  (sum_sb_ctl_e20[GCTL_N+:HVF_N_W]),
-      .b  (sum_sb_son_e20),
-      .p  (sum_na_e23)
+      .a  (sum_sb_ctl_e21[GCTL_N+:HVF_N_W]),
+      .b  (sum_sb_son_e21),
+      .p  (sum_na_e24)
   );
 
   hvf_mask_mul #(
@@ -265,88 +265,88 @@ module hvf_mask_sum (
       .B_W(SB_S1_W)
   ) u_mul_w (
       .clk(clk),
-      .a  (sum_sb_ctl_e20[GCTL_W_LSB+:HVF_WIN_W]),
-      .b  (sum_sb_s1_e20),
-      .p  (sum_wb_e23)
+      .a  (sum_sb_ctl_e21[GCTL_W_LSB+:HVF_WIN_W]),
+      .b  (sum_sb_s1_e21),
+      .p  (sum_wb_e24)
   );
 
-  wire               sum_valid_e23;
-  wire [HVF_Q_W-1:0] sum_q_e23;
-  wire [ GCTL_W-1:0] sum_ctl_e23;
+  wire               sum_valid_e24;
+  wire [HVF_Q_W-1:0] sum_q_e24;
+  wire [ GCTL_W-1:0] sum_ctl_e24;
 
   hvf_mask_delay #(
       .WIDTH (1),
       .STAGES(MUL_LAT),
       .RESET (1)
-  ) u_valid_e23 (
+  ) u_valid_e24 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (sum_sb_valid_e20),
-      .q    (sum_valid_e23)
+      .d    (sum_sb_valid_e21),
+      .q    (sum_valid_e24)
   );
 
   hvf_mask_delay #(
       .WIDTH (HVF_Q_W + GCTL_W),
       .STAGES(MUL_LAT),
       .RESET (0)
-  ) u_q_e23 (
+  ) u_q_e24 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({sum_sb_q_e20, sum_sb_ctl_e20}),
-      .q    ({sum_q_e23, sum_ctl_e23})
+      .d    ({sum_sb_q_e21, sum_sb_ctl_e21}),
+      .q    ({sum_q_e24, sum_ctl_e24})
   );
 
-  wire [DIFF_W-1:0] sum_na_ext = {{(DIFF_W - NA_W) {1'b0}}, sum_na_e23};
-  wire [DIFF_W-1:0] sum_wb_ext = {{(DIFF_W - WB_W) {1'b0}}, sum_wb_e23};
+  wire [DIFF_W-1:0] sum_na_ext = {{(DIFF_W - NA_W) {1'b0}}, sum_na_e24};
+  wire [DIFF_W-1:0] sum_wb_ext = {{(DIFF_W - WB_W) {1'b0}}, sum_wb_e24};
   wire [DIFF_LO_W:0] sum_diff_lo = {1'b0, sum_na_ext[DIFF_LO_W-1:0]} -
       {1'b0, sum_wb_ext[DIFF_LO_W-1:0]};
-  reg [DIFF_LO_W-1:0] sum_diff_lo_e24;
-  reg sum_borrow_e24;
-  reg [DIFF_HI_W-1:0] sum_na_hi_e24;
-  reg [DIFF_HI_W-1:0] sum_wb_hi_e24;
-  reg sum_valid_e24;
-  reg [HVF_Q_W-1:0] sum_q_e24;
-  reg [GCTL_W-1:0] sum_ctl_e24;
+  reg [DIFF_LO_W-1:0] sum_diff_lo_e25;
+  reg sum_borrow_e25;
+  reg [DIFF_HI_W-1:0] sum_na_hi_e25;
+  reg [DIFF_HI_W-1:0] sum_wb_hi_e25;
   reg sum_valid_e25;
-  reg [HVF_F_W-1:0] sum_f_e25;
   reg [HVF_Q_W-1:0] sum_q_e25;
   reg [GCTL_W-1:0] sum_ctl_e25;
+  reg sum_valid_e26;
+  reg [HVF_F_W-1:0] sum_f_e26;
+  reg [HVF_Q_W-1:0] sum_q_e26;
+  reg [GCTL_W-1:0] sum_ctl_e26;
 
   // the difference fits F_W bits, the top bits are its sign extension
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DIFF_W-1:0] sum_diff_e24 = {
-    sum_na_hi_e24 - sum_wb_hi_e24 - {{(DIFF_HI_W - 1) {1'b0}}, sum_borrow_e24}, sum_diff_lo_e24
+  wire [DIFF_W-1:0] sum_diff_e25 = {
+    sum_na_hi_e25 - sum_wb_hi_e25 - {{(DIFF_HI_W - 1) {1'b0}}, sum_borrow_e25}, sum_diff_lo_e25
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_valid_e24 <= 1'b0;
       sum_valid_e25 <= 1'b0;
+      sum_valid_e26 <= 1'b0;
     end else begin
-      sum_valid_e24 <= sum_valid_e23;
       sum_valid_e25 <= sum_valid_e24;
+      sum_valid_e26 <= sum_valid_e25;
     end
   end
 
   always @(posedge clk) begin
-    sum_diff_lo_e24 <= sum_diff_lo[DIFF_LO_W-1:0];
-    sum_borrow_e24  <= sum_diff_lo[DIFF_LO_W];
-    sum_na_hi_e24   <= sum_na_ext[DIFF_W-1:DIFF_LO_W];
-    sum_wb_hi_e24   <= sum_wb_ext[DIFF_W-1:DIFF_LO_W];
-    sum_q_e24       <= sum_q_e23;
-    sum_ctl_e24     <= sum_ctl_e23;
-    sum_f_e25       <= sum_diff_e24[HVF_F_W-1:0];
+    sum_diff_lo_e25 <= sum_diff_lo[DIFF_LO_W-1:0];
+    sum_borrow_e25  <= sum_diff_lo[DIFF_LO_W];
+    sum_na_hi_e25   <= sum_na_ext[DIFF_W-1:DIFF_LO_W];
+    sum_wb_hi_e25   <= sum_wb_ext[DIFF_W-1:DIFF_LO_W];
     sum_q_e25       <= sum_q_e24;
     sum_ctl_e25     <= sum_ctl_e24;
+    sum_f_e26       <= sum_diff_e25[HVF_F_W-1:0];
+    sum_q_e26       <= sum_q_e25;
+    sum_ctl_e26     <= sum_ctl_e25;
   end
 
-  assign sum_res_valid = sum_valid_e25;
-  assign sum_res_token = sum_ctl_e25[GCTL_TOKEN];
-  assign sum_res_f     = sum_f_e25;
-  assign sum_res_q     = sum_q_e25;
-  assign sum_res_sum   = sum_ctl_e25[GCTL_SUM+:SUM_W];
-  assign sum_res_count = sum_ctl_e25[GCTL_COUNT+:CNT_W];
+  assign sum_res_valid = sum_valid_e26;
+  assign sum_res_token = sum_ctl_e26[GCTL_TOKEN];
+  assign sum_res_f     = sum_f_e26;
+  assign sum_res_q     = sum_q_e26;
+  assign sum_res_sum   = sum_ctl_e26[GCTL_SUM+:SUM_W];
+  assign sum_res_count = sum_ctl_e26[GCTL_COUNT+:CNT_W];
 
 
 endmodule
