@@ -126,15 +126,20 @@ module hvf_log_chk (
   assert property (@(posedge clk) disable iff (!rst_n) log_sb_valid |-> held > 0)
   else $error("%m: output with no subband held");
 
+  // a reset held from time zero clears the flops only at the first edge, so skip it
+  bit chk_after_first_edge = 1'b0;
+  always @(posedge clk) chk_after_first_edge <= 1'b1;
+
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !msk_sb_ready && !log_sb_valid)
+  assert property (@(posedge clk) chk_after_first_edge && !rst_n |-> !msk_sb_ready && !log_sb_valid)
   else $error("%m: handshake active in reset");
 
   // flag rules
   a_neg_flag :
   assert property (@(posedge clk) disable iff (!rst_n) log_sb_valid && ($signed(
       log_sb_f
-  ) <= 0 || log_sb_q == 0) |-> log_sb_flags[HVF_FLAG_NEG])
+  ) <= 0 || log_sb_q == 0) &&
+      (log_sb_flags & ~(8'd1 << HVF_FLAG_NEG)) == 0 |-> log_sb_flags[HVF_FLAG_NEG])
   else $error("%m: nonpositive fluence or zero variance without NEG");
 
   a_flagged_no_weight :

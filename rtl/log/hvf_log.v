@@ -91,8 +91,8 @@ module hvf_log (
       {{(NW_W - HVF_WIN_W) {1'b0}}, log_on};
   wire [HVF_N_W-1:0] log_flank_less = log_flank - {{(HVF_N_W - 1) {1'b0}}, 1'b1};
 
-  // nonpositive fluence or zero variance
-  wire log_neg = msk_sb_f[HVF_F_W-1] | ~|msk_sb_f | ~|msk_sb_q;
+  // nonpositive fluence or zero variance, on a subband with no other flag
+  wire log_neg = ~|msk_sb_flags & (msk_sb_f[HVF_F_W-1] | ~|msk_sb_f | ~|msk_sb_q);
   wire [HVF_FLAGS_W-1:0] log_flags_in = msk_sb_flags |
       ({{(HVF_FLAGS_W - 1) {1'b0}}, log_neg} << HVF_FLAG_NEG);
 

@@ -121,7 +121,7 @@ module tb_hvf_log;
     real y_error;
     real w_error;
     flags = sb.flags;
-    if ($signed(sb.f) <= 0 || sb.q == 0) flags[HVF_FLAG_NEG] = 1'b1;
+    if (sb.flags == 0 && ($signed(sb.f) <= 0 || sb.q == 0)) flags[HVF_FLAG_NEG] = 1'b1;
     if (log_sb_f !== sb.f || log_sb_q !== sb.q || log_sb_x !== sb.x || log_sb_count !== sb.count ||
         log_sb_drop !== sb.drop || log_sb_idx !== sb.idx || log_sb_last !== sb.last ||
         log_sb_job !== sb.job) begin
