@@ -543,11 +543,12 @@ module hvf_mask (
     msk_masked_flag[HVF_FLAG_MASKED] = msk_res_masked;
   end
 
+  // a token subband has no sums, its accumulators were never loaded
   assign msk_sb_valid = ~msk_res_empty;
-  assign msk_sb_f     = msk_res_head[0+:HVF_F_W];
-  assign msk_sb_q     = msk_res_head[HVF_F_W+:HVF_Q_W];
-  assign msk_sb_x     = msk_res_head[PAY_W+:HVF_LF_W];
-  assign msk_sb_count = msk_res_count;
+  assign msk_sb_f     = msk_res_token ? {HVF_F_W{1'b0}} : msk_res_head[0+:HVF_F_W];
+  assign msk_sb_q     = msk_res_token ? {HVF_Q_W{1'b0}} : msk_res_head[HVF_F_W+:HVF_Q_W];
+  assign msk_sb_x     = msk_res_token ? {HVF_LF_W{1'b0}} : msk_res_head[PAY_W+:HVF_LF_W];
+  assign msk_sb_count = msk_res_token ? {CNT_W{1'b0}} : msk_res_count;
   assign msk_sb_flags = msk_ctx2_head[C_FLAGS+:HVF_FLAGS_W] | msk_masked_flag;
   assign msk_sb_drop  = msk_ctx2_head[C_DROP+:HVF_REASON_W];
   assign msk_sb_idx   = msk_ctx2_head[C_SB+:HVF_SB_W];
