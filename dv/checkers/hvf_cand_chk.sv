@@ -77,8 +77,12 @@ module hvf_cand_chk #(
   endfunction
 
   // intake
+  // a reset held from time zero clears the flops only at the first edge, so skip it
+  bit chk_after_first_edge = 1'b0;
+  always @(posedge clk) chk_after_first_edge <= 1'b1;
+
   a_no_intake_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_cand_tready)
+  assert property (@(posedge clk) chk_after_first_edge && !rst_n |-> !s_axis_cand_tready)
   else $error("%m: tready high in reset");
 
   a_no_intake_when_full :

@@ -24,8 +24,12 @@ module hvf_cfg_chk (
   assign refs[1] = bank_refs[31:16];
 
   // apb response
+  // a reset held from time zero clears the flops only at the first edge, so skip it
+  bit chk_after_first_edge = 1'b0;
+  always @(posedge clk) chk_after_first_edge <= 1'b1;
+
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr)
+  assert property (@(posedge clk) chk_after_first_edge && !rst_n |-> !pready && !pslverr)
   else $error("%m: pready or pslverr during reset");
 
   a_pready_in_access :

@@ -65,8 +65,12 @@ module hvf_common_skid_chk #(
   ) && occupancy != SLOTS |-> s_ready)
   else $error("%m: s_ready low with %0d words held", occupancy);
 
+  // a reset held from time zero clears the flops only at the first edge, so skip it
+  bit chk_after_first_edge = 1'b0;
+  always @(posedge clk) chk_after_first_edge <= 1'b1;
+
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_ready && !m_valid)
+  assert property (@(posedge clk) chk_after_first_edge && !rst_n |-> !s_ready && !m_valid)
   else $error("%m: transfer possible during reset");
 
 endmodule

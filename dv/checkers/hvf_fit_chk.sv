@@ -129,8 +129,12 @@ module hvf_fit_chk (
       .data ({fit_vec_data, fit_vec_last})
   );
 
+  // a reset held from time zero clears the flops only at the first edge, so skip it
+  bit chk_after_first_edge = 1'b0;
+  always @(posedge clk) chk_after_first_edge <= 1'b1;
+
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !log_sb_ready && !fit_res_valid && !fit_vec_valid)
+  assert property (@(posedge clk) chk_after_first_edge && !rst_n |-> !log_sb_ready && !fit_res_valid && !fit_vec_valid)
   else $error("%m: handshake active in reset");
 
   // subbands of a job arrive in index order, within the build's count

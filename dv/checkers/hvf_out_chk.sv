@@ -55,8 +55,12 @@ module hvf_out_chk #(
       .data ({fit_vec_last, fit_vec_data})
   );
 
+  // a reset held from time zero clears the flops only at the first edge, so skip it
+  bit chk_after_first_edge = 1'b0;
+  always @(posedge clk) chk_after_first_edge <= 1'b1;
+
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_rec_tvalid && !irq && !out_ref_release)
+  assert property (@(posedge clk) chk_after_first_edge && !rst_n |-> !m_axis_rec_tvalid && !irq && !out_ref_release)
   else $error("%m: output active during reset");
 
   a_res_valid_held :
