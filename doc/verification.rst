@@ -77,6 +77,34 @@ asynchronous reset sees a falling edge before the first clock edge, also
 from a random initial state. No file sets a timescale; both simulators are
 run with 1 ns units and 1 ps precision.
 
+Top-level tests
+---------------
+
+A top-level test is described by a case file ``dv/tests/cases/<name>.json``
+and runs as ``make top-<name>``. ``dv/top/gen.py`` turns the case into a
+stimulus script, spectra, candidates, table contents and the expected
+records, using the transaction-level reference model in ``dv/model``
+(Python with NumPy and SciPy). The testbench ``dv/tb/tb_hvf_top.sv`` plays
+the script against ``hvf_top`` through models of the spectrometer, the
+candidate source, a sparse DRAM with latency, ID reordering, beat
+interleaving, backpressure and error injection, an APB host and a record
+sink with backpressure, and writes the records it receives.
+``dv/top/compare.py`` then compares every record with the model, matched by
+host tag since the order of records is free, and checks the ring contents in
+DRAM. Where the testbench cannot time an event exactly (a candidate in
+flight at a switch, a reset), the model gives the set of outcomes the
+specification allows.
+
+``make top`` runs the set that ``make test`` includes. ``make top-long``
+runs the long ones: the full-rate throughput case and the accuracy run of
+2,000 injected bursts. ``TOP_SIM=verilator`` runs a test in Verilator
+instead of the simulator. ``make top-refmodel`` checks the reference model
+itself against worked cases and against NumPy and SciPy fits.
+
+Assertions that a unit is idle in reset skip the first clock edge of a
+run, because a reset that is low from time zero clears the flops only at
+that edge.
+
 Figures
 -------
 
