@@ -1,0 +1,23 @@
+bind hvf_cfg hvf_formal_cfg_chk u_hvf_formal_cfg_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cnd_ref_take     (cnd_ref_take),
+    .out_ref_release  (out_ref_release),
+    .out_ref_bank     (out_ref_bank),
+    .cfg_active_valid (cfg_active_valid),
+    .cfg_active_bank  (cfg_active_bank),
+    .bank_refs        (ep_bank_refs),
+    .bank_written     (bk_written),
+    .bank_consistent  (bk_consistent),
+    .cfg_intake_hold  (cfg_intake_hold),
+    .sw_req           (ap_accept_wr & ap_switch & pwdata[0]),
+    .switch_done      (cfg_evt[HVF_EVT_SWITCH_DONE]),
+    .reg_access       (ap_accept & ap_bank_reg),
+    .reg_bank         (ap_bank),
+    .ram_access       (u_tbl.eng_ram_en),
+    .ram_bank         (u_tbl.eng_bank),
+    .dly_const_rd_en  (dly_const_rd_en),
+    .dly_const_rd_bank(dly_const_rd_bank),
+    .msk_tbl_rd_en    (msk_tbl_rd_en),
+    .msk_tbl_rd_bank  (msk_tbl_rd_bank)
+);
