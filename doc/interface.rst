@@ -354,7 +354,7 @@ The following checks decide the subband flags. A subband with a flag is excluded
      - the beam's generation differs from the job's
      - the job is dropped with GENERATION
    * - at the last beat of each burst
-     - for the oldest row r of the burst, ``issued - r > RING_DEPTH`` or r is older than oldest valid, or for its newest row r, r is not older than issued
+     - for the oldest row r of the burst, ``issued - r > RING_DEPTH`` or r is older than oldest valid
      - RACE
 
 The checks at burst return use the pointers as they are in the cycle the last beat is accepted or later, which can only turn a clean burst into RACE. The ring geometry used to read a job is the one latched at the job's generation, so geometry registers written later (with ingest disabled) do not move the reads of jobs already admitted. A job dropped after dispatch produces a drop record with reason GENERATION in place of its result. The rest of a subband that was being read when the drop was found passes with zero data, and the later subbands of the job pass as tokens.
