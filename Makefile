@@ -52,6 +52,7 @@ SUMMARY := scripts/summary.sh
 # top-level tests
 include dv/top/top.mk
 include syn/synth.mk tools/synth.mk
+include dv/formal/formal.mk
 
 .PHONY: help lint test test-verilator elab model ci clean FORCE
 
@@ -109,7 +110,7 @@ lint: $(LINT_STATUS)
 elab: $(ELAB_STATUS)
 	@$(SUMMARY) $(BUILD)/elab/figures.txt $^
 
-ci: $(LINT_STATUS) $(SIM_STATUS) $(TOP_STATUS) $(ELAB_STATUS)
+ci: $(LINT_STATUS) $(SIM_STATUS) $(TOP_STATUS) $(ELAB_STATUS) $(FORMAL_STATUS)
 	@$(SUMMARY) $(BUILD)/figures.txt $^
 
 # protocol models, outside ci
