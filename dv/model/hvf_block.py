@@ -117,6 +117,10 @@ class Block:
         self.read_errors = set()
         self.bump_window = {}
         self.wait_since = 0
+        # records cannot retire while the sink is held
+        self.sink_blocked = False
+        # IRQ_STATUS.ERROR: False, True, or None once an error response may set it
+        self.irq_error = False
 
     def reset(self):
         """A reset in mid-traffic: every outstanding candidate may or may
@@ -173,7 +177,7 @@ class Block:
             if index in banks:
                 possible += 1
                 waiting = job in self.queue and not job.done and not self.ready_any(job, now)
-                if len(banks) == 1 and waiting:
+                if len(banks) == 1 and (waiting or getattr(job, "held", False)):
                     certain += 1
         for p in self.pending:
             if any(c["bank_index"] == index for c in p.configs):
@@ -193,6 +197,7 @@ class Block:
         err = self._apb_write(addr, data, strobe)
         if err:
             self.counters[m.CNT_APB_REFUSED].add()
+            self.set_irq_error(True)
         self.apb_expect.append({"op": "w", "addr": addr, "err": int(err)})
         return err
 
@@ -254,6 +259,8 @@ class Block:
             self.timeout = data
             return False
         if addr == m.REG_IRQ_STATUS:
+            if data & m.IRQ_ERROR:
+                self.set_irq_error(False)
             return False
         if addr == m.REG_IRQ_ENABLE:
             self.irq_enable = data & 0x7
@@ -301,6 +308,7 @@ class Block:
             err = self.table_access(bank_index, addr)
             if err:
                 self.counters[m.CNT_APB_REFUSED].add()
+                self.set_irq_error(True)
                 return {"err": 1, "value": 0, "mask": 0}
             bank = self.banks[bank_index]
             kind, i = bank.decode(addr - m.BANK_BASE[bank_index])
@@ -343,7 +351,9 @@ class Block:
         if addr == m.REG_TIMEOUT:
             return {"err": 0, "value": self.timeout, "mask": full}
         if addr == m.REG_IRQ_STATUS:
-            return {"err": 0, "value": 0, "mask": 0}
+            if self.irq_error is None:
+                return {"err": 0, "value": 0, "mask": 0}
+            return {"err": 0, "value": m.IRQ_ERROR if self.irq_error else 0, "mask": m.IRQ_ERROR}
         if addr == m.REG_IRQ_ENABLE:
             return {"err": 0, "value": self.irq_enable, "mask": 0x7}
         if addr == m.REG_IRQ_COUNT:
@@ -354,7 +364,19 @@ class Block:
             c = self.counters[(addr - m.REG_COUNTER0) >> 2]
             return {"err": 0, "value": c.lo, "mask": full, "lo": c.lo, "hi": c.hi}
         self.counters[m.CNT_APB_REFUSED].add()
+        self.set_irq_error(True)
         return {"err": 1, "value": 0, "mask": 0}
+
+    def set_irq_error(self, value):
+        if self.irq_error is not None:
+            self.irq_error = value
+
+    def hold_sink(self, blocked):
+        self.sink_blocked = blocked
+        for job in self.queue + self.unresolved:
+            job.held = blocked
+        for p in self.pending:
+            p.held = blocked
 
     def expect_read(self, addr):
         exp = self.apb_read(addr)
@@ -373,6 +395,7 @@ class Block:
         bank = self.banks[target]
         if not bank.written or not bank.consistent() or not self.bank_free(target, "switch"):
             self.counters[m.CNT_SWITCH_REFUSED].add()
+            self.set_irq_error(True)
             return False
         old = self.active
         self.active = target
@@ -449,6 +472,7 @@ class Block:
                 self.counters[m.CNT_LONG].add()
             else:
                 self.counters[m.CNT_WR_ERROR].add()
+                self.irq_error = None
                 ring.issued = seq_next(seq)
                 ring.raise_oldest(m.seq_add(ring.issued, -depth))
             self.ring.add_range(beam, seq, seq)
@@ -485,7 +509,9 @@ class Block:
     def candidate(self, cand):
         """A candidate released to the source.  Resolved at the next barrier."""
         self.counters[m.CNT_CAND_IN].add()
-        self.pending.append(Pending(cand, self.settled, [self.admission_config()]))
+        p = Pending(cand, self.settled, [self.admission_config()])
+        p.held = self.sink_blocked
+        self.pending.append(p)
 
     def resolve_pending(self):
         hi = self.index()
@@ -498,6 +524,7 @@ class Block:
         if cand.tag in self.expect and self.expect[cand.tag]["era"] == self.era:
             raise ScenarioError("host tag %d used twice" % cand.tag)
         job = Job(cand, self.era)
+        job.held = getattr(p, "held", False) or self.sink_blocked
         job.lo_index = p.lo_index
         # the source may take a few hundred cycles to hand it over
         job.waited = max(0, p.waited - 400)
@@ -651,9 +678,9 @@ class Block:
                 view = job_view(job, v)
                 reason = m.dispatch_check(view, self.state(b), self.margin)
                 if reason:
-                    alts.append(drop_alt(job, drop_variant(v, reason), free_flags=False))
+                    alts.append(queue_drop(job, drop_variant(v, reason)))
                 elif job.waited >= self.timeout + 80:
-                    alts.append(drop_alt(job, drop_variant(v, m.DROP_TIMEOUT), free_flags=False))
+                    alts.append(queue_drop(job, drop_variant(v, m.DROP_TIMEOUT)))
                 elif not optional:
                     raise ScenarioError("tag %d is never ready" % job.cand.tag)
                 continue
@@ -662,12 +689,24 @@ class Block:
             raise ScenarioError("tag %d has no outcome" % job.cand.tag)
         job.done = True
         self.count_outcomes(alts)
+        self.count_queue_drops(alts)
         self.expect[job.cand.tag] = {
             "tag": job.cand.tag,
             "era": job.era,
             "optional": optional,
             "alts": alts,
         }
+
+    def count_queue_drops(self, alts):
+        """Drops decided in the queue or at dispatch count like intake drops."""
+        late = [a for a in alts if a.get("queue")]
+        if not late:
+            return
+        reasons = {a["reason"] for a in late}
+        certain = len(late) == len(alts) and len(reasons) == 1
+        self.counters[m.CNT_DROP].add(1, certain)
+        for r in reasons:
+            self.counters[m.CNT_DROP_REASON0 + r].add(1, certain)
 
     def count_outcomes(self, alts):
         kinds = {a["kind"] for a in alts}
@@ -707,13 +746,11 @@ class Block:
         alts = []
         reason_a = m.dispatch_check(view, state_a, self.margin)
         if reason_a:
-            return [drop_alt(job, drop_variant(v, reason_a), free_flags=False)]
+            return [queue_drop(job, drop_variant(v, reason_a))]
         reason_b = m.dispatch_check(view, state_b, self.margin)
         if reason_b:
             # dropped in the queue, at dispatch or, for GENERATION, later on
-            alts.append(drop_alt(job, drop_variant(v, reason_b), free_flags=False))
-            if reason_b == m.DROP_EXPIRED:
-                self.counters[m.CNT_DROP_REASON0 + reason_b].add(1, False)
+            alts.append(queue_drop(job, drop_variant(v, reason_b)))
         if reason_b == m.DROP_GENERATION and state_b.beams[job.cand.beam].gen != v.gen:
             # nothing read under the new generation can be trusted
             pass
@@ -848,6 +885,13 @@ def job_view(job, variant):
 
 def drop_variant(v, reason):
     return Variant(v.bank_index, v.epoch, v.tables, reason, v.first, v.last, v.big_d, v.gen)
+
+
+def queue_drop(job, v):
+    alt = drop_alt(job, v, free_flags=False)
+    alt["queue"] = True
+    alt["reason"] = v.reason
+    return alt
 
 
 def same_variant(a, b):

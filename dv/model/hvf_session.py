@@ -158,6 +158,25 @@ class Session:
 
     def sink(self, stall=0):
         self.script.append("sink %d" % stall)
+        self.block.hold_sink(stall >= 100)
+
+    def write_hold(self, beam, subband, seq, cycles):
+        """Memory keeps back the data and response of one write burst."""
+        ring = self.block.ring.beams[beam]
+        layout = self.block.layout
+        start = seq if not ring.started else ring.gen_start
+        slot = m.seq_diff(seq, start) % layout.depth
+        self.script.append("wrhold %x %d" % (layout.address(beam, subband, slot), cycles))
+
+    def switch_with_candidate(self, cand, delay=1):
+        """A candidate taken in the cycle of a switch latches the old bank."""
+        self.block.candidate(cand)
+        self.block.resolve_pending()
+        self.cand_file.write("%d %032x\n" % (0, cand.tdata()))
+        self.block.apb_write(m.REG_SWITCH, 1)
+        self.script.append("swcand %d" % delay)
+        # the delay puts the intake in the cycle the switch write completes
+        self.target("intake_after_switch", "==", 0)
 
     def read_error(self, beam, subband, seq):
         layout = self.block.layout
@@ -165,6 +184,7 @@ class Session:
         slot = m.seq_diff(seq, ring.gen_start) % layout.depth
         addr = layout.address(beam, subband, slot)
         self.block.read_errors.add(addr)
+        self.block.irq_error = None
         self.script.append("rderr %x" % addr)
         return addr
 

@@ -18,6 +18,7 @@ module hvf_tb_apb_host (
   int     log_fd = 0;
   longint switch_cycle = 0;
   longint cycle = 0;
+  event   setup_ev;
 
   initial begin
     psel = 1'b0;
@@ -47,6 +48,7 @@ module hvf_tb_apb_host (
     pwdata = write ? data : 32'h0;
     pstrb = write ? strobe : 4'h0;
     pprot = 3'b000;
+    ->setup_ev;
     @(negedge clk);
     penable = 1'b1;
     wait_cycles = 0;

@@ -20,6 +20,7 @@ module hvf_tb_cand_src (
   bit           busy = 1'b0;
   int           idle_left = 0;
   logic [127:0] beat;
+  bit           hold = 1'b0;  // keep a loaded beat back
 
   task automatic open_files(input string dir);
     fd = $fopen({dir, "/cand.txt"}, "r");
@@ -65,6 +66,8 @@ module hvf_tb_cand_src (
       if (!busy && started < released && leaving_reset) load();
       if (busy && idle_left > 0) begin
         idle_left--;
+        tvalid <= 1'b0;
+      end else if (busy && hold) begin
         tvalid <= 1'b0;
       end else if (busy && leaving_reset) begin
         tvalid <= 1'b1;

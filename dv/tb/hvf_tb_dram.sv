@@ -42,12 +42,15 @@ module hvf_tb_dram #(
     int                    done;
     longint                due;
     logic                  error;
+    int                    hold;
   } burst_t;
 
   typedef struct {
     logic [1:0] id;
     logic [1:0] resp;
     longint     due;
+    longint     held_key;
+    int         held_beats;
   } response_t;
 
   // settings
@@ -63,6 +66,10 @@ module hvf_tb_dram #(
   logic      [255:0] mem               [longint unsigned];
   bit                read_error        [longint unsigned];
   bit                write_error       [longint unsigned];
+  // held writes: data and response wait this many extra cycles
+  int                write_hold        [longint unsigned];
+  logic      [255:0] held_mem          [longint unsigned];
+  bit                held_open         [longint unsigned];
 
   // queues
   burst_t            reads             [READ_IDS]         [$];
@@ -162,6 +169,8 @@ module hvf_tb_dram #(
       wbeats.delete();
       wlasts.delete();
       responses.delete();
+      held_mem.delete();
+      held_open.delete();
       reads_open = 0;
       writes_open = 0;
       current = -1;
@@ -246,6 +255,15 @@ module hvf_tb_dram #(
         b.done = 0;
         b.due = 0;
         b.error = 1'b0;
+        b.hold = 0;
+        if (held_open.exists(address_key(awaddr, 0)))
+          $display("dram: write to %0h at cycle %0d before the held write there has its response",
+                   awaddr, cycle);
+        if (write_hold.exists(address_key(awaddr, 0))) begin
+          b.hold = write_hold[address_key(awaddr, 0)];
+          write_hold.delete(address_key(awaddr, 0));
+          held_open[address_key(awaddr, 0)] = 1'b1;
+        end
         for (int i = 0; i < b.beats; i++) begin
           longint unsigned key;
           key = address_key(awaddr, i);
@@ -265,7 +283,8 @@ module hvf_tb_dram #(
         longint unsigned key;
         logic last;
         key = address_key(writes[0].addr, writes[0].done);
-        mem[key] = wbeats.pop_front();
+        if (writes[0].hold > 0) held_mem[key] = wbeats.pop_front();
+        else mem[key] = wbeats.pop_front();
         last = wlasts.pop_front();
         writes[0].done++;
         if (last != (writes[0].done == writes[0].beats))
@@ -280,7 +299,9 @@ module hvf_tb_dram #(
           response_t r;
           r.id   = writes[0].id;
           r.resp = writes[0].error ? RESP_SLVERR : RESP_OKAY;
-          r.due  = cycle + longint'(latency());
+          r.due  = cycle + longint'(latency()) + longint'(writes[0].hold);
+          r.held_key = address_key(writes[0].addr, 0);
+          r.held_beats = (writes[0].hold > 0) ? writes[0].beats : 0;
           responses.push_back(r);
           void'(writes.pop_front());
         end
@@ -294,6 +315,12 @@ module hvf_tb_dram #(
       if ((!bvalid || bready) && responses.size() > 0 && responses[0].due <= cycle) begin
         response_t r;
         r = responses.pop_front();
+        // a held burst lands in memory with its response
+        if (r.held_beats > 0) held_open.delete(r.held_key);
+        for (int i = 0; i < r.held_beats; i++) begin
+          mem[r.held_key+longint'(i)] = held_mem[r.held_key+longint'(i)];
+          held_mem.delete(r.held_key + longint'(i));
+        end
         bvalid <= 1'b1;
         bid <= r.id;
         bresp <= r.resp;

@@ -309,14 +309,46 @@ module tb_hvf_top;
     apb.read(addr);
   endtask
 
+  // intake and switch cycles for the same-cycle test
+  longint cand_take_cycle = -1;
+  longint switch_take_cycle = -1;
+  always @(posedge clk) begin
+    if (s_axis_cand_tvalid && s_axis_cand_tready) cand_take_cycle = cycle;
+    if (psel && penable && pready && pwrite && paddr == 18'h00018 && pwdata[0])
+      switch_take_cycle = cycle;
+  end
+
+  // one candidate presented in the access phase of a switch write
+  task automatic switch_with_candidate(input int delay);
+    wait_until_cands(100000);
+    cand.hold = 1'b1;
+    cand.release_candidates(1);
+    @(posedge clk);
+    fork
+      begin
+        @(apb.setup_ev);
+        repeat (delay) @(negedge clk);
+        cand.hold = 1'b0;
+      end
+      apb.write(18'h00018, 32'h1, 4'hF);
+    join
+    wait_until_cands(100000);
+    figure("intake_after_switch", real'(cand_take_cycle - switch_take_cycle));
+  endtask
+
+  int watches = 0;
+
   task automatic finish_switch_watch();
     longint reference;
+    string suffix;
+    watches++;
+    suffix = (watches > 1) ? $sformatf("_%0d", watches) : "";
     reference = (sink.watch_last_retire > apb.switch_cycle) ? sink.watch_last_retire : apb.switch_cycle;
     if (irq_rise < 0) begin
-      figure("switch_done_cycles", 1.0e9);
+      figure({"switch_done_cycles", suffix}, 1.0e9);
     end else begin
-      figure("switch_done_cycles", real'(irq_rise - reference));
-      figure("switch_done_early", (irq_rise < sink.watch_last_retire) ? 1.0 : 0.0);
+      figure({"switch_done_cycles", suffix}, real'(irq_rise - reference));
+      figure({"switch_done_early", suffix}, (irq_rise < sink.watch_last_retire) ? 1.0 : 0.0);
     end
     sink.watch_epoch = 0;
     irq_rise = -1;
@@ -425,6 +457,14 @@ module tb_hvf_top;
         "rderr": begin
           items = $fscanf(script_fd, "%h", addr);
           dram.read_error[longint'(addr>>5)] = 1'b1;
+        end
+        "wrhold": begin
+          items = $fscanf(script_fd, "%h %d", addr, a);
+          dram.write_hold[longint'(addr>>5)] = a;
+        end
+        "swcand": begin
+          items = $fscanf(script_fd, "%d", a);
+          switch_with_candidate(a);
         end
         "wrerr": begin
           items = $fscanf(script_fd, "%h", addr);
