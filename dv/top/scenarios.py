@@ -667,3 +667,8 @@ SCENARIOS = {
     "bad-input": bad_input,
     "dead-beam": dead_beam,
 }
+
+# directed cases, kept in their own file
+from scenarios_edge import EDGE_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(EDGE_SCENARIOS)
