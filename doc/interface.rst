@@ -751,7 +751,7 @@ Same-cycle rules
    * - requests that meet
      - outcome
    * - a switch and a candidate intake in the same cycle
-     - the candidate latches the bank that was active before the switch and its reference is counted on that bank
+     - a switch takes effect at the clock edge that ends the first cycle of its APB access phase, one edge before the edge at which ``pready`` is seen high; a candidate accepted on ``s_axis_cand`` at that edge or earlier latches the bank that was active before the switch and its reference is counted on that bank, and a candidate accepted later latches the new bank
    * - a switch and a record retirement in the same cycle
      - the retirement is applied first, so a switch whose target's last reference retires in that cycle is accepted
    * - an APB table write and a candidate intake in the same cycle

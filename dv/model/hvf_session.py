@@ -168,15 +168,16 @@ class Session:
         slot = m.seq_diff(seq, start) % layout.depth
         self.script.append("wrhold %x %d" % (layout.address(beam, subband, slot), cycles))
 
-    def switch_with_candidate(self, cand, delay=1):
+    def switch_with_candidate(self, cand, delay=0):
         """A candidate taken in the cycle of a switch latches the old bank."""
         self.block.candidate(cand)
         self.block.resolve_pending()
         self.cand_file.write("%d %032x\n" % (0, cand.tdata()))
         self.block.apb_write(m.REG_SWITCH, 1)
         self.script.append("swcand %d" % delay)
-        # the delay puts the intake in the cycle the switch write completes
-        self.target("intake_after_switch", "==", 0)
+        # the intake is taken at the edge the switch takes effect, one edge
+        # before pready is seen
+        self.target("intake_after_switch", "==", -1)
 
     def read_error(self, beam, subband, seq):
         layout = self.block.layout
