@@ -29,11 +29,16 @@ Running the mutants
 
 For each row, the named test is first run on the unchanged RTL, as
 ``make test-NAME`` runs it, and must pass. The ``rtl`` tree is then copied,
-the row's line is replaced, and the test bench and mutated RTL are parsed by
-slang. The test then runs in the simulator with the same command and seed as
-``make test``, under a wall-clock limit of ``MUTANT_TIMEOUT`` seconds (300 by
-default). Mutants run in parallel, as tests do. Each mutant prints one line
-when it ends, and the target closes with a summary of all of them.
+the row's line is replaced, and the RTL files of the test's list are parsed
+by slang with the module under test as top. The testbenches are left out of
+this build check, because some of them use constructs that only the
+simulator accepts. The test then runs in the simulator with the same command
+and seed as ``make test``, under a wall-clock limit of ``MUTANT_TIMEOUT``
+seconds (300 by default). The run is stopped at the first error line, since
+the test has failed by then and a broken design can print an error in every
+cycle. Only the first megabyte of its log is kept. Mutants run in parallel,
+as tests do. Each mutant prints one line when it ends, and the target closes
+with a summary of all of them.
 
 .. list-table::
    :header-rows: 1
@@ -47,19 +52,21 @@ when it ends, and the target closes with a summary of all of them.
    * - ``SURVIVED``
      - The test passed with the mutant in place.
    * - ``WAIVED``
-     - The test passed, and the row carries a waiver.
+     - The test passed, and the row carries a waiver (proved, where it
+       claims equivalence).
    * - ``FAIL``
      - No verdict: the line was not found, the copy did not parse, the test
-       fails without the mutant, the wall-clock limit was reached, or the
-       simulator exited non-zero without an error line.
+       fails without the mutant, a wall-clock limit was reached, the
+       simulator exited non-zero without an error line, or an equivalence
+       waiver was not proved.
 
 A target fails on any ``SURVIVED`` or ``FAIL`` verdict, when the table holds
 more than two waivers, and when ``make mutants`` finds no row marked for CI.
 A build error or a time-out is never counted as a kill.
 
-When other edits move a line, the runner finds its old text elsewhere in the
-same file and reports the new line number. If the old text is found nowhere,
-or more than once, the row fails.
+When other edits move a line, the runner takes the copy of its old text
+nearest to the recorded line number and reports the new number. If the old
+text is found nowhere in the file, the row fails.
 
 The table
 ---------
@@ -98,9 +105,16 @@ the line without its indentation.
 Rows are only ever added. A row leaves the table only when its mutant does
 not build or its line is gone from the RTL, and a later draw then adds a row
 for the same unit. A mutant that survives gets a new or stronger test in the
-unit's own test folder. A survivor that no test can kill must be shown
-equivalent to the original with eqy, and is then waived with the proof named
-in its reason. At most two rows carry a waiver.
+unit's own test folder, and the row then names that test. A survivor that no
+test can kill is waived, with its reason, and at most two rows carry a
+waiver.
+
+A waiver whose reason begins with ``equivalent`` is proved again on every
+run. The module that holds the changed line is compared by eqy, with the
+unchanged tree as gold and the mutated copy as gate, using SymbiYosys with
+smtbmc and yices on each partition and every bit of a net in one partition.
+The mutant counts as waived only if eqy proves the two equal within
+``MUTANT_PROOF_TIMEOUT`` seconds (900 by default); otherwise the row fails.
 
 Drawing the lines
 -----------------
@@ -131,8 +145,8 @@ and two data lines.
 Lines are drawn with ``shuf --random-source``. The random source of each draw
 is a stream of SHA-256 blocks of the seed in ``dv/mutants/seed`` and the
 draw's key (the unit and class for lines, the file and line for a fault), so
-the same RTL and seed give the same rows in any order of units. Lines already
-in the table are skipped.
+the same RTL and seed give the same rows in any order of units. Lines whose
+text is already in the table for the same file are skipped.
 
 The fault of a drawn line is picked the same way: first an operator among
 those that apply to the line, then one of its places in the line.
@@ -163,5 +177,5 @@ those that apply to the line, then one of its places in the line.
    * - ``off-by-one``
      - Add one to a decimal constant (subtract one where it would overflow)
 
-The test named in a row is the unit test that covers the module of the line
-(``tb_<module>``), or else the unit's main test ``tb_hvf_<unit>``.
+The test named in a drawn row is the unit test that covers the module of the
+line (``tb_<module>``), or else the unit's main test ``tb_hvf_<unit>``.

@@ -2,6 +2,8 @@ PYTHON ?= python3
 MUTANT_SCRIPT := dv/mutants/mutants.py
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 300
+MUTANT_PROOF_TIMEOUT ?= 900
+EQY ?= eqy
 
 MUTANT_ROWS := $(shell $(PYTHON) $(MUTANT_SCRIPT) rows)
 MUTANT_CI_ROWS := $(shell $(PYTHON) $(MUTANT_SCRIPT) rows --ci)
@@ -13,8 +15,8 @@ mutant_test = $(lastword $(subst :, ,$(1)))
 # one rule per row; the test first runs on the unchanged RTL
 define mutant_rule
 $(MUTANT_DIR)/$(1)/status: $(SIM_DIR)/$(2)/status FORCE
-	@MUTANT_DIR=$(MUTANT_DIR) $(PYTHON) $(MUTANT_SCRIPT) run --timeout $(MUTANT_TIMEOUT) $(1) $(SIM_DIR)/$(2)/status \
-	  '$(SLANG) -q -f $(call test_list,$(2)) --top $(call test_top,$(2))' \
+	@MUTANT_DIR=$(MUTANT_DIR) $(PYTHON) $(MUTANT_SCRIPT) run --timeout $(MUTANT_TIMEOUT) --proof-timeout $(MUTANT_PROOF_TIMEOUT) --eqy $(EQY) $(1) $(SIM_DIR)/$(2)/status \
+	  '$(SLANG) -q -f mutant.f --top $(call test_dut,$(2))' \
 	  '$(call sim_command,$(call test_list,$(2)),$(call test_top,$(2)),$(call test_dut,$(2)))'
 
 mutant-$(1): $(MUTANT_DIR)/$(1)/status

@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -21,6 +22,7 @@ OPERATORS = ["not-cond", "eq", "rel", "arith", "bitwise", "logical", "drop-not",
 TABLE = Path("dv/mutants/table.tsv")
 SEED = Path("dv/mutants/seed")
 WORK = Path(os.environ.get("MUTANT_DIR", "build/mutants"))
+LOG_LIMIT = 1 << 20
 ERROR_LINE = re.compile(r"^(\[[^]]*\] )?(%Error|%Fatal|ERROR|FATAL|Error:|Fatal:)|[Aa]ssertion failed")
 
 CONTROL_WORDS = {
@@ -361,6 +363,17 @@ def file_list(path, seen=None):
     return files
 
 
+def rtl_list(path):
+    lines = []
+    for text in Path(path).read_text().splitlines():
+        text = text.strip()
+        if text.startswith("-f "):
+            lines += rtl_list(text[3:].strip())
+        elif text.startswith(("+incdir+", "+define+", "rtl/")) and text not in lines:
+            lines.append(text)
+    return lines
+
+
 def unit_files(unit):
     return [f for f in file_list(f"rtl/{unit}/{unit}.f") if f.startswith(f"rtl/{unit}/")]
 
@@ -391,7 +404,7 @@ def control_share(unit):
 
 def draw(units):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = {(row["file"], row["old"]) for row in rows}
     serial = max([int(row["id"][1:]) for row in rows] + [0])
     for unit in units:
         if not Path(f"rtl/{unit}/{unit}.f").exists() or not list(Path(f"dv/unit/{unit}").glob("*.f")):
@@ -407,7 +420,7 @@ def draw(units):
                 if need <= 0:
                     break
                 path, number, text, options = by_key[key]
-                if (path, str(number)) in taken:
+                if (path, text.strip()) in taken:
                     continue
                 operator = shuffle(sorted({name for name, _ in options}), key)[0]
                 choices = [new for name, new in options if name == operator]
@@ -420,7 +433,7 @@ def draw(units):
                     "old": text.strip(), "new": (new + comment).strip(),
                     "test": unit_test(unit, path), "ci": "no", "waiver": "",
                 })
-                taken.add((path, str(number)))
+                taken.add((path, text.strip()))
                 need -= 1
             if need > 0:
                 sys.exit(f"{unit}: only {share[statement_class] - need} {statement_class} lines")
@@ -437,12 +450,11 @@ def apply(row, copy):
     number = int(row["line"])
     note = ""
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # an edit above the line moves it; the text must still be found exactly once
+        # an edit above the line moves it, so take the nearest copy of its text
         found = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
-        if len(found) != 1:
-            where = f"at lines {', '.join(map(str, found))}" if found else "gone"
-            return f"old text of line {number} {where}", ""
-        number = found[0]
+        if not found:
+            return f"old text of line {number} is gone", ""
+        number = min(found, key=lambda n: abs(n - number))
         note = f" (now line {number})"
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
@@ -450,19 +462,61 @@ def apply(row, copy):
     return "", note
 
 
+# a failing mutant can print an error every cycle, so the run stops at the
+# first error line and the log keeps only its head
 def run_step(command, cwd, log, limit):
-    with open(log, "w") as out:
-        process = subprocess.Popen(["bash", "-c", command], cwd=cwd, stdout=out,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+    process = subprocess.Popen(["bash", "-c", command], cwd=cwd, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    seen = {"error": "", "passed": False}
+
+    def drain():
+        written = 0
+        with open(log, "wb") as out:
+            for raw in process.stdout:
+                if written < LOG_LIMIT:
+                    out.write(raw)
+                    written += len(raw)
+                text = raw.decode(errors="replace").rstrip("\n")
+                if text == "TEST PASSED":
+                    seen["passed"] = True
+                if not seen["error"] and ERROR_LINE.search(text):
+                    seen["error"] = text.strip()
+                    os.killpg(process.pid, signal.SIGKILL)
+
+    reader = threading.Thread(target=drain)
+    reader.start()
+    try:
+        code = process.wait(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        code = None
+    reader.join()
+    return code, seen["error"], seen["passed"]
 
 
-def judge(row, baseline, build_command, sim_command, limit):
+# a waiver that claims equivalence is proved again on every run: the module
+# of the changed line, with the copy as gate and the tree as gold
+def prove(row, copy, rtl, eqy, limit):
+    top = re.search(r"^\s*module\s+(\w+)", (copy / row["file"]).read_text(), re.M).group(1)
+    work = copy / "proof"
+    work.mkdir()
+    sections = []
+    for name, tree in (("gold", Path.cwd()), ("gate", copy.resolve())):
+        options = [f"-I{tree / line[len('+incdir+'):]}" for line in rtl if line.startswith("+incdir+")]
+        options += [f"-D{line[len('+define+'):]}" for line in rtl if line.startswith("+define+")]
+        files = [str(tree / line) for line in rtl if line.startswith("rtl/")]
+        sections.append(f"[{name}]\nread_verilog -sv {' '.join(options + files)}\nprep -top {top}\n")
+    sections.append("[collect *]\njoin *\n")
+    sections.append("[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 5\n")
+    (work / "proof.eqy").write_text("\n".join(sections))
+    code, _, _ = run_step(f"{eqy} -f -j 4 proof.eqy", work, work / "log", limit)
+    if code is None:
+        return f"equivalence proof timed out after {limit} s"
+    return "" if code == 0 else f"{top} not proved equivalent, see {work / 'log'}"
+
+
+def judge(row, baseline, build_command, sim_command, eqy, limit, proof_limit):
     root = Path.cwd()
     copy = WORK / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
@@ -481,30 +535,37 @@ def judge(row, baseline, build_command, sim_command, limit):
     if problem:
         return "FAIL", problem
 
-    code = run_step(build_command, copy, copy / "build.log", limit)
+    # the build check reads the test's RTL alone, because the testbenches use
+    # constructs that only the simulator accepts
+    rtl = rtl_list(f"dv/unit/{row['unit']}/{row['test']}.f")
+    (copy / "mutant.f").write_text("\n".join(rtl) + "\n")
+
+    code, _, _ = run_step(build_command, copy, copy / "build.log", limit)
     if code != 0:
         return "FAIL", "does not build" if code is not None else f"build timed out after {limit} s"
 
-    code = run_step(sim_command, copy, copy / "log", limit)
+    code, error, passed = run_step(sim_command, copy, copy / "log", limit)
+    if error:
+        return "KILLED", error[:100] + note
     if code is None:
         return "FAIL", f"timed out after {limit} s"
-    log = (copy / "log").read_text(errors="replace").splitlines()
-    errors = [text for text in log if ERROR_LINE.search(text)]
-    if code == 0 and not errors and "TEST PASSED" in log:
+    if code == 0 and passed:
+        if row["waiver"].startswith("equivalent"):
+            problem = prove(row, copy, rtl, eqy, proof_limit)
+            if problem:
+                return "FAIL", problem
         if row["waiver"]:
             return "WAIVED", row["waiver"] + note
         return "SURVIVED", "test passed" + note
-    if errors:
-        return "KILLED", errors[0].strip()[:100] + note
     if code == 0:
         return "KILLED", "no TEST PASSED line" + note
     return "FAIL", f"exit code {code} with no error line" + note
 
 
-def run(ident, baseline, build_command, sim_command, limit):
+def run(ident, baseline, build_command, sim_command, eqy, limit, proof_limit):
     row = find_row(ident)
     start = time.time()
-    result, reason = judge(row, baseline, build_command, sim_command, limit)
+    result, reason = judge(row, baseline, build_command, sim_command, eqy, limit, proof_limit)
     seconds = round(time.time() - start)
     line = f"{result:<9} {ident:<4} {row['unit']:<7} {row['test']:<26} {seconds:4d}s  {reason}"
     (WORK / ident / "status").write_text(line + "\n")
@@ -555,6 +616,8 @@ def main():
     command.add_argument("build_command")
     command.add_argument("sim_command")
     command.add_argument("--timeout", type=int, default=300)
+    command.add_argument("--proof-timeout", type=int, default=900)
+    command.add_argument("--eqy", default="eqy")
     command = commands.add_parser("summary", help="print the verdicts and fail on a survivor")
     command.add_argument("statuses", nargs="*")
     args = parser.parse_args()
@@ -569,7 +632,8 @@ def main():
             if row["ci"] == "yes" or not args.ci:
                 print(f"{row['id']}:{row['test']}")
     elif args.command == "run":
-        run(args.id, args.baseline, args.build_command, args.sim_command, args.timeout)
+        run(args.id, args.baseline, args.build_command, args.sim_command, args.eqy, args.timeout,
+            args.proof_timeout)
     elif args.command == "summary":
         sys.exit(summary(args.statuses))
 
