@@ -503,12 +503,12 @@ module tb_hvf_mask;
         if (r.flags[HVF_FLAG_MASKED]) masked_seen++;
         if (r.x < 0) negative_x++;
         sb_taken++;
-        if ($signed(msk_sb_f) != HVF_F_W'(r.f) || msk_sb_q != HVF_Q_W'(r.q)) begin
+        if (msk_sb_f !== HVF_F_W'(r.f) || msk_sb_q !== HVF_Q_W'(r.q)) begin
           errors++;
           $error("subband %0d: F %0d Q %0d, expected %0d %0d", r.idx, $signed(msk_sb_f), msk_sb_q,
                  r.f, r.q);
         end
-        if (int'(msk_sb_count) != r.count || $signed(msk_sb_x) != HVF_LF_W'(r.x)) begin
+        if (msk_sb_count !== HVF_SBCH_W'(r.count) || msk_sb_x !== HVF_LF_W'(r.x)) begin
           errors++;
           $error("subband %0d: n %0d x %0d, expected %0d %0d", r.idx, msk_sb_count,
                  $signed(msk_sb_x), r.count, r.x);
