@@ -168,7 +168,7 @@ Row r of a beam is held in slot ``(r - gen_start) mod RING_DEPTH``, gen_start be
 Writing rows
 ~~~~~~~~~~~~
 
-A row is written when its packet ends with ``tlast`` on exactly its C/4-th sample beat. It is written as one piece per subband, each piece split at every 256-byte boundary into bursts of at most 8 beats. Up to 64 write bursts are outstanding. Rows are written in the order their packets arrived. The row buffer holds four rows, and a row's place is reserved when its sequence beat arrives.
+A row is written when its packet ends with ``tlast`` on exactly its C/4-th sample beat. It is written as one piece per subband, each piece split at every 256-byte boundary into bursts of at most 8 beats. Up to 64 write bursts are outstanding. Rows are written in the order their packets arrived. The first burst of a row r of a beam's current generation is presented only once the beam's committed pointer is greater than r - ``RING_DEPTH``, so two writes to one ring slot are never outstanding together. After a generation bump or a restart of a beam, no row of the new generation is written until every burst that the beam presented under an older generation has its response. The row buffer holds four rows, and a row's place is reserved when its sequence beat arrives.
 
 Pointers
 ~~~~~~~~

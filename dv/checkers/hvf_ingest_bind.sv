@@ -2,6 +2,10 @@ bind hvf_ingest hvf_ingest_chk #(
     .AXI_AW    (HVF_AXI_AW),
     .SEQ_W     (HVF_SEQ_W),
     .BEAM_W    (HVF_BEAM_W),
+    .GEN_W     (HVF_GEN_W),
+    .DEPTH_W   (HVF_DEPTH_W),
+    .ID_W      (ID_W),
+    .BEAMS     (HVF_BEAMS),
     .RANGE_OP_W(HVF_RANGE_OP_W)
 ) u_hvf_ingest_chk (
     .clk               (clk),
@@ -20,6 +24,7 @@ bind hvf_ingest hvf_ingest_chk #(
     .m_axi_wlast       (m_axi_wlast),
     .m_axi_wvalid      (m_axi_wvalid),
     .m_axi_wready      (m_axi_wready),
+    .m_axi_bvalid      (m_axi_bvalid),
     .m_axi_bready      (m_axi_bready),
     .ing_bc_valid      (ing_bc_valid),
     .ing_bc_beam       (ing_bc_beam),
@@ -28,10 +33,14 @@ bind hvf_ingest hvf_ingest_chk #(
     .ing_bc_committed  (ing_bc_committed),
     .ing_bc_oldest     (ing_bc_oldest),
     .ing_bc_gen_start  (ing_bc_gen_start),
+    .ing_bc_gen        (ing_bc_gen),
     .ing_bc_range_op   (ing_bc_range_op),
     .ing_bc_range_first(ing_bc_range_first),
     .ing_bc_range_last (ing_bc_range_last),
-    .ing_bump_busy     (ing_bump_busy)
+    .ing_bump_busy     (ing_bump_busy),
+    .lay_depth         (ing_lay_depth),
+    .wr_row_start      (u_wr.wr_row_start),
+    .wr_row            (u_wr.wr_rq_push_data)
 );
 
 bind hvf_ingest_rx hvf_ingest_rx_chk #(
@@ -70,7 +79,11 @@ bind hvf_ingest_wr hvf_ingest_wr_chk #(
     .OUT_W      (OUT_W),
     .LIVE_W     (LIVE_W),
     .OUTSTANDING(HVF_WR_OUTSTANDING),
-    .LIVE_MAX   (ROWS_LIVE_MAX)
+    .LIVE_MAX   (ROWS_LIVE_MAX),
+    .ROW_W      (RQ_W),
+    .BEAM_W     (HVF_BEAM_W),
+    .GEN_W      (HVF_GEN_W),
+    .BEAMS      (HVF_BEAMS)
 ) u_hvf_ingest_wr_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -80,5 +93,10 @@ bind hvf_ingest_wr hvf_ingest_wr_chk #(
     .wr_bq_empty (wr_bq_empty),
     .wr_rq_empty (wr_rq_empty),
     .wr_b_row_end(wr_b_row_end),
-    .wr_slot_free(wr_slot_free)
+    .wr_slot_free(wr_slot_free),
+    .wr_wq_empty (wr_wq_empty),
+    .wr_row_start(wr_row_start),
+    .wr_row      (wr_rq_push_data),
+    .wr_rq_pop   (wr_rq_pop),
+    .wr_rq_head  (wr_rq_head)
 );

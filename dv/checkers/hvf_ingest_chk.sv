@@ -2,8 +2,14 @@ module hvf_ingest_chk #(
     parameter int AXI_AW     = 40,
     parameter int SEQ_W      = 32,
     parameter int BEAM_W     = 5,
+    parameter int GEN_W      = 8,
+    parameter int DEPTH_W    = 16,
+    parameter int ID_W       = 5,
+    parameter int BEAMS      = 32,
     parameter int RANGE_OP_W = 2,
-    parameter int BUSY_LIMIT = 80
+    parameter int BUSY_LIMIT = 80,
+    parameter int OPEN_MAX   = 128,
+    parameter int ROW_W      = BEAM_W + GEN_W + SEQ_W + ID_W
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -21,6 +27,7 @@ module hvf_ingest_chk #(
     input logic                  m_axi_wlast,
     input logic                  m_axi_wvalid,
     input logic                  m_axi_wready,
+    input logic                  m_axi_bvalid,
     input logic                  m_axi_bready,
     input logic                  ing_bc_valid,
     input logic [    BEAM_W-1:0] ing_bc_beam,
@@ -29,10 +36,14 @@ module hvf_ingest_chk #(
     input logic [     SEQ_W-1:0] ing_bc_committed,
     input logic [     SEQ_W-1:0] ing_bc_oldest,
     input logic [     SEQ_W-1:0] ing_bc_gen_start,
+    input logic [     GEN_W-1:0] ing_bc_gen,
     input logic [RANGE_OP_W-1:0] ing_bc_range_op,
     input logic [     SEQ_W-1:0] ing_bc_range_first,
     input logic [     SEQ_W-1:0] ing_bc_range_last,
-    input logic                  ing_bump_busy
+    input logic                  ing_bump_busy,
+    input logic [   DEPTH_W-1:0] lay_depth,
+    input logic                  wr_row_start,
+    input logic [     ROW_W-1:0] wr_row
 );
 
   localparam logic [RANGE_OP_W-1:0] OP_ADD = 1;
@@ -140,6 +151,104 @@ module hvf_ingest_chk #(
   a_bump_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) busy_cycles <= BUSY_LIMIT)
   else $error("%m: bump busy for more than %0d cycles", BUSY_LIMIT);
+
+  // two writes to one ring slot are never outstanding together
+  logic [AXI_AW-1:0] open_first[OPEN_MAX];
+  logic [AXI_AW-1:0] open_last[OPEN_MAX];
+  int open_head;
+  int open_count;
+  logic [AXI_AW-1:0] aw_last;
+  logic aw_overlap;
+
+  assign aw_last = m_axi_awaddr + AXI_AW'(32 * int'(m_axi_awlen) + 31);
+
+  always_comb begin
+    aw_overlap = 1'b0;
+    for (int i = 0; i < open_count; i++) begin
+      if (m_axi_awaddr <= open_last[(open_head+i)%OPEN_MAX] &&
+          open_first[(open_head+i)%OPEN_MAX] <= aw_last) begin
+        aw_overlap = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_head  <= 0;
+      open_count <= 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        open_first[(open_head+open_count)%OPEN_MAX] <= m_axi_awaddr;
+        open_last[(open_head+open_count)%OPEN_MAX]  <= aw_last;
+      end
+      if (m_axi_bvalid && m_axi_bready && open_count > 0) begin
+        open_head <= (open_head + 1) % OPEN_MAX;
+      end
+      open_count <= open_count + int'(m_axi_awvalid && m_axi_awready) -
+          int'(m_axi_bvalid && m_axi_bready && open_count > 0);
+    end
+  end
+
+  a_open_room :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count < OPEN_MAX)
+  else $error("%m: %0d write bursts open", open_count);
+
+  a_aw_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && m_axi_awready |-> !aw_overlap)
+  else $error("%m: burst at %h while an earlier write there has no response", m_axi_awaddr);
+
+  // a row of the current generation starts once committed > row - depth
+  logic mir_started[BEAMS];
+  logic [GEN_W-1:0] mir_gen[BEAMS];
+  logic [SEQ_W-1:0] mir_committed[BEAMS];
+  logic [DEPTH_W-1:0] mir_depth[BEAMS];
+  logic [BEAM_W-1:0] row_beam;
+  logic [GEN_W-1:0] row_gen;
+  logic [SEQ_W-1:0] row_seq;
+  logic row_current;
+  logic [SEQ_W-1:0] row_ahead;
+
+  assign row_beam = wr_row[ROW_W-1-:BEAM_W];
+  assign row_gen = wr_row[SEQ_W+ID_W+:GEN_W];
+  assign row_seq = wr_row[ID_W+:SEQ_W];
+  assign row_current = mir_started[row_beam] && mir_gen[row_beam] == row_gen && !ing_bump_busy;
+  assign row_ahead = row_seq - mir_committed[row_beam];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BEAMS; b++) begin
+        mir_started[b]   <= 1'b0;
+        mir_gen[b]       <= '0;
+        mir_committed[b] <= '0;
+        mir_depth[b]     <= '0;
+      end
+    end else if (ing_bc_valid) begin
+      mir_started[ing_bc_beam]   <= ing_bc_started;
+      mir_gen[ing_bc_beam]       <= ing_bc_gen;
+      mir_committed[ing_bc_beam] <= ing_bc_committed;
+      if (!mir_started[ing_bc_beam] || mir_gen[ing_bc_beam] != ing_bc_gen) begin
+        mir_depth[ing_bc_beam] <= lay_depth;
+      end
+    end
+  end
+
+  a_row_lap :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_row_start && row_current |->
+      !newer_or_same(
+      row_seq, mir_committed[row_beam] + SEQ_W'(mir_depth[row_beam])
+  ))
+  else
+    $error(
+        "%m: beam %0d row %0d started with committed %0d and depth %0d",
+        row_beam,
+        row_seq,
+        mir_committed[row_beam],
+        mir_depth[row_beam]
+    );
+
+  c_row_lap_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_row_start && row_current &&
+      row_ahead == SEQ_W'(mir_depth[row_beam]) - 1);
 
   c_bump :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_gen_bump);

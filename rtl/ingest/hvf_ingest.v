@@ -144,7 +144,12 @@ module hvf_ingest (
   wire ing_wq_push;
   wire [BUF_ROW_W-1:0] ing_wq_bslot;
   wire [ID_W-1:0] ing_wq_id;
+  wire ing_wq_fence;
   wire ing_cp_done;
+  wire [HVF_BEAM_W-1:0] ing_gt_beam;
+  wire [HVF_SEQ_W-1:0] ing_gt_committed;
+  wire [HVF_DEPTH_W-1:0] ing_gt_depth;
+  wire ing_fence_pend;
   wire ing_cp_push;
   wire [HVF_BEAM_W-1:0] ing_cp_beam;
   wire [HVF_GEN_W-1:0] ing_cp_gen;
@@ -238,7 +243,12 @@ module hvf_ingest (
       .rg_wq_push        (ing_wq_push),
       .rg_wq_bslot       (ing_wq_bslot),
       .rg_wq_id          (ing_wq_id),
+      .rg_wq_fence       (ing_wq_fence),
       .rg_cp_done        (ing_cp_done),
+      .wr_gt_beam        (ing_gt_beam),
+      .rg_gt_committed   (ing_gt_committed),
+      .rg_gt_depth       (ing_gt_depth),
+      .rg_fence_pend     (ing_fence_pend),
       .ing_bc_valid      (ing_bc_valid),
       .ing_bc_beam       (ing_bc_beam),
       .ing_bc_started    (ing_bc_started),
@@ -262,7 +272,12 @@ module hvf_ingest (
       .rg_wq_push      (ing_wq_push),
       .rg_wq_bslot     (ing_wq_bslot),
       .rg_wq_id        (ing_wq_id),
+      .rg_wq_fence     (ing_wq_fence),
       .rg_cp_done      (ing_cp_done),
+      .wr_gt_beam      (ing_gt_beam),
+      .rg_gt_committed (ing_gt_committed),
+      .rg_gt_depth     (ing_gt_depth),
+      .rg_fence_pend   (ing_fence_pend),
       .rx_info_beam    (ing_info_beam),
       .rx_info_gen     (ing_info_gen),
       .rx_info_seq     (ing_info_seq),

@@ -26,7 +26,12 @@ module hvf_ingest_ring (
     rg_wq_push,
     rg_wq_bslot,
     rg_wq_id,
+    rg_wq_fence,
     rg_cp_done,
+    wr_gt_beam,
+    rg_gt_committed,
+    rg_gt_depth,
+    rg_fence_pend,
     ing_bc_valid,
     ing_bc_beam,
     ing_bc_started,
@@ -130,7 +135,14 @@ module hvf_ingest_ring (
   output wire rg_wq_push;
   output wire [BUF_ROW_W-1:0] rg_wq_bslot;
   output wire [ID_W-1:0] rg_wq_id;
+  output wire rg_wq_fence;
   output wire rg_cp_done;
+
+  // committed pointer of the beam at the head of the write queue
+  input wire [HVF_BEAM_W-1:0] wr_gt_beam;
+  output wire [HVF_SEQ_W-1:0] rg_gt_committed;
+  output wire [HVF_DEPTH_W-1:0] rg_gt_depth;
+  output wire rg_fence_pend;
 
   // ring broadcast
   output wire ing_bc_valid;
@@ -748,10 +760,46 @@ module hvf_ingest_ring (
   // admissions wait until the last announcement is out and the tickets held by it are done
   assign ing_bump_busy = rg_bubble_q | rg_ann_q | rg_is_ann | rg_bc_ann_q | rg_drain_q;
 
+  // write fence until the first current row after a generation change
+  reg  rg_fence_pend_q;
+  wire rg_fence_evt = rg_is_bump | (rg_tk_fire & rg_restart_b);
+  wire rg_fence_any = rg_fence_pend_q | rg_fence_evt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_fence_pend_q <= 1'b0;
+    end else begin
+      rg_fence_pend_q <= rg_fence_any & ~(rg_alloc_b & rg_tk_fire);
+    end
+  end
+
+  // committed pointer and depth for the slot gate
+  reg [HVF_DEPTH_W-1:0] rg_lay_depth_q;
+  reg [  HVF_SEQ_W-1:0] rg_gt_committed_q;
+  reg [HVF_DEPTH_W-1:0] rg_gt_depth_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_lay_depth_q <= {HVF_DEPTH_W{1'b0}};
+    end else if (rg_is_bump) begin
+      rg_lay_depth_q <= rx_lay_depth;
+    end
+  end
+
+  always @(posedge clk) begin
+    rg_gt_committed_q <= rg_committed_q[wr_gt_beam];
+    rg_gt_depth_q     <= rg_lay_depth_q;
+  end
+
+  assign rg_gt_committed = rg_gt_committed_q;
+  assign rg_gt_depth = rg_gt_depth_q;
+  assign rg_fence_pend = rg_fence_pend_q;
+
   // write engine hand-off
   assign rg_wq_push = rg_alloc_b;
   assign rg_wq_bslot = rg_bslot_b;
   assign rg_wq_id = rg_id_q;
+  assign rg_wq_fence = rg_alloc_b & rg_tk_fire & rg_fence_any;
   assign rg_cp_done = rg_is_cp;
 
   // events

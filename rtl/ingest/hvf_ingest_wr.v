@@ -4,7 +4,12 @@ module hvf_ingest_wr (
     rg_wq_push,
     rg_wq_bslot,
     rg_wq_id,
+    rg_wq_fence,
     rg_cp_done,
+    wr_gt_beam,
+    rg_gt_committed,
+    rg_gt_depth,
+    rg_fence_pend,
     rx_info_beam,
     rx_info_gen,
     rx_info_seq,
@@ -63,7 +68,7 @@ module hvf_ingest_wr (
   localparam integer ROWS_LIVE_MAX = 28;
   localparam integer LIVE_W = 6;
 
-  localparam integer WQ_W = BUF_ROW_W + ID_W;
+  localparam integer WQ_W = BUF_ROW_W + ID_W + 1;
   localparam integer AWQ_W = HVF_AXI_AW + 8;
   localparam integer WL_W = BUF_ROW_W + WORD_W + BEATS_W + 1;
   localparam integer WD_W = HVF_AXI_DW + 1;
@@ -92,7 +97,14 @@ module hvf_ingest_wr (
   input wire rg_wq_push;
   input wire [BUF_ROW_W-1:0] rg_wq_bslot;
   input wire [ID_W-1:0] rg_wq_id;
+  input wire rg_wq_fence;
   input wire rg_cp_done;
+
+  // committed pointer of the beam at the head of the row queue
+  output wire [HVF_BEAM_W-1:0] wr_gt_beam;
+  input wire [HVF_SEQ_W-1:0] rg_gt_committed;
+  input wire [HVF_DEPTH_W-1:0] rg_gt_depth;
+  input wire rg_fence_pend;
 
   // row descriptors
   input wire [BUF_ROWS*HVF_BEAM_W-1:0] rx_info_beam;
@@ -156,7 +168,7 @@ module hvf_ingest_wr (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (rg_wq_push),
-      .push_data  ({rg_wq_bslot, rg_wq_id}),
+      .push_data  ({rg_wq_fence, rg_wq_bslot, rg_wq_id}),
       .pop        (wr_wq_pop),
       .pop_data   (wr_wq_head),
       .full       (),
@@ -166,6 +178,7 @@ module hvf_ingest_wr (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  wire wr_wq_fence = wr_wq_head[WQ_W-1];
   wire [BUF_ROW_W-1:0] wr_wq_bslot = wr_wq_head[ID_W+:BUF_ROW_W];
   wire [ID_W-1:0] wr_wq_id = wr_wq_head[ID_W-1:0];
 
@@ -190,8 +203,59 @@ module hvf_ingest_wr (
   wire [HVF_AXI_AW-1:0] wr_info_addr = rx_info_addr[wr_wq_bslot*HVF_AXI_AW+:HVF_AXI_AW];
   wire [SBS_W-1:0] wr_info_sbstride = rx_info_sbstride[wr_wq_bslot*SBS_W+:SBS_W];
 
-  wire wr_row_start = ~wr_gen_active_q & ~wr_wq_empty & (wr_live_q < LIVE_MAX) & ~wr_rq_full;
+  // slot gate: committed past row - depth, or all rows done while fenced
+  localparam integer FC_W = 3;
+  localparam [FC_W-1:0] FC_ONE = 1;
+
+  reg wr_gt_v1_q;
+  reg [HVF_BEAM_W-1:0] wr_gt_beam1_q;
+  reg [HVF_SEQ_W-1:0] wr_gt_seq1_q;
+  reg wr_gt_v2_q;
+  reg [HVF_SEQ_W-1:0] wr_gt_lap2_q;
+  reg [FC_W-1:0] wr_fence_cnt_q;
+  reg wr_gt_drained_q;
+  reg wr_gt_open_q;
+
+  wire wr_fence_push = rg_wq_push & rg_wq_fence;
+  wire wr_fence_pop = wr_wq_pop & wr_wq_fence;
+  wire wr_gt_fenced = rg_fence_pend | (wr_fence_cnt_q != {FC_W{1'b0}});
+  wire [HVF_SEQ_W-1:0] wr_gt_behind = wr_gt_lap2_q - rg_gt_committed;
+  wire wr_gt_lap_ok = wr_gt_behind[HVF_SEQ_W-1];
+  wire wr_gt_ok = wr_gt_fenced ? wr_gt_drained_q : wr_gt_lap_ok;
+
+  wire wr_row_start = ~wr_gen_active_q & ~wr_wq_empty & (wr_live_q < LIVE_MAX) & ~wr_rq_full &
+      wr_gt_open_q;
   assign wr_wq_pop = wr_row_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_gt_v1_q      <= 1'b0;
+      wr_gt_v2_q      <= 1'b0;
+      wr_fence_cnt_q  <= {FC_W{1'b0}};
+      wr_gt_drained_q <= 1'b0;
+      wr_gt_open_q    <= 1'b0;
+    end else begin
+      wr_gt_v1_q <= ~wr_wq_empty & ~wr_wq_pop;
+      wr_gt_v2_q <= wr_gt_v1_q & ~wr_wq_pop;
+      case ({
+        wr_fence_push, wr_fence_pop
+      })
+        2'b10:   wr_fence_cnt_q <= wr_fence_cnt_q + FC_ONE;
+        2'b01:   wr_fence_cnt_q <= wr_fence_cnt_q - FC_ONE;
+        default: wr_fence_cnt_q <= wr_fence_cnt_q;
+      endcase
+      wr_gt_drained_q <= (wr_live_q == {LIVE_W{1'b0}}) & ~wr_gen_active_q;
+      wr_gt_open_q    <= wr_gt_v2_q & ~wr_wq_pop & wr_gt_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_gt_beam1_q <= rx_info_beam[wr_wq_bslot*HVF_BEAM_W+:HVF_BEAM_W];
+    wr_gt_seq1_q  <= rx_info_seq[wr_wq_bslot*HVF_SEQ_W+:HVF_SEQ_W];
+    wr_gt_lap2_q  <= wr_gt_seq1_q - {{(HVF_SEQ_W - HVF_DEPTH_W) {1'b0}}, rg_gt_depth};
+  end
+
+  assign wr_gt_beam = wr_gt_beam1_q;
 
   wire [BEATS_W-1:0] wr_gen_room = BEATS_BURST - {1'b0, wr_gen_addr_q[7:5]};
   wire wr_gen_fits = {{(SBW_W - BEATS_W) {1'b0}}, wr_gen_room} >= wr_gen_left_q;

@@ -265,6 +265,8 @@ module tb_hvf_ingest;
     m_depth_hist.delete();
     rows.delete();
     bursts.delete();
+    hold_burst = -1;
+    held_mem.delete();
     aw_ptr = 0;
     w_ptr = 0;
     w_beat = 0;
@@ -413,6 +415,11 @@ module tb_hvf_ingest;
     rows.push_back('{beam: b, seq: s, gen: m_gen[b], serial: p.serial, bursts_left: 0, err: 0,
                    done: 0, first_aw_seen: 0, phase: phase});
     word = 0;
+    if (hold_next_row) begin
+      hold_next_row = 1'b0;
+      hold_burst = bursts.size();
+      hold_aw = 0;
+    end
     for (int j = 0; j < lay_s; j++) begin
       logic [AW-1:0] a;
       int left;
@@ -483,6 +490,13 @@ module tb_hvf_ingest;
   int lat_max = 1;
   int err_pct = 0;
   logic [255:0] mem[longint];
+
+  // one burst whose data and response the memory holds back
+  bit hold_next_row = 1'b0;
+  int hold_burst = -1;
+  int hold_cycles = 0;
+  int hold_aw = 0;
+  logic [255:0] held_mem[longint];
 
   // ------------------------------------------------------------------
   // mirror of the broadcast
@@ -739,7 +753,31 @@ module tb_hvf_ingest;
                   $sformatf(
                   "row %0d of beam %0d written before issued passed it", rows[ri].seq, rows[ri].beam
                   ));
+            // a row of the current generation waits until committed passes row - depth
+            if (rows[ri].gen == v_gen[rows[ri].beam] && v_started[rows[ri].beam] && !ing_bump_busy)
+            begin
+              int depth;
+              depth = m_depth_hist.exists(gen_key(rows[ri].beam, rows[ri].gen)) ?
+                  m_depth_hist[gen_key(rows[ri].beam, rows[ri].gen)] : lay_depth;
+              if (sdiff(rows[ri].seq, v_committed[rows[ri].beam]) >= depth)
+                fail($sformatf(
+                     "row %0d of beam %0d written with committed %0d and depth %0d",
+                     rows[ri].seq,
+                     rows[ri].beam,
+                     v_committed[rows[ri].beam],
+                     depth
+                     ));
+            end
           end
+          // two writes to one place are never outstanding together
+          for (int i = b_ptr; i < aw_ptr; i++) begin
+            if (m_axi_awaddr < bursts[i].addr + AW'(32 * (bursts[i].len + 1)) &&
+                bursts[i].addr < m_axi_awaddr + AW'(32 * (int'(m_axi_awlen) + 1)))
+              fail($sformatf(
+                   "burst %0d at %h while burst %0d there has no response", aw_ptr, m_axi_awaddr, i
+                   ));
+          end
+          if (hold_burst >= 0 && b_ptr <= hold_burst && aw_ptr > hold_burst) hold_aw++;
           bursts[aw_ptr].aw_done = 1'b1;
           aw_ptr++;
         end
@@ -756,7 +794,8 @@ module tb_hvf_ingest;
             fail($sformatf("burst %0d beat %0d data mismatch", w_ptr, w_beat));
           if (m_axi_wlast !== (w_beat == bursts[w_ptr].len))
             fail($sformatf("burst %0d beat %0d wlast %b", w_ptr, w_beat, m_axi_wlast));
-          mem[longint'(bursts[w_ptr].addr)+32*w_beat] = m_axi_wdata;
+          if (w_ptr == hold_burst) held_mem[longint'(bursts[w_ptr].addr)+32*w_beat] = m_axi_wdata;
+          else mem[longint'(bursts[w_ptr].addr)+32*w_beat] = m_axi_wdata;
           if (w_beat == bursts[w_ptr].len) begin
             bursts[w_ptr].w_done = 1'b1;
             w_ptr++;
@@ -770,12 +809,18 @@ module tb_hvf_ingest;
       // responses, in order, after the memory latency
       if (m_axi_bvalid && m_axi_bready) begin
         last_act = cycle;
+        // the held burst lands with its response
+        if (b_ptr == hold_burst) begin
+          foreach (held_mem[a]) mem[a] = held_mem[a];
+          held_mem.delete();
+        end
         row_response(b_ptr, m_axi_bresp != 2'b00);
         b_ptr++;
       end
       while (c_ptr < bursts.size() && bursts[c_ptr].aw_done && bursts[c_ptr].w_done) begin
         longint t;
         t = cycle + longint'($urandom_range(lat_max, lat_min));
+        if (c_ptr == hold_burst) t += longint'(hold_cycles);
         if (t <= last_ready) t = last_ready + 1;
         bursts[c_ptr].ready_at = t;
         bursts[c_ptr].err = $urandom_range(99, 0) < err_pct;
@@ -1271,6 +1316,49 @@ module tb_hvf_ingest;
     check_quiet(tag);
   endtask
 
+  // minimum depth and one-beat subbands: one held response keeps the row a depth later waiting
+  task automatic held_response(input string tag);
+    int b;
+    int first;
+    int want;
+    phase++;
+    phase_nobuf[phase] = 0;
+    wait_quiet();
+    aw_pct = 100;
+    w_pct = 100;
+    lat_min = 20;
+    lat_max = 40;
+    bank_c[1] = 128;
+    bank_s[1] = 4;
+    bank_b[1] = 32;
+    cfg_ingest_en <= 1'b0;
+    configure(1, 8, BASE1);
+    cfg_ingest_en <= 1'b1;
+    bump();
+    b = 5;
+    first = next_seq[b];
+    hold_cycles = 1500;
+    hold_next_row = 1'b1;
+    // the buffer holds the rows from a depth later on while they wait
+    for (int i = 0; i < lay_depth + 3; i++) begin
+      send(make_pkt(b, next_seq[b], lay_c / 4));
+      next_seq[b]++;
+    end
+    wait_quiet();
+    hold_cycles = 0;
+    check_quiet(tag);
+    // the rest of the held row and the rows up to a depth later are written meanwhile
+    if (hold_burst < 0) fail($sformatf("%s: no burst was held", tag));
+    want = 0;
+    for (int i = hold_burst + 1; i < bursts.size(); i++) begin
+      if (sdiff(rows[bursts[i].row].seq, first) < lay_depth) want++;
+    end
+    if (hold_aw != want)
+      fail($sformatf(
+           "%s: %0d bursts written while the held one was open, expected %0d", tag, hold_aw, want));
+    hold_burst = -1;
+  endtask
+
   initial begin
     int full_packets;
     int mix_packets;
@@ -1300,6 +1388,7 @@ module tb_hvf_ingest;
     bumps("bumps");
     odd_layout("odd layout");
     mid_reset("reset");
+    held_response("held response");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
