@@ -51,18 +51,22 @@ with a summary of all of them.
        ``TEST PASSED``.
    * - ``SURVIVED``
      - The test passed with the mutant in place.
+   * - ``PROVED``
+     - The test passed, and eqy proved the mutated design equivalent to the
+       unchanged one. A proved row is resolved and is not a waiver.
    * - ``WAIVED``
-     - The test passed, and the row carries a waiver (proved, where it
-       claims equivalence).
+     - The test passed, and the row carries a waiver with its reason.
    * - ``FAIL``
      - No verdict: the line was not found, the copy did not parse, the test
        fails without the mutant, a wall-clock limit was reached, the
-       simulator exited non-zero without an error line, or an equivalence
-       waiver was not proved.
+       simulator exited non-zero without an error line, or a claimed
+       equivalence was not proved.
 
 A target fails on any ``SURVIVED`` or ``FAIL`` verdict, when the table holds
-more than two waivers, and when ``make mutants`` finds no row marked for CI.
-A build error or a time-out is never counted as a kill.
+more than two waivers (rows whose reason does not claim equivalence), and
+when ``make mutants`` finds no row marked for CI. A build error or a
+time-out is never counted as a kill. The summary line gives the killed,
+proved, waived, survived and failed counts apart.
 
 When other edits move a line, the runner takes the copy of its old text
 nearest to the recorded line number and reports the new number. If the old
@@ -100,21 +104,30 @@ the line without its indentation.
    * - ``ci``
      - ``yes`` once the unit's own tests pass, so ``make mutants`` runs it
    * - ``waiver``
-     - Empty, or the reason a surviving mutant is accepted
+     - Empty, the proof of an equivalent mutant, or the reason a surviving
+       mutant is accepted
 
 Rows are only ever added. A row leaves the table only when its mutant does
 not build or its line is gone from the RTL, and a later draw then adds a row
 for the same unit. A mutant that survives gets a new or stronger test in the
 unit's own test folder, and the row then names that test. A survivor that no
-test can kill is waived, with its reason, and at most two rows carry a
-waiver.
+test can kill is either proved equivalent or waived, with its reason, and
+at most two rows carry a waiver.
 
-A waiver whose reason begins with ``equivalent`` is proved again on every
-run. The module that holds the changed line is compared by eqy, with the
-unchanged tree as gold and the mutated copy as gate, using SymbiYosys with
-smtbmc and yices on each partition and every bit of a net in one partition.
-The mutant counts as waived only if eqy proves the two equal within
+A reason that begins with ``equivalent`` is a proof, not a waiver, and is
+proved again on every run. It ends with ``proved by eqy on MODULE``,
+optionally followed by ``with NET, NET and NET unmatched``. The named
+module (the module of the changed line where none is named) is compared by
+eqy, with the unchanged tree as gold and the mutated copy as gate, using
+SymbiYosys with smtbmc and yices, depth 5, on each partition and every bit
+of a net in one partition. Nets named as unmatched are not used as cut
+points (the design is flattened first), so a register whose reset value
+changed stays inside a partition together with the registers that decide
+when it is read, and the proof compares them over cycles. The reset input
+stays free, so the proof covers every run that starts with a reset. The
+mutant counts as proved only if eqy proves the two equal within
 ``MUTANT_PROOF_TIMEOUT`` seconds (900 by default); otherwise the row fails.
+A passed proof keeps only its eqy script and log under ``build/mutants/<id>``.
 
 Drawing the lines
 -----------------
@@ -179,3 +192,73 @@ those that apply to the line, then one of its places in the line.
 
 The test named in a drawn row is the unit test that covers the module of the
 line (``tb_<module>``), or else the unit's main test ``tb_hvf_<unit>``.
+
+Results
+-------
+
+``make mutants`` runs all 30 rows, on the ``main`` tree with seed 1. It
+takes about 80 seconds on eight cores, most of it the three eqy proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Count
+     - Rows
+   * - ``KILLED``
+     - 22
+     - m01 to m07, m10, m11, m16 to m26, m28, m29
+   * - ``PROVED``
+     - 3
+     - m12, m13, m30
+   * - ``WAIVED``
+     - 2
+     - m08, m14
+   * - ``SURVIVED``
+     - 3
+     - m09, m15, m27
+
+The target therefore still fails. The rows that survived the first run are
+resolved as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Resolution
+   * - m08
+     - Waived. ``>`` becomes ``>=`` in a node of the candidate tree, which
+       changes the pick only when two valid leaves carry equal keys. A key
+       holds the entry's rank, and the ranks of valid entries are a
+       permutation, which the cand checker asserts in every test. An eqy
+       proof would need that invariant of the 64-entry queue.
+   * - m14
+     - Waived. The remembered drop of a job is never set. Drops are found by
+       the generation check, which keeps failing for the rest of the job, so
+       each later subband still passes as one token from its first burst.
+       The beats are the same and only the cycles spent on a dropped job
+       grow. Neither document states a rate for dropped jobs, so no test may
+       check it, and eqy cannot prove a change of timing equivalent.
+   * - m30
+     - Proved by eqy on ``hvf_out_regs`` with ``rg_timer_q`` and
+       ``rg_running_q`` unmatched: the timer is read only while
+       ``rg_running_q`` is set, reset clears that bit, and the cycle that
+       sets it loads the timer.
+   * - m09
+     - Open. The default of ``drp_pick`` is used only when no candidate is
+       doomed, and then ``drp_valid_s2`` is loaded low, so the slot is never
+       read. No test can see it. The eqy proof on ``hvf_cand`` needs the
+       invariant that the valid bits of the drop pipeline agree, which
+       k-induction from an arbitrary state does not find, because a full
+       drop buffer can hold the pipeline for any number of cycles.
+   * - m15
+     - Open. A job-table entry is written by each span of its job before
+       the issue stage and the reorder buffer read it for that span. The table is an output
+       of ``hvf_fetch_setup``, so a proof has to reach from the span write
+       to both reads in ``hvf_fetch``.
+   * - m27
+     - Open. The solver's fixed-point results are cleared at every job
+       start, and the fit presents them only with ``fit_res_valid``. The
+       result ports show the reset value until the first job, so the fit is
+       not equivalent at its ports, and a proof needs its payload compared
+       only while valid.

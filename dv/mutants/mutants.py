@@ -495,25 +495,50 @@ def run_step(command, cwd, log, limit):
     return code, seen["error"], seen["passed"]
 
 
+def equivalent(row):
+    return row["waiver"].startswith("equivalent")
+
+
+# proof top and unmatched nets
+PROOF = re.compile(r"proved by eqy on (\w+)(?: with ([\w.*\[\], ]+?) unmatched)?\s*$")
+
+
+def proof_plan(row, copy):
+    line_top = re.search(r"^\s*module\s+(\w+)", (copy / row["file"]).read_text(), re.M).group(1)
+    match = PROOF.search(row["waiver"])
+    if not match:
+        return line_top, []
+    nets = re.split(r",\s*|\s+and\s+", match.group(2) or "")
+    return match.group(1), [net for net in nets if net]
+
+
 # a waiver that claims equivalence is proved again on every run: the module
-# of the changed line, with the copy as gate and the tree as gold
+# named in the reason (or that of the changed line), with the copy as gate and
+# the tree as gold
 def prove(row, copy, rtl, eqy, limit):
-    top = re.search(r"^\s*module\s+(\w+)", (copy / row["file"]).read_text(), re.M).group(1)
+    top, unmatched = proof_plan(row, copy)
     work = copy / "proof"
     work.mkdir()
     sections = []
+    flatten = "flatten\n" if unmatched else ""
     for name, tree in (("gold", Path.cwd()), ("gate", copy.resolve())):
         options = [f"-I{tree / line[len('+incdir+'):]}" for line in rtl if line.startswith("+incdir+")]
         options += [f"-D{line[len('+define+'):]}" for line in rtl if line.startswith("+define+")]
         files = [str(tree / line) for line in rtl if line.startswith("rtl/")]
-        sections.append(f"[{name}]\nread_verilog -sv {' '.join(options + files)}\nprep -top {top}\n")
+        sections.append(f"[{name}]\nread_verilog -sv {' '.join(options + files)}\nprep -top {top}\n{flatten}")
+    if unmatched:
+        sections.append("[match *]\n" + "".join(f"gold-nomatch {net}\n" for net in unmatched))
     sections.append("[collect *]\njoin *\n")
     sections.append("[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 5\n")
     (work / "proof.eqy").write_text("\n".join(sections))
     code, _, _ = run_step(f"{eqy} -f -j 4 proof.eqy", work, work / "log", limit)
     if code is None:
         return f"equivalence proof timed out after {limit} s"
-    return "" if code == 0 else f"{top} not proved equivalent, see {work / 'log'}"
+    if code != 0:
+        return f"{top} not proved equivalent, see {work / 'log'}"
+    # a passed proof keeps only its script and log
+    shutil.rmtree(work / "proof", ignore_errors=True)
+    return ""
 
 
 def judge(row, baseline, build_command, sim_command, eqy, limit, proof_limit):
@@ -550,10 +575,11 @@ def judge(row, baseline, build_command, sim_command, eqy, limit, proof_limit):
     if code is None:
         return "FAIL", f"timed out after {limit} s"
     if code == 0 and passed:
-        if row["waiver"].startswith("equivalent"):
+        if equivalent(row):
             problem = prove(row, copy, rtl, eqy, proof_limit)
             if problem:
                 return "FAIL", problem
+            return "PROVED", row["waiver"] + note
         if row["waiver"]:
             return "WAIVED", row["waiver"] + note
         return "SURVIVED", "test passed" + note
@@ -587,7 +613,8 @@ def summary(statuses):
         print(line)
         result = line.split()[0]
         counts[result] = counts.get(result, 0) + 1
-    waivers = sum(1 for row in rows if row["waiver"])
+    # a proved equivalence is no waiver
+    waivers = sum(1 for row in rows if row["waiver"] and not equivalent(row))
     print()
     if waivers > MAX_WAIVERS:
         print(f"{waivers} waivers in {TABLE}, at most {MAX_WAIVERS} allowed")
@@ -595,7 +622,7 @@ def summary(statuses):
     if not statuses:
         print("no mutant is marked for CI")
         failed = True
-    print(", ".join(f"{counts.get(k, 0)} {k.lower()}" for k in ("KILLED", "SURVIVED", "WAIVED", "FAIL")))
+    print(", ".join(f"{counts.get(k, 0)} {k.lower()}" for k in ("KILLED", "PROVED", "WAIVED", "SURVIVED", "FAIL")))
     if counts.get("SURVIVED") or counts.get("FAIL"):
         failed = True
     return 1 if failed else 0
