@@ -53,6 +53,7 @@ SUMMARY := scripts/summary.sh
 include dv/top/top.mk
 include syn/synth.mk tools/synth.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 .PHONY: help lint test test-verilator elab model ci clean FORCE
 
@@ -64,7 +65,12 @@ help:
 	@echo "make test-verilator-NAME"
 	@echo "make elab              synthesis lint of every build"
 	@echo "make model             protocol models in dv/protocol"
-	@echo "make ci                lint, test and elab"
+	@echo "make ci                lint, test, elab, formal and mutants"
+	@echo "make top-NAME          one top-level test (TOP_SIM=verilator for Verilator)"
+	@echo "make top-long          the long top-level runs (full-rate throughput, accuracy)"
+	@echo "make formal            formal proofs and their assertions in the simulator"
+	@echo "make mutants           the planted faults marked for CI (mutants-all: every row)"
+	@echo "make synth             synthesis of the whole design at the slow corner"
 	@echo "SEED=N RANDOM_INIT=1 JOBS=N BUILD=DIR change a run"
 
 # simulator
@@ -110,7 +116,12 @@ lint: $(LINT_STATUS)
 elab: $(ELAB_STATUS)
 	@$(SUMMARY) $(BUILD)/elab/figures.txt $^
 
-ci: $(LINT_STATUS) $(SIM_STATUS) $(TOP_STATUS) $(ELAB_STATUS) $(FORMAL_STATUS)
+# the mutant rows of make ci, judged as one check
+MUTANT_CHECK := $(BUILD)/mutants/check/status
+$(MUTANT_CHECK): $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_DIR)/$(call mutant_id,$(row))/status)
+	@$(RUN_CHECK) mutants $(@D) '$(PYTHON) $(MUTANT_SCRIPT) summary $^'
+
+ci: $(LINT_STATUS) $(SIM_STATUS) $(TOP_STATUS) $(ELAB_STATUS) $(FORMAL_STATUS) $(MUTANT_CHECK)
 	@$(SUMMARY) $(BUILD)/figures.txt $^
 
 # protocol models, outside ci

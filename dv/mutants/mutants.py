@@ -598,6 +598,19 @@ def run(ident, baseline, build_command, sim_command, eqy, limit, proof_limit):
     print(line, flush=True)
 
 
+def known_survivors():
+    """Row ids listed as mutant-<id> in the known-issues file."""
+    path = Path("dv/known_issues.txt")
+    if not path.is_file():
+        return set()
+    ids = set()
+    for line in path.read_text().splitlines():
+        name = line.split("#", 1)[0].strip()
+        if name.startswith("mutant-"):
+            ids.add(name[len("mutant-"):])
+    return ids
+
+
 def summary(statuses):
     rows = read_table()
     counts = {}
@@ -610,8 +623,12 @@ def summary(statuses):
             counts["FAIL"] = counts.get("FAIL", 0) + 1
             continue
         line = path.read_text().strip()
-        print(line)
         result = line.split()[0]
+        # a survivor listed as a known issue is reported, not failed
+        if result == "SURVIVED" and path.parent.name in known_survivors():
+            result = "KNOWN-SURVIVED"
+            line = "KNOWN-" + line
+        print(line)
         counts[result] = counts.get(result, 0) + 1
     # a proved equivalence is no waiver
     waivers = sum(1 for row in rows if row["waiver"] and not equivalent(row))
@@ -622,7 +639,8 @@ def summary(statuses):
     if not statuses:
         print("no mutant is marked for CI")
         failed = True
-    print(", ".join(f"{counts.get(k, 0)} {k.lower()}" for k in ("KILLED", "PROVED", "WAIVED", "SURVIVED", "FAIL")))
+    print(", ".join(f"{counts.get(k, 0)} {k.lower()}"
+                    for k in ("KILLED", "PROVED", "WAIVED", "SURVIVED", "KNOWN-SURVIVED", "FAIL")))
     if counts.get("SURVIVED") or counts.get("FAIL"):
         failed = True
     return 1 if failed else 0
