@@ -88,4 +88,49 @@ The plan of the block was reviewed before design work by reviewers who had no pa
      - The index is b - 2 c m and its variance var(b) - 4 m cov(b, c) + 4 m^2 var(c).
      - ``test-tb_hvf_fit`` (running power law with the mean away from zero)
 
+Later findings
+--------------
+
+The findings below came up while the units, the protocol models and the tests were built. Each was worked through the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - A token subband took no mask credit and the integrator cannot be stalled, so with the record sink stalled the fetch could send tokens of dropped or all-GAP jobs without limit and overflow the mask's subband and job queues.
+     - high
+     - A token takes one credit, returned when pass two of the subband ends, so the credits bound every subband held in the mask.
+     - ``test-tb_hvf_mask`` (token flood under a long output stall); ``top-sink-stall``
+   * - L2
+     - With a memory that applies a later write to a slot before an earlier one, depth 8 and 32-channel subbands, the write of row r + 8 started while row r's write had no response, and the older data landed last.
+     - high
+     - A row starts its write only once its beam's committed pointer is past r - depth, and after a generation change new rows wait until every earlier row is written.
+     - ``top-slot-reuse``, ``top-restart-fence``; ``test-tb_hvf_ingest`` (held response); the ring protocol model
+   * - L3
+     - A token subband left the mask with unknown F and Q, so the log unit set NEG from unknown bits and the result records carried X.
+     - medium
+     - Token subbands leave the mask with F, Q, x and n of zero.
+     - ``top-gap``, ``top-bad-input``; ``test-tb_hvf_mask`` now compares with case inequality
+   * - L4
+     - NEG was set on subbands that already carried MASKED, GAP or RDERR, so a record's flags named a cause that did not apply.
+     - low
+     - NEG is set only on a subband with no other flag.
+     - ``top-masked-index``, ``top-gap``; ``test-tb_hvf_log``
+   * - L5
+     - The same-cycle rule for a switch and a candidate intake did not say which clock edge a switch takes effect at, so a candidate accepted in the cycle ``pready`` was seen could be expected on either bank.
+     - low
+     - The specification names the edge: the one that ends the first cycle of the switch write's access phase.
+     - ``top-switch-intake``
+   * - L6
+     - Enabling ingest after a geometry write, with old-generation jobs still reading, would have moved their reads to the new geometry without a flag.
+     - medium
+     - The fetch latches the ring geometry at each generation bump.
+     - ``test-tb_hvf_fetch`` (layout changes with reads in flight)
+
 Fixed-point sizing is derived in the fixed-point chapter.
