@@ -54,6 +54,8 @@ include dv/top/top.mk
 include syn/synth.mk tools/synth.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
+.DEFAULT_GOAL := help
 
 .PHONY: help lint test test-verilator elab model ci clean FORCE
 
@@ -65,7 +67,8 @@ help:
 	@echo "make test-verilator-NAME"
 	@echo "make elab              synthesis lint of every build"
 	@echo "make model             protocol models in dv/protocol"
-	@echo "make ci                lint, test, elab, formal and mutants"
+	@echo "make ci                lint, test, elab, formal, mutants and coverage"
+	@echo "make coverage          line and branch coverage of the RTL in Verilator"
 	@echo "make top-NAME          one top-level test (TOP_SIM=verilator for Verilator)"
 	@echo "make top-long          the long top-level runs (full-rate throughput, accuracy)"
 	@echo "make formal            formal proofs and their assertions in the simulator"
@@ -121,7 +124,8 @@ MUTANT_CHECK := $(BUILD)/mutants/check/status
 $(MUTANT_CHECK): $(foreach row,$(MUTANT_CI_ROWS),$(MUTANT_DIR)/$(call mutant_id,$(row))/status)
 	@$(RUN_CHECK) mutants $(@D) '$(PYTHON) $(MUTANT_SCRIPT) summary $^'
 
-ci: $(LINT_STATUS) $(SIM_STATUS) $(TOP_STATUS) $(ELAB_STATUS) $(FORMAL_STATUS) $(MUTANT_CHECK)
+ci: $(LINT_STATUS) $(SIM_STATUS) $(TOP_STATUS) $(ELAB_STATUS) $(FORMAL_STATUS) $(MUTANT_CHECK) \
+  $(COV_MODEL_STATUS) $(COV_TESTS_STATUS) $(COV_DIR)/report/status
 	@$(SUMMARY) $(BUILD)/figures.txt $^
 
 # protocol models, outside ci
