@@ -87,4 +87,4 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - The ingest's queue of waiting rows (16 entries) can overflow, by reasoning, when generation bumps are made back to back while a flood of 3-beat packets arrives. No test makes that traffic.
 - In the running power law, rounding y to 16 fraction bits moves the index by up to about 0.003 when the index error is near 2, so a fit with a larger index error could exceed the 0.005 tolerance. No test has seen it.
 - A job in flight while its beam's 8-bit generation wraps (256 restarts or bumps) would compare equal to the new generation.
-- Only a few top-level tests have been run in Verilator (`TOP_SIM=verilator`); `make ci` runs them in the simulator.
+- The top-level tests run in Verilator only inside `make coverage`, on the default build, without the random-initial-state test and the long runs.
