@@ -62,10 +62,10 @@ Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
      - 4
      - forwarding select to the channel state
    * - ``hvf_mask``
-     - 86,311
-     - 23,561
-     - 0.7
-     - subband Q accumulator, low half
+     - 86,216
+     - 23,610
+     - 4.7
+     - sample count ``N`` to a partial product of ``N S2`` in pass one
    * - ``hvf_log``
      - 38,557
      - 5,635
@@ -90,7 +90,8 @@ Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
 The subband and job queues of ``hvf_mask`` (64 x 68 and 32 x 227 bits) are
 ``hvf_fifo_ram`` queues, so they take register-file macros. The row adder
 trees of ``hvf_mask`` add the low halves of their sums a cycle before the
-high halves.
+high halves. Its subband accumulators add their sums in three parts,
+each a cycle after the part below.
 
 Only synthesis was run. No placement, routing, hold timing, fast corner,
 equivalence check or synthesis of the narrow and wide builds was run for

@@ -182,17 +182,18 @@ module hvf_mask_sum (
   );
 
   // subband sums
-  wire [SB_SON_W-1:0] sum_sb_son_e21;
-  wire [ SB_S1_W-1:0] sum_sb_s1_e21;
-  wire [ HVF_Q_W-1:0] sum_sb_q_e21;
-  wire                sum_sb_valid_e21;
-  wire [  GCTL_W-1:0] sum_sb_ctl_e21;
+  wire [SB_SON_W-1:0] sum_sb_son_e22;
+  wire [ SB_S1_W-1:0] sum_sb_s1_e22;
+  wire [ HVF_Q_W-1:0] sum_sb_q_e22;
+  wire                sum_sb_valid_e22;
+  wire [  GCTL_W-1:0] sum_sb_ctl_e22;
   wire                sum_sbfirst_e19 = sum_g_ctl_e19[GCTL_SBFIRST];
   wire                sum_sblast_e19 = sum_g_ctl_e19[GCTL_SBLAST];
 
   hvf_mask_acc #(
       .WIDTH(SB_SON_W),
-      .LO_W (SB_SON_W / 2)
+      .LO_W (SB_SON_W / 3),
+      .MID_W(SB_SON_W / 3)
   ) u_acc_son (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -200,15 +201,16 @@ module hvf_mask_sum (
       .in_first (sum_sbfirst_e19),
       .in_last  (sum_sblast_e19),
       .in_data  ({{(SB_SON_W - GSON_W) {1'b0}}, sum_gson_e19}),
-      .out_valid(sum_sb_valid_e21),
-      .out_data (sum_sb_son_e21)
+      .out_valid(sum_sb_valid_e22),
+      .out_data (sum_sb_son_e22)
   );
 
   // the other two accumulators run in step with the first
   /* verilator lint_off PINCONNECTEMPTY */
   hvf_mask_acc #(
       .WIDTH(SB_S1_W),
-      .LO_W (SB_S1_W / 2)
+      .LO_W (SB_S1_W / 3),
+      .MID_W(SB_S1_W / 3)
   ) u_acc_s1 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -217,12 +219,13 @@ module hvf_mask_sum (
       .in_last  (sum_sblast_e19),
       .in_data  ({{(SB_S1_W - GS1_W) {1'b0}}, sum_gs1_e19}),
       .out_valid(),
-      .out_data (sum_sb_s1_e21)
+      .out_data (sum_sb_s1_e22)
   );
 
   hvf_mask_acc #(
       .WIDTH(HVF_Q_W),
-      .LO_W (HVF_Q_W / 2)
+      .LO_W (HVF_Q_W / 3),
+      .MID_W(HVF_Q_W / 3)
   ) u_acc_q (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -231,33 +234,33 @@ module hvf_mask_sum (
       .in_last  (sum_sblast_e19),
       .in_data  ({{(HVF_Q_W - GGV_W) {1'b0}}, sum_ggv_e19}),
       .out_valid(),
-      .out_data (sum_sb_q_e21)
+      .out_data (sum_sb_q_e22)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   hvf_mask_delay #(
       .WIDTH (GCTL_W),
-      .STAGES(2),
+      .STAGES(3),
       .RESET (0)
-  ) u_sb_ctl_e21 (
+  ) u_sb_ctl_e22 (
       .clk  (clk),
       .rst_n(rst_n),
       .d    (sum_g_ctl_e19),
-      .q    (sum_sb_ctl_e21)
+      .q    (sum_sb_ctl_e22)
   );
 
   // F = N * sum(g S_on) - W * sum(g S_1)
-  wire [NA_W-1:0] sum_na_e24;
-  wire [WB_W-1:0] sum_wb_e24;
+  wire [NA_W-1:0] sum_na_e25;
+  wire [WB_W-1:0] sum_wb_e25;
 
   hvf_mask_mul #(
       .A_W(HVF_N_W),
       .B_W(SB_SON_W)
   ) u_mul_n (
       .clk(clk),
-      .a  (sum_sb_ctl_e21[GCTL_N+:HVF_N_W]),
-      .b  (sum_sb_son_e21),
-      .p  (sum_na_e24)
+      .a  (sum_sb_ctl_e22[GCTL_N+:HVF_N_W]),
+      .b  (sum_sb_son_e22),
+      .p  (sum_na_e25)
   );
 
   hvf_mask_mul #(
@@ -265,88 +268,88 @@ module hvf_mask_sum (
       .B_W(SB_S1_W)
   ) u_mul_w (
       .clk(clk),
-      .a  (sum_sb_ctl_e21[GCTL_W_LSB+:HVF_WIN_W]),
-      .b  (sum_sb_s1_e21),
-      .p  (sum_wb_e24)
+      .a  (sum_sb_ctl_e22[GCTL_W_LSB+:HVF_WIN_W]),
+      .b  (sum_sb_s1_e22),
+      .p  (sum_wb_e25)
   );
 
-  wire               sum_valid_e24;
-  wire [HVF_Q_W-1:0] sum_q_e24;
-  wire [ GCTL_W-1:0] sum_ctl_e24;
+  wire               sum_valid_e25;
+  wire [HVF_Q_W-1:0] sum_q_e25;
+  wire [ GCTL_W-1:0] sum_ctl_e25;
 
   hvf_mask_delay #(
       .WIDTH (1),
       .STAGES(MUL_LAT),
       .RESET (1)
-  ) u_valid_e24 (
+  ) u_valid_e25 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (sum_sb_valid_e21),
-      .q    (sum_valid_e24)
+      .d    (sum_sb_valid_e22),
+      .q    (sum_valid_e25)
   );
 
   hvf_mask_delay #(
       .WIDTH (HVF_Q_W + GCTL_W),
       .STAGES(MUL_LAT),
       .RESET (0)
-  ) u_q_e24 (
+  ) u_q_e25 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({sum_sb_q_e21, sum_sb_ctl_e21}),
-      .q    ({sum_q_e24, sum_ctl_e24})
+      .d    ({sum_sb_q_e22, sum_sb_ctl_e22}),
+      .q    ({sum_q_e25, sum_ctl_e25})
   );
 
-  wire [DIFF_W-1:0] sum_na_ext = {{(DIFF_W - NA_W) {1'b0}}, sum_na_e24};
-  wire [DIFF_W-1:0] sum_wb_ext = {{(DIFF_W - WB_W) {1'b0}}, sum_wb_e24};
+  wire [DIFF_W-1:0] sum_na_ext = {{(DIFF_W - NA_W) {1'b0}}, sum_na_e25};
+  wire [DIFF_W-1:0] sum_wb_ext = {{(DIFF_W - WB_W) {1'b0}}, sum_wb_e25};
   wire [DIFF_LO_W:0] sum_diff_lo = {1'b0, sum_na_ext[DIFF_LO_W-1:0]} -
       {1'b0, sum_wb_ext[DIFF_LO_W-1:0]};
-  reg [DIFF_LO_W-1:0] sum_diff_lo_e25;
-  reg sum_borrow_e25;
-  reg [DIFF_HI_W-1:0] sum_na_hi_e25;
-  reg [DIFF_HI_W-1:0] sum_wb_hi_e25;
-  reg sum_valid_e25;
-  reg [HVF_Q_W-1:0] sum_q_e25;
-  reg [GCTL_W-1:0] sum_ctl_e25;
+  reg [DIFF_LO_W-1:0] sum_diff_lo_e26;
+  reg sum_borrow_e26;
+  reg [DIFF_HI_W-1:0] sum_na_hi_e26;
+  reg [DIFF_HI_W-1:0] sum_wb_hi_e26;
   reg sum_valid_e26;
-  reg [HVF_F_W-1:0] sum_f_e26;
   reg [HVF_Q_W-1:0] sum_q_e26;
   reg [GCTL_W-1:0] sum_ctl_e26;
+  reg sum_valid_e27;
+  reg [HVF_F_W-1:0] sum_f_e27;
+  reg [HVF_Q_W-1:0] sum_q_e27;
+  reg [GCTL_W-1:0] sum_ctl_e27;
 
   // the difference fits F_W bits, the top bits are its sign extension
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DIFF_W-1:0] sum_diff_e25 = {
-    sum_na_hi_e25 - sum_wb_hi_e25 - {{(DIFF_HI_W - 1) {1'b0}}, sum_borrow_e25}, sum_diff_lo_e25
+  wire [DIFF_W-1:0] sum_diff_e26 = {
+    sum_na_hi_e26 - sum_wb_hi_e26 - {{(DIFF_HI_W - 1) {1'b0}}, sum_borrow_e26}, sum_diff_lo_e26
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_valid_e25 <= 1'b0;
       sum_valid_e26 <= 1'b0;
+      sum_valid_e27 <= 1'b0;
     end else begin
-      sum_valid_e25 <= sum_valid_e24;
       sum_valid_e26 <= sum_valid_e25;
+      sum_valid_e27 <= sum_valid_e26;
     end
   end
 
   always @(posedge clk) begin
-    sum_diff_lo_e25 <= sum_diff_lo[DIFF_LO_W-1:0];
-    sum_borrow_e25  <= sum_diff_lo[DIFF_LO_W];
-    sum_na_hi_e25   <= sum_na_ext[DIFF_W-1:DIFF_LO_W];
-    sum_wb_hi_e25   <= sum_wb_ext[DIFF_W-1:DIFF_LO_W];
-    sum_q_e25       <= sum_q_e24;
-    sum_ctl_e25     <= sum_ctl_e24;
-    sum_f_e26       <= sum_diff_e25[HVF_F_W-1:0];
+    sum_diff_lo_e26 <= sum_diff_lo[DIFF_LO_W-1:0];
+    sum_borrow_e26  <= sum_diff_lo[DIFF_LO_W];
+    sum_na_hi_e26   <= sum_na_ext[DIFF_W-1:DIFF_LO_W];
+    sum_wb_hi_e26   <= sum_wb_ext[DIFF_W-1:DIFF_LO_W];
     sum_q_e26       <= sum_q_e25;
     sum_ctl_e26     <= sum_ctl_e25;
+    sum_f_e27       <= sum_diff_e26[HVF_F_W-1:0];
+    sum_q_e27       <= sum_q_e26;
+    sum_ctl_e27     <= sum_ctl_e26;
   end
 
-  assign sum_res_valid = sum_valid_e26;
-  assign sum_res_token = sum_ctl_e26[GCTL_TOKEN];
-  assign sum_res_f     = sum_f_e26;
-  assign sum_res_q     = sum_q_e26;
-  assign sum_res_sum   = sum_ctl_e26[GCTL_SUM+:SUM_W];
-  assign sum_res_count = sum_ctl_e26[GCTL_COUNT+:CNT_W];
+  assign sum_res_valid = sum_valid_e27;
+  assign sum_res_token = sum_ctl_e27[GCTL_TOKEN];
+  assign sum_res_f     = sum_f_e27;
+  assign sum_res_q     = sum_q_e27;
+  assign sum_res_sum   = sum_ctl_e27[GCTL_SUM+:SUM_W];
+  assign sum_res_count = sum_ctl_e27[GCTL_COUNT+:CNT_W];
 
 
 endmodule
