@@ -62,10 +62,10 @@ Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
      - 4
      - forwarding select to the channel state
    * - ``hvf_mask``
-     - 86,216
-     - 23,610
-     - 4.7
-     - sample count ``N`` to a partial product of ``N S2`` in pass one
+     - 90,596
+     - 24,356
+     - 18
+     - gain group sum of the variance rows in pass two
    * - ``hvf_log``
      - 38,557
      - 5,635
@@ -91,7 +91,9 @@ The subband and job queues of ``hvf_mask`` (64 x 68 and 32 x 227 bits) are
 ``hvf_fifo_ram`` queues, so they take register-file macros. The row adder
 trees of ``hvf_mask`` add the low halves of their sums a cycle before the
 high halves. Its subband accumulators add their sums in three parts,
-each a cycle after the part below.
+each a cycle after the part below. Its variance products and the gain
+products of the on- and off-sums cut their wider operand into 8-bit pieces,
+so each partial product is short.
 
 Only synthesis was run. No placement, routing, hold timing, fast corner,
 equivalence check or synthesis of the narrow and wide builds was run for

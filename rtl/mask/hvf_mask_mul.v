@@ -1,6 +1,7 @@
 module hvf_mask_mul #(
     parameter integer A_W = 16,
-    parameter integer B_W = 32
+    parameter integer B_W = 32,
+    parameter integer PIECE_W = 16
 ) (
     clk,
     a,
@@ -8,8 +9,7 @@ module hvf_mask_mul #(
     p
 );
 
-  // b is cut into 16-bit pieces, at most four
-  localparam integer PIECE_W = 16;
+  // b is cut into PIECE_W-bit pieces, at most four
   localparam integer PIECES = (B_W + PIECE_W - 1) / PIECE_W;
   localparam integer B_PAD_W = 4 * PIECE_W;
   localparam integer PP_W = A_W + PIECE_W;

@@ -93,8 +93,9 @@ module hvf_mask_sum (
   wire [HVF_GAIN_W-1:0] sum_gain_e16;
 
   hvf_mask_mul #(
-      .A_W(HVF_GAIN_W),
-      .B_W(GRP_SON_W)
+      .A_W    (HVF_GAIN_W),
+      .B_W    (GRP_SON_W),
+      .PIECE_W(8)
   ) u_mul_son (
       .clk(clk),
       .a  (sum_g_gain_e13),
@@ -103,8 +104,9 @@ module hvf_mask_sum (
   );
 
   hvf_mask_mul #(
-      .A_W(HVF_GAIN_W),
-      .B_W(GRP_S1_W)
+      .A_W    (HVF_GAIN_W),
+      .B_W    (GRP_S1_W),
+      .PIECE_W(8)
   ) u_mul_s1 (
       .clk(clk),
       .a  (sum_g_gain_e13),

@@ -24,9 +24,11 @@ module hvf_mask_var (
   wire [ NS2_W-1:0] var_ns2_s3;
   wire [S1SQ_W-1:0] var_s1sq_s3;
 
+  // short pieces keep each partial product short
   hvf_mask_mul #(
-      .A_W(HVF_N_W),
-      .B_W(HVF_SQS_W)
+      .A_W    (HVF_N_W),
+      .B_W    (HVF_SQS_W),
+      .PIECE_W(8)
   ) u_ns2 (
       .clk(clk),
       .a  (n_in),
@@ -35,8 +37,9 @@ module hvf_mask_var (
   );
 
   hvf_mask_mul #(
-      .A_W(HVF_OFS_W),
-      .B_W(HVF_OFS_W)
+      .A_W    (HVF_OFS_W),
+      .B_W    (HVF_OFS_W),
+      .PIECE_W(8)
   ) u_s1sq (
       .clk(clk),
       .a  (s1_in),
