@@ -19,6 +19,7 @@ module tb_hvf_ingest;
   localparam logic [AW-1:0] BASE1 = AW'(64'h20_0000_0000);
   localparam int DEPTH0 = 16;
   localparam int DEPTH1 = 24;
+  localparam int BUMP_BUSY_LIMIT = 80;
 
   localparam byte ST_PENDING = 1;
   localparam byte ST_OK = 2;
@@ -241,6 +242,12 @@ module tb_hvf_ingest;
   int exp_evt[HVF_EVT_W];
   int dut_evt[HVF_EVT_W];
 
+  // an invalid row counted just before a bump may reach the range table after it, under the old
+  // generation, and then it is not recorded: the count may fall short by that many
+  localparam int BUMP_RECORD_WINDOW = 16;
+  int exp_short[HVF_EVT_W];
+  longint inv_counted[$];
+
   // stall model of the row buffer: rows held while the data channel is stopped
   bit stall_w = 1'b0;
   int stall_held = 0;
@@ -276,7 +283,9 @@ module tb_hvf_ingest;
     for (int i = 0; i < HVF_EVT_W; i++) begin
       exp_evt[i] = 0;
       dut_evt[i] = 0;
+      exp_short[i] = 0;
     end
+    inv_counted.delete();
     lay_valid  = 1'b0;
     stall_held = 0;
   endtask
@@ -294,6 +303,10 @@ module tb_hvf_ingest;
     lay_depth = int'(cfg_ring_depth);
     lay_base = cfg_ring_base;
     lay_stride = cfg_beam_stride;
+    foreach (inv_counted[i]) begin
+      if (cycle - inv_counted[i] <= BUMP_RECORD_WINDOW) exp_short[HVF_EVT_ROW_INVALID]++;
+    end
+    inv_counted.delete();
     for (int b = 0; b < HVF_BEAMS; b++) begin
       m_gen[b] = (m_gen[b] + 1) & 255;
       m_gs[b] = m_exp[b];
@@ -446,7 +459,10 @@ module tb_hvf_ingest;
     if (pend.is_short) exp_evt[HVF_EVT_PKT_SHORT]++;
     if (pend.is_long) exp_evt[HVF_EVT_PKT_LONG]++;
     // a packet that ends after a bump of its beam belongs to an old generation
-    if (pend.range_add && pend.gen == m_gen[pend.beam]) exp_evt[HVF_EVT_ROW_INVALID]++;
+    if (pend.range_add && pend.gen == m_gen[pend.beam]) begin
+      exp_evt[HVF_EVT_ROW_INVALID]++;
+      inv_counted.push_back(cycle);
+    end
   endtask
 
   function automatic logic [255:0] row_word(input int serial, input int w);
@@ -960,7 +976,7 @@ module tb_hvf_ingest;
   task automatic check_quiet(input string tag);
     int lost;
     for (int i = 0; i < HVF_EVT_W; i++) begin
-      if (exp_evt[i] != dut_evt[i])
+      if (dut_evt[i] > exp_evt[i] || dut_evt[i] < exp_evt[i] - exp_short[i])
         fail($sformatf("%s: event %0d counted %0d times, model %0d", tag, i, dut_evt[i], exp_evt[i]
              ));
     end
@@ -1359,6 +1375,58 @@ module tb_hvf_ingest;
     hold_burst = -1;
   endtask
 
+  // longest run of ing_bump_busy since the count was cleared
+  int busy_run = 0;
+  int busy_max = 0;
+
+  always @(posedge clk) begin
+    if (in_reset || !ing_bump_busy) begin
+      busy_run = 0;
+    end else begin
+      busy_run++;
+      if (busy_run > busy_max) busy_max = busy_run;
+    end
+  end
+
+  // layout bumps back to back while 3-beat packets arrive on every beat
+  task automatic short_flood(input string tag);
+    int b;
+    int bank;
+    phase++;
+    phase_nobuf[phase] = 0;
+    wait_quiet();
+    aw_pct = 100;
+    w_pct = 100;
+    lat_min = 20;
+    lat_max = 40;
+    cfg_ingest_en <= 1'b0;
+    configure(0, DEPTH0, BASE0);
+    cfg_ingest_en <= 1'b1;
+    bump();
+    for (int i = 0; i < 480; i++) begin
+      b = i % HVF_BEAMS;
+      send(make_pkt(b, next_seq[b], 1));
+      next_seq[b]++;
+    end
+    // fill the range table before the first bump
+    clocks(160);
+    busy_max = 0;
+    bank = 0;
+    for (int i = 0; i < 8; i++) begin
+      bank = 1 - bank;
+      cfg_active_bank <= bank[0];
+      // bump as a sequence beat is taken, so the packet before it is decided in the bump cycle
+      do @(negedge clk); while (!(drv_busy && drv_beat == 1));
+      bump();
+    end
+    if (pkt_q.size() == 0) fail($sformatf("%s: the flood ended before the last bump", tag));
+    wait_quiet();
+    check_quiet(tag);
+    $display("FIGURE ingest_flood_bump_busy %0d", busy_max);
+    if (busy_max > BUMP_BUSY_LIMIT)
+      fail($sformatf("%s: bump busy for %0d cycles, limit %0d", tag, busy_max, BUMP_BUSY_LIMIT));
+  endtask
+
   initial begin
     int full_packets;
     int mix_packets;
@@ -1389,6 +1457,7 @@ module tb_hvf_ingest;
     odd_layout("odd layout");
     mid_reset("reset");
     held_response("held response");
+    short_flood("short flood");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
