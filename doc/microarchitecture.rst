@@ -98,11 +98,14 @@ hvf_ingest owns the ring pointers and the invalid-range table. It announces ever
    * - ``ing_bc_range_first``, ``ing_bc_range_last``
      - ``HVF_SEQ_W`` each
      - rows of the added entry (beam is ``ing_bc_beam``)
+   * - ``ing_bc_range_clear``
+     - 1
+     - every invalid-range entry is retired with this event
    * - ``ing_bump_busy``
      - 1
      - a generation bump is being announced
 
-The slot of a readable row r is ``issued_slot - (issued - r)``, plus the depth when negative. hvf_ingest presents the first AW of a row no earlier than the cycle after the event that advanced ``issued`` past it. A generation bump marks all 32 beams changed and holds ``ing_bump_busy`` until each has been announced.
+The slot of a readable row r is ``issued_slot - (issued - r)``, plus the depth when negative. hvf_ingest presents the first AW of a row no earlier than the cycle after the event that advanced ``issued`` past it. A generation bump marks all 32 beams changed and holds ``ing_bump_busy`` until each has been announced. The announcement of the last beam also carries ``ing_bc_range_clear`` with no range operation, so the whole invalid-range table is emptied in one event as soon as every view holds the new generation. Tickets that wait in the pointer engine when the announcement ends are then taken ahead of write completions, and ``ing_bump_busy`` falls when none is left.
 
 hvf_ring_view presents, for each of the 32 beams, ``rv_started``, ``rv_issued``, ``rv_committed``, ``rv_oldest``, ``rv_gen_start``, ``rv_issued_slot`` and ``rv_gen`` as flat buses (beam b in the b-th slice), and for each of the 32 range entries ``rv_range_valid``, ``rv_range_beam``, ``rv_range_first`` and ``rv_range_last``. Its outputs are registered and reflect every event up to the previous cycle.
 

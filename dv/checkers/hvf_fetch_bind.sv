@@ -20,6 +20,7 @@ bind hvf_ring_view hvf_fetch_ring_view_chk #(
     .ing_bc_range_idx  (ing_bc_range_idx),
     .ing_bc_range_first(ing_bc_range_first),
     .ing_bc_range_last (ing_bc_range_last),
+    .ing_bc_range_clear(ing_bc_range_clear),
     .rv_started        (rv_started),
     .rv_issued         (rv_issued),
     .rv_gen            (rv_gen),

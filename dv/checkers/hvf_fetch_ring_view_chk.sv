@@ -20,6 +20,7 @@ module hvf_fetch_ring_view_chk #(
     input logic [    RANGE_W-1:0] ing_bc_range_idx,
     input logic [      SEQ_W-1:0] ing_bc_range_first,
     input logic [      SEQ_W-1:0] ing_bc_range_last,
+    input logic                   ing_bc_range_clear,
     input logic [      BEAMS-1:0] rv_started,
     input logic [BEAMS*SEQ_W-1:0] rv_issued,
     input logic [BEAMS*GEN_W-1:0] rv_gen,
@@ -71,6 +72,11 @@ module hvf_fetch_ring_view_chk #(
   ))
   else $error("%m: range %0d to %0d is reversed", ing_bc_range_first, ing_bc_range_last);
 
+  a_bc_clear_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_bc_valid && ing_bc_range_clear |->
+      ing_bc_range_op == '0)
+  else $error("%m: range clear with range operation %0d", ing_bc_range_op);
+
   // view follows the broadcast one cycle later
   a_view_started :
   assert property (@(posedge clk) disable iff (!rst_n) ing_bc_valid |=> rv_started[$past(
@@ -101,6 +107,11 @@ module hvf_fetch_ring_view_chk #(
       ing_bc_range_idx
   )])
   else $error("%m: range entry %0d not retired", $past(ing_bc_range_idx));
+
+  a_view_range_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_bc_valid && ing_bc_range_clear |=>
+      rv_range_valid == '0)
+  else $error("%m: range entries %h left after a clear", rv_range_valid);
 
   a_view_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !ing_bc_valid |=> $stable(

@@ -69,6 +69,7 @@ bind hvf_ingest_ranges hvf_ingest_ranges_chk #(
     .rst_n        (rst_n),
     .rt_add       (rt_add),
     .rt_retire    (rt_retire),
+    .rt_clear     (rt_clear),
     .rt_retire_idx(rt_retire_idx),
     .rt_valid_q   (rt_valid_q),
     .rt_used_q    (rt_used_q),

@@ -7,6 +7,7 @@ module hvf_ingest_ranges_chk #(
     input logic               rst_n,
     input logic               rt_add,
     input logic               rt_retire,
+    input logic               rt_clear,
     input logic [  IDX_W-1:0] rt_retire_idx,
     input logic [ENTRIES-1:0] rt_valid_q,
     input logic [  CNT_W-1:0] rt_used_q,
@@ -16,6 +17,10 @@ module hvf_ingest_ranges_chk #(
   a_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) !(rt_add && rt_retire))
   else $error("%m: add and retire in one cycle");
+
+  a_clear_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_clear |-> !rt_add && !rt_retire)
+  else $error("%m: add or retire with a clear");
 
   a_add_room :
   assert property (@(posedge clk) disable iff (!rst_n) rt_add |-> !(&rt_valid_q))

@@ -27,6 +27,7 @@ module hvf_cand (
     ing_bc_range_idx,
     ing_bc_range_first,
     ing_bc_range_last,
+    ing_bc_range_clear,
     cnd_ref_take,
     cnd_evt,
     cnd_job_valid,
@@ -74,6 +75,7 @@ module hvf_cand (
   input wire [HVF_RANGE_W-1:0] ing_bc_range_idx;
   input wire [HVF_SEQ_W-1:0] ing_bc_range_first;
   input wire [HVF_SEQ_W-1:0] ing_bc_range_last;
+  input wire ing_bc_range_clear;
 
   // references and events
   output wire cnd_ref_take;
@@ -132,6 +134,7 @@ module hvf_cand (
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .rv_started        (rv_started),
       .rv_issued         (rv_issued),
       .rv_committed      (rv_committed),

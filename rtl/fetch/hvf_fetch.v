@@ -23,6 +23,7 @@ module hvf_fetch (
     ing_bc_range_idx,
     ing_bc_range_first,
     ing_bc_range_last,
+    ing_bc_range_clear,
     ing_bump_busy,
     cfg_ring_base,
     cfg_beam_stride,
@@ -98,6 +99,7 @@ module hvf_fetch (
   input wire [HVF_RANGE_W-1:0] ing_bc_range_idx;
   input wire [HVF_SEQ_W-1:0] ing_bc_range_first;
   input wire [HVF_SEQ_W-1:0] ing_bc_range_last;
+  input wire ing_bc_range_clear;
   input wire ing_bump_busy;
 
   // configuration; base and stride are multiples of 256 bytes
@@ -184,6 +186,7 @@ module hvf_fetch (
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .rv_started        (rv_started),
       .rv_issued         (rv_issued),
       .rv_committed      (rv_committed),

@@ -14,6 +14,7 @@ module hvf_ring_view (
     ing_bc_range_idx,
     ing_bc_range_first,
     ing_bc_range_last,
+    ing_bc_range_clear,
     rv_started,
     rv_issued,
     rv_committed,
@@ -47,6 +48,7 @@ module hvf_ring_view (
   input wire [HVF_RANGE_W-1:0] ing_bc_range_idx;
   input wire [HVF_SEQ_W-1:0] ing_bc_range_first;
   input wire [HVF_SEQ_W-1:0] ing_bc_range_last;
+  input wire ing_bc_range_clear;
 
   // per beam, beam b in slice b
   output wire [HVF_BEAMS-1:0] rv_started;
@@ -127,6 +129,7 @@ module hvf_ring_view (
       wire                  rv_hit = ing_bc_valid & (ing_bc_range_idx == ENTRY_ID);
       wire                  rv_add = rv_hit & (ing_bc_range_op == RANGE_ADD);
       wire                  rv_retire = rv_hit & (ing_bc_range_op == RANGE_RETIRE);
+      wire                  rv_clear = ing_bc_valid & ing_bc_range_clear;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -139,7 +142,7 @@ module hvf_ring_view (
           rv_beam_q  <= ing_bc_beam;
           rv_first_q <= ing_bc_range_first;
           rv_last_q  <= ing_bc_range_last;
-        end else if (rv_retire) begin
+        end else if (rv_retire | rv_clear) begin
           rv_valid_q <= 1'b0;
         end
       end

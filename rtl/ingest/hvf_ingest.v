@@ -41,6 +41,7 @@ module hvf_ingest (
     ing_bc_range_idx,
     ing_bc_range_first,
     ing_bc_range_last,
+    ing_bc_range_clear,
     ing_bump_busy,
     ing_evt
 );
@@ -110,6 +111,7 @@ module hvf_ingest (
   output wire [HVF_RANGE_W-1:0] ing_bc_range_idx;
   output wire [HVF_SEQ_W-1:0] ing_bc_range_first;
   output wire [HVF_SEQ_W-1:0] ing_bc_range_last;
+  output wire ing_bc_range_clear;
   output wire ing_bump_busy;
 
   output wire [HVF_EVT_W-1:0] ing_evt;
@@ -262,6 +264,7 @@ module hvf_ingest (
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .ing_bump_busy     (ing_bump_busy),
       .rg_evt            (ing_rg_evt)
   );

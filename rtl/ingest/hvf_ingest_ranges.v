@@ -10,6 +10,7 @@ module hvf_ingest_ranges (
     rt_doom_beam_en,
     rt_doom_beam,
     rt_doom_all,
+    rt_clear,
     rt_oldest_flat,
     rt_rd_idx,
     rt_rd_beam,
@@ -49,6 +50,9 @@ module hvf_ingest_ranges (
   input wire rt_doom_beam_en;
   input wire [HVF_BEAM_W-1:0] rt_doom_beam;
   input wire rt_doom_all;
+
+  // every entry retired at once, after a bump has been announced
+  input wire rt_clear;
 
   // oldest valid row of every beam, for the stale scan
   input wire [HVF_BEAMS*HVF_SEQ_W-1:0] rt_oldest_flat;
@@ -138,7 +142,9 @@ module hvf_ingest_ranges (
         rt_rank_q[e] <= {IDX_W{1'b0}};
       end
     end else begin
-      if (rt_add) begin
+      if (rt_clear) begin
+        rt_used_q <= {CNT_W{1'b0}};
+      end else if (rt_add) begin
         rt_used_q <= rt_used_q + CNT_ONE;
       end else if (rt_retire) begin
         rt_used_q <= rt_used_q - CNT_ONE;
@@ -149,7 +155,7 @@ module hvf_ingest_ranges (
           rt_doomed_q[e] <= 1'b0;
           rt_stale_q[e]  <= 1'b0;
           rt_rank_q[e]   <= rt_used_q[IDX_W-1:0];
-        end else if (rt_retire && rt_retire_idx == e[IDX_W-1:0]) begin
+        end else if (rt_clear || (rt_retire && rt_retire_idx == e[IDX_W-1:0])) begin
           rt_valid_q[e]  <= 1'b0;
           rt_doomed_q[e] <= 1'b0;
           rt_stale_q[e]  <= 1'b0;

@@ -45,6 +45,7 @@ module hvf_ingest_ring (
     ing_bc_range_idx,
     ing_bc_range_first,
     ing_bc_range_last,
+    ing_bc_range_clear,
     ing_bump_busy,
     rg_evt
 );
@@ -158,6 +159,7 @@ module hvf_ingest_ring (
   output wire [HVF_RANGE_W-1:0] ing_bc_range_idx;
   output wire [HVF_SEQ_W-1:0] ing_bc_range_first;
   output wire [HVF_SEQ_W-1:0] ing_bc_range_last;
+  output wire ing_bc_range_clear;
   output wire ing_bump_busy;
 
   output wire [HVF_EVT_W-1:0] rg_evt;
@@ -262,6 +264,7 @@ module hvf_ingest_ring (
   wire [IDX_W-1:0] rg_rt_retire_idx;
   wire rg_rt_doom_beam_en;
   wire rg_rt_doom_all;
+  wire rg_rt_clear;
   wire [HVF_BEAMS*HVF_SEQ_W-1:0] rg_oldest_flat;
   wire [IDX_W-1:0] rg_rt_rd_idx;
   wire [HVF_BEAM_W-1:0] rg_rt_rd_beam;
@@ -309,8 +312,12 @@ module hvf_ingest_ring (
   // free entries once stage b has acted
   wire [CNT_W:0] rg_a_free = {1'b0, rg_rt_free_cnt} + {{CNT_W{1'b0}}, rg_rt_retire} -
       {{CNT_W{1'b0}}, rg_rt_add};
-  wire rg_a_room = rg_a_free != {(CNT_W + 1) {1'b0}};
-  wire rg_a_dead_ok = rg_rt_dead_any & ~(rg_rt_retire & (rg_rt_retire_idx == rg_rt_dead_idx));
+  wire rg_a_room = rg_rt_clear | (rg_a_free != {(CNT_W + 1) {1'b0}});
+  wire rg_a_dead_ok = rg_rt_dead_any & ~rg_rt_clear &
+      ~(rg_rt_retire & (rg_rt_retire_idx == rg_rt_dead_idx));
+
+  // while a bump waits for its tickets, they go ahead of completions to bound the hold
+  wire rg_a_tk_first = rg_drain_q & ~rg_tk_empty;
 
   reg [2:0] rg_a_op;
   reg [HVF_BEAM_W-1:0] rg_a_beam;
@@ -327,7 +334,7 @@ module hvf_ingest_ring (
       rg_a_op = OP_NONE;
     end else if (rg_ann_q) begin
       rg_a_op = OP_ANN;
-    end else if (!rg_cp_empty) begin
+    end else if (!rg_cp_empty && !rg_a_tk_first) begin
       if (rg_a_cp_add && !rg_a_room) begin
         rg_a_op = OP_RETIRE;
       end else begin
@@ -552,6 +559,10 @@ module hvf_ingest_ring (
   assign rg_rt_doom_beam_en = rg_tk_fire & rg_restart_b;
   assign rg_rt_doom_all = rg_is_bump;
 
+  // the last announcement of a bump retires every range with it; no range is added meanwhile,
+  // so the table then holds only entries of the old generation
+  assign rg_rt_clear = rg_is_ann & (rg_beam_b == BEAM_LAST);
+
   assign rg_link_wr_b = rg_tk_fire & rg_tk_lpv_p & rg_ok_b;
   assign rg_link_id_b = rg_fs_lpid;
 
@@ -650,6 +661,7 @@ module hvf_ingest_ring (
       .rt_doom_beam_en(rg_rt_doom_beam_en),
       .rt_doom_beam   (rg_beam_b),
       .rt_doom_all    (rg_rt_doom_all),
+      .rt_clear       (rg_rt_clear),
       .rt_oldest_flat (rg_oldest_flat),
       .rt_rd_idx      (rg_rt_rd_idx),
       .rt_rd_beam     (rg_rt_rd_beam),
@@ -690,6 +702,7 @@ module hvf_ingest_ring (
 
   reg rg_bc_valid_q;
   reg rg_bc_ann_q;
+  reg rg_bc_clear_q;
   reg [HVF_BEAM_W-1:0] rg_bc_beam_q;
   reg rg_bc_started_q;
   reg [HVF_SEQ_W-1:0] rg_bc_issued_q;
@@ -707,12 +720,14 @@ module hvf_ingest_ring (
     if (!rst_n) begin
       rg_bc_valid_q <= 1'b0;
       rg_bc_ann_q   <= 1'b0;
+      rg_bc_clear_q <= 1'b0;
       rg_bc_beam_q  <= {HVF_BEAM_W{1'b0}};
       rg_bc_op_q    <= RANGE_NONE;
       rg_bc_idx_q   <= {IDX_W{1'b0}};
     end else begin
       rg_bc_valid_q <= rg_bc_fire;
       rg_bc_ann_q   <= rg_is_ann;
+      rg_bc_clear_q <= rg_rt_clear;
       if (rg_bc_fire) begin
         rg_bc_beam_q <= rg_beam_b;
         if (rg_rt_add) begin
@@ -756,6 +771,7 @@ module hvf_ingest_ring (
   assign ing_bc_range_idx = rg_bc_idx_q;
   assign ing_bc_range_first = rg_bc_first_q;
   assign ing_bc_range_last = rg_bc_last_q;
+  assign ing_bc_range_clear = rg_bc_clear_q;
 
   // admissions wait until the last announcement is out and the tickets held by it are done
   assign ing_bump_busy = rg_bubble_q | rg_ann_q | rg_is_ann | rg_bc_ann_q | rg_drain_q;

@@ -117,6 +117,7 @@ module hvf_top (
   wire [            HVF_RANGE_W-1:0] ing_bc_range_idx;
   wire [              HVF_SEQ_W-1:0] ing_bc_range_first;
   wire [              HVF_SEQ_W-1:0] ing_bc_range_last;
+  wire                               ing_bc_range_clear;
   wire                               ing_bump_busy;
   wire [              HVF_EVT_W-1:0] ing_evt;
 
@@ -350,6 +351,7 @@ module hvf_top (
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .ing_bump_busy     (ing_bump_busy),
       .ing_evt           (ing_evt)
   );
@@ -383,6 +385,7 @@ module hvf_top (
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .cnd_ref_take      (cnd_ref_take),
       .cnd_evt           (cnd_evt),
       .cnd_job_valid     (cnd_job_valid),
@@ -447,6 +450,7 @@ module hvf_top (
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .ing_bump_busy     (ing_bump_busy),
       .cfg_ring_base     (cfg_ring_base),
       .cfg_beam_stride   (cfg_beam_stride),

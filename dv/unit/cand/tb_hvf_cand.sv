@@ -40,6 +40,7 @@ module tb_hvf_cand;
   logic [            HVF_RANGE_W-1:0] ing_bc_range_idx = '0;
   logic [              HVF_SEQ_W-1:0] ing_bc_range_first = '0;
   logic [              HVF_SEQ_W-1:0] ing_bc_range_last = '0;
+  logic ing_bc_range_clear = 1'b0;
   logic                               cnd_ref_take;
   logic [              HVF_EVT_W-1:0] cnd_evt;
   logic                               cnd_job_valid;
@@ -80,6 +81,7 @@ module tb_hvf_cand;
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .cnd_ref_take      (cnd_ref_take),
       .cnd_evt           (cnd_evt),
       .cnd_job_valid     (cnd_job_valid),

@@ -44,6 +44,7 @@ module tb_hvf_fetch;
   logic [   HVF_RANGE_W-1:0] ing_bc_range_idx = '0;
   logic [     HVF_SEQ_W-1:0] ing_bc_range_first = '0;
   logic [     HVF_SEQ_W-1:0] ing_bc_range_last = '0;
+  logic ing_bc_range_clear = 1'b0;
   logic                      ing_bump_busy = 1'b0;
   logic [    HVF_AXI_AW-1:0] cfg_ring_base = '0;
   logic [    HVF_AXI_AW-1:0] cfg_beam_stride = '0;
@@ -107,6 +108,7 @@ module tb_hvf_fetch;
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .ing_bump_busy     (ing_bump_busy),
       .cfg_ring_base     (cfg_ring_base),
       .cfg_beam_stride   (cfg_beam_stride),

@@ -21,6 +21,7 @@ module tb_hvf_ring_view;
   logic [                  HVF_RANGE_W-1:0] ing_bc_range_idx = '0;
   logic [                    HVF_SEQ_W-1:0] ing_bc_range_first = '0;
   logic [                    HVF_SEQ_W-1:0] ing_bc_range_last = '0;
+  logic                                      ing_bc_range_clear = 1'b0;
 
   logic [                    HVF_BEAMS-1:0] rv_started;
   logic [          HVF_BEAMS*HVF_SEQ_W-1:0] rv_issued;
@@ -69,6 +70,7 @@ module tb_hvf_ring_view;
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .rv_started        (rv_started),
       .rv_issued         (rv_issued),
       .rv_committed      (rv_committed),
@@ -153,6 +155,9 @@ module tb_hvf_ring_view;
     end else if (ing_bc_range_op == HVF_RANGE_OP_W'(HVF_RANGE_RETIRE)) begin
       m_rvalid[i] = 1'b0;
     end
+    if (ing_bc_range_clear) begin
+      for (int e = 0; e < HVF_INVALID_RANGES; e++) m_rvalid[e] = 1'b0;
+    end
   endtask
 
   // random event, pointers kept in order
@@ -172,6 +177,9 @@ module tb_hvf_ring_view;
     ing_bc_range_idx   = HVF_RANGE_W'($urandom);
     ing_bc_range_first = $urandom;
     ing_bc_range_last  = ing_bc_range_first + $urandom_range(0, 50);
+    // a clear comes alone, with no add or retire
+    ing_bc_range_clear = ($urandom_range(0, 15) == 0);
+    if (ing_bc_range_clear) ing_bc_range_op = HVF_RANGE_OP_W'(HVF_RANGE_NONE);
   endtask
 
   always @(posedge clk) begin

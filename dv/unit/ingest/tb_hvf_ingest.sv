@@ -70,6 +70,7 @@ module tb_hvf_ingest;
   logic [HVF_RANGE_W-1:0] ing_bc_range_idx;
   logic [31:0] ing_bc_range_first;
   logic [31:0] ing_bc_range_last;
+  logic ing_bc_range_clear;
   logic ing_bump_busy;
   logic [HVF_EVT_W-1:0] ing_evt;
 
@@ -116,6 +117,7 @@ module tb_hvf_ingest;
       .ing_bc_range_idx  (ing_bc_range_idx),
       .ing_bc_range_first(ing_bc_range_first),
       .ing_bc_range_last (ing_bc_range_last),
+      .ing_bc_range_clear(ing_bc_range_clear),
       .ing_bump_busy     (ing_bump_busy),
       .ing_evt           (ing_evt)
   );
@@ -718,6 +720,16 @@ module tb_hvf_ingest;
     v_gen[b] = gen;
   endtask
 
+  // every entry goes at once, and none may belong to its beam's current generation
+  task automatic mirror_clear();
+    if (ing_bc_range_op != HVF_RANGE_NONE) fail("range clear with a range operation");
+    for (int e = 0; e < HVF_INVALID_RANGES; e++) begin
+      if (r_valid[e] && v_started[r_beam[e]] && r_gen[e] == v_gen[r_beam[e]])
+        fail($sformatf("range clear drops entry %0d of beam %0d, current generation", e, r_beam[e]));
+      r_valid[e] = 1'b0;
+    end
+  endtask
+
   // ------------------------------------------------------------------
   // one clock of the testbench: monitor, then drive
   bit in_reset = 1'b1;
@@ -845,7 +857,10 @@ module tb_hvf_ingest;
       end
 
       // broadcast
-      if (ing_bc_valid) mirror_event();
+      if (ing_bc_valid) begin
+        mirror_event();
+        if (ing_bc_range_clear) mirror_clear();
+      end
 
       // stream
       if (!s_axis_spec_tready) fail("s_axis_spec_tready low outside reset");
