@@ -132,5 +132,10 @@ The findings below came up while the units, the protocol models and the tests we
      - medium
      - The fetch latches the ring geometry at each generation bump.
      - ``test-tb_hvf_fetch`` (layout changes with reads in flight)
+   * - L7
+     - Layout bumps back to back while 3-beat packets arrived on every beat of all 32 beams held admissions for 101 cycles, because every new short row needed a retirement of a dead range before its own range could be added, one event a cycle on the broadcast.
+     - low
+     - The announcement of the last beam retires every range of the table and of the ring views in one event, and rows waiting at the end of the hold go ahead of write completions.
+     - ``test-tb_hvf_ingest`` (short-flood phase, bump hold measured against 80 cycles)
 
 Fixed-point sizing is derived in the fixed-point chapter.

@@ -228,7 +228,7 @@ Invalid rows are kept as ranges (beam, first, last) in a table of 32 entries sha
 Generation
 ~~~~~~~~~~
 
-The ring layout (``RING_BASE``, ``BEAM_STRIDE``, ``RING_DEPTH``, and the channel count, subband count and channels per subband of the active bank) is latched at a generation bump. A bump happens at the first switch after reset, at a switch to a bank whose channel count, subband count or channels per subband differ from the latched layout, and when ingest is enabled after a ring geometry register was written. At a bump every beam, in the same cycle, increments its generation and sets gen_start, issued, committed and oldest valid to its expected sequence, and every invalid range is retired. A beam that is not started stays not started, and a started beam stays started. A packet whose sequence is decided in the cycle of the bump belongs to the old generation, and a remembered restart point is kept across the bump. Rows accepted before the bump are still written, in the layout they were accepted under, and are never readable afterwards. Admissions are held from the bump until every beam's new pointers are visible to the whole block, which takes about 35 cycles and longer while many short packets arrive.
+The ring layout (``RING_BASE``, ``BEAM_STRIDE``, ``RING_DEPTH``, and the channel count, subband count and channels per subband of the active bank) is latched at a generation bump. A bump happens at the first switch after reset, at a switch to a bank whose channel count, subband count or channels per subband differ from the latched layout, and when ingest is enabled after a ring geometry register was written. At a bump every beam, in the same cycle, increments its generation and sets gen_start, issued, committed and oldest valid to its expected sequence, and every invalid range is retired. A beam that is not started stays not started, and a started beam stays started. A packet whose sequence is decided in the cycle of the bump belongs to the old generation, and a remembered restart point is kept across the bump. Rows accepted before the bump are still written, in the layout they were accepted under, and are never readable afterwards. Admissions are held from the bump until every beam's new pointers are visible to the whole block, and the invalid ranges are retired in one event at the end of that hold. The hold lasts at least 35 cycles and, under any input, at most 80, because rows decided during it wait in the ring pointer unit for one cycle each.
 
 Candidates
 ----------

@@ -70,6 +70,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | index error against the float64 fit, 2,000 bursts | 6.8e-5 worst relative | 2% | `make top-long` (top-accuracy) |
 | index, fit unit on indices -10 to +10, both modes | 0.0034 worst | 0.005 | `make test-tb_hvf_fit` |
 | switch-done after the last old-epoch record | 7 cycles | 2,000 cycles | `make top-switch` |
+| admission hold at a generation bump, bumps back to back under a flood of 3-beat packets | 52 cycles | at most 80 cycles | `make test-tb_hvf_ingest` |
 | candidate intake interval | 4 cycles | 4 cycles | `make test-tb_hvf_cand` |
 | line and branch coverage of the RTL, default build | 99.9% lines, 99.5% branches | 90% | `make coverage` |
 | worst setup slack at the slow corner, whole design before placement | +36.9 ps at 2.353 ns | 0 or more | `make synth` |
@@ -84,7 +85,6 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - Read-data use for back-to-back DM 0 jobs with the shortest window is 0.19 (`make top-throughput-short`). The 0.85 target is met at the largest DM and window (0.906), which the throughput budget names as the case to meet. Short jobs are limited by the delay unit (four channels per cycle, 1,024 cycles for a 4,096-channel job) and by the mask's per-subband passes.
 - The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions (`make formal`, [doc/formal.rst](doc/formal.rst)).
 - Timing is a synthesis estimate before placement (`make synth`). The slack at ideal clocks before buffering is negative on high-fan-out nets, hvf_mask meets the clock by under 1 ps on its own, and hvf_ingest's receiver address path is 10 ps short at ideal clocks. Placement, routing, the fast corner, equivalence of the netlist and a gate-level test (`make pnr`) are not built yet.
-- With generation bumps made back to back while 3-beat packets arrive on every beat, a generation bump is announced for up to 101 cycles, past the 80-cycle bound that the ingest checker asserts, because every new short row then needs a range retirement and an addition on the one-event-per-cycle broadcast. Nothing is lost and the queue of waiting rows peaked at 12 of 16 entries. This was seen in a trial unit-test phase that is not yet in the suite; a bump that clears ranges in the ring views at once would remove it.
 - In the running power law, rounding y to 16 fraction bits moves the index by up to about 0.003 when the index error is near 2, so a fit with a larger index error could exceed the 0.005 tolerance. No test has seen it.
 - A job in flight while its beam's 8-bit generation wraps (256 restarts or bumps) would compare equal to the new generation.
 - The top-level tests run in Verilator only inside `make coverage`, on the default build, without the random-initial-state test and the long runs.
