@@ -503,7 +503,8 @@ module hvf_ingest_wr (
   assign m_axi_awvalid = ~wr_awq_empty;
   assign m_axi_wdata = wr_wd_head[HVF_AXI_DW-1:0];
   assign m_axi_wstrb = {HVF_AXI_SW{1'b1}};
-  assign m_axi_wlast = wr_wd_head[HVF_AXI_DW];
+  // wlast is gated by wvalid, because the data fifo head has no reset value
+  assign m_axi_wlast = wr_wd_head[HVF_AXI_DW] & ~wr_wd_empty;
   assign m_axi_wvalid = ~wr_wd_empty;
   assign m_axi_bready = rst_n;
 

@@ -335,7 +335,8 @@ module hvf_out (
   assign fit_vec_ready = oe_vec_ready;
   assign m_axis_rec_tvalid = sk_valid;
   assign m_axis_rec_tdata = sk_data[HVF_REC_W-1:0];
-  assign m_axis_rec_tlast = sk_data[SK_LAST];
+  // tlast is gated by tvalid, because the skid data has no reset value
+  assign m_axis_rec_tlast = sk_data[SK_LAST] & sk_valid;
   assign out_ref_release = oe_retire & sk_data[SK_REF];
   assign out_ref_bank = sk_data[SK_BANK];
 
