@@ -8,8 +8,9 @@ SYNTH_CHECK := tools/synth_check.sh
 $(SYNTH_DIR)/%/status: FORCE
 	@mkdir -p $(@D)
 	@printf '%s\n' $(SYNTH_DEFINES) '-f $(SYNTH_LIST)' >$(@D)/files.f
+	@rm -rf $(@D)/stages
 	@CHECK_TIMEOUT=$(SYNTH_TIMEOUT) $(RUN_CHECK) synth-$* $(@D) \
-	  '$(SYN) $(SYNTH_SCRIPT) $* $(@D)/files.f $(SYNTH_SDC) $(@D) $(SYNTH_THREADS) \
+	  'SYNTH_STAGES=$(@D)/stages $(SYN) $(SYNTH_SCRIPT) $* $(@D)/files.f $(SYNTH_SDC) $(@D) $(SYNTH_THREADS) \
 	  "$(SYNTH_DONT_USE)" $(SYNTH_LIBS) && $(SYNTH_CHECK) $(@D)/$*.rpt'
 
 synth: $(SYNTH_DIR)/$(SYNTH_TOP)/status

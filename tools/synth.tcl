@@ -55,7 +55,12 @@ set_design_rules -same_polarity
 read_rtl {*}$options {*}$sources
 read_sdc -read_dir [file dirname $sdc] $sdc
 
-synthesize
+# inner stages for the equivalence check
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
