@@ -55,6 +55,7 @@ include syn/synth.mk tools/synth.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
+include tools/eqcheck.mk tools/gate.mk
 .DEFAULT_GOAL := help
 
 .PHONY: help lint test test-verilator elab model ci clean FORCE
@@ -73,6 +74,10 @@ help:
 	@echo "make top-long          the long top-level runs (full-rate throughput, accuracy)"
 	@echo "make formal            formal proofs and their assertions in the simulator"
 	@echo "make mutants           the planted faults marked for CI (mutants-all: every row)"
+	@echo "make eqcheck-TOP       equivalence of one unit netlist and its RTL (EQ_FROM=synth or routed)"
+	@echo "make eqcheck           the same for every unit"
+	@echo "make gate-test         one top-level test on the synthesized netlist (GATE_TEST=basic)"
+	@echo "make gate-reset        reset from unknown values on the netlist and the RTL"
 	@echo "make synth             synthesis of the whole design at the slow corner"
 	@echo "SEED=N RANDOM_INIT=1 JOBS=N BUILD=DIR change a run"
 
