@@ -198,6 +198,9 @@ netlists were checked all the same.
    * - ``hvf_ingest``
      - proved
      - 110
+   * - ``hvf_cand``
+     - proved
+     - 116
 
 Against the current RTL the routed ``hvf_out`` differs at
 ``m_axis_rec_tlast`` and the routed ``hvf_ingest`` at ``m_axi_wlast``, so
@@ -206,9 +209,8 @@ these two units must be laid out again.
 Not Run
 -------
 
-The routed ``hvf_mask`` and ``hvf_cand`` were not checked, because their
-layouts left no routed netlist (``hvf_mask`` stopped at its time limit in
-detailed routing).
+The routed ``hvf_mask`` was not checked, because its layout stopped at its
+time limit in detailed routing and left no routed netlist.
 
 Timing is not simulated, because the cell models run without their
 specify blocks and no delays are annotated. The gate-level test covers the
