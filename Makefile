@@ -51,7 +51,7 @@ SUMMARY := scripts/summary.sh
 
 # top-level tests
 include dv/top/top.mk
-include syn/synth.mk tools/synth.mk
+include syn/synth.mk tools/synth.mk tools/pnr.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
@@ -79,6 +79,8 @@ help:
 	@echo "make gate-test         one top-level test on the synthesized netlist (GATE_TEST=basic)"
 	@echo "make gate-reset        reset from unknown values on the netlist and the RTL"
 	@echo "make synth             synthesis of the whole design at the slow corner"
+	@echo "make pnr               layout of every unit in turn, timed at WC and BC"
+	@echo "make pnr-TOP           layout of one unit"
 	@echo "SEED=N RANDOM_INIT=1 JOBS=N BUILD=DIR change a run"
 
 # simulator

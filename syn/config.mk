@@ -2,7 +2,7 @@ HVF_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= hvf_top
-export DESIGN_NICKNAME ?= hvf
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # sources
 export VERILOG_FILES = $(filter-out $(HVF_ROOT)/rtl/common/macros/%, \
@@ -37,3 +37,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# per-corner timing and open nets for the layout check
+export POST_FINAL_REPORT_TCL = $(HVF_ROOT)/syn/final_corners.tcl
