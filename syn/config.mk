@@ -33,10 +33,14 @@ export ADDITIONAL_LIBS = $(foreach macro,$(HVF_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # the macros have no GDS in the platform
 export GDS_ALLOW_EMPTY = fake.*
 
-# floorplan and placement
-export CORE_UTILIZATION ?= 40
+# floorplan and placement; HVF_UTILIZATION_<unit> overrides the utilization
+export CORE_UTILIZATION ?= $(or $(HVF_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# hvf_mask is spread out because at 40% the global router left thousands of
+# gcell edges over capacity and detailed routing ran past 30 minutes
+HVF_UTILIZATION_hvf_mask = 25
 
 # per-corner timing and open nets for the layout check
 export POST_FINAL_REPORT_TCL = $(HVF_ROOT)/syn/final_corners.tcl
