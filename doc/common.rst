@@ -112,15 +112,16 @@ range from 32 to 256 words.
    * - 512 x 16 to 4,096 x 16
      - fakeram_512x8
      - 2 to 16
-   * - 128 and 256 words
-     - fakeregfile_128x64
-     - 4 to 64
-   * - 64 words
+   * - 64 to 256 words
      - fakeregfile_64x64
      - 4 to 32
-   * - 32 words
+   * - 32 words, and 64 x 68
      - fakeregfile_32x46
-     - 6 to 45
+     - 4 to 45
+
+The register-file wrapper never selects fakeregfile_128x64. The power strips
+of its abstract end 0.024 um from its edge pins on M4, and the router cannot
+reach those pins without spacing violations.
 
 Simulation models of the macros are in ``rtl/common/macros`` and are listed in
 ``rtl/common/macros/hvf_macro_models.f``. They are never given to synthesis,

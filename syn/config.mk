@@ -24,7 +24,6 @@ HVF_MACROS = \
   fakeram7_256x32 \
   fakeram_256x128 \
   fakeram_512x8 \
-  fakeregfile_128x64 \
   fakeregfile_64x64 \
   fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(HVF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -20,14 +20,16 @@ module hvf_ram_1r1w #(
 `endif
 
   // asap7 register-file macros, footprint in square micrometres
-  localparam integer MACRO_KINDS = 3;
+  // fakeregfile_128x64 is not offered. The power strips of its abstract end
+  // 0.024 um from its edge pins on M4, and the router cannot reach those pins
+  // without spacing violations.
+  localparam integer MACRO_KINDS = 2;
 
   function integer macro_depth;
     input integer kind;
     begin
       case (kind)
-        0: macro_depth = 128;
-        1: macro_depth = 64;
+        0: macro_depth = 64;
         default: macro_depth = 32;
       endcase
     end
@@ -38,7 +40,6 @@ module hvf_ram_1r1w #(
     begin
       case (kind)
         0: macro_width = 64;
-        1: macro_width = 64;
         default: macro_width = 46;
       endcase
     end
@@ -48,8 +49,7 @@ module hvf_ram_1r1w #(
     input integer kind;
     begin
       case (kind)
-        0: macro_area = 281;
-        1: macro_area = 234;
+        0: macro_area = 234;
         default: macro_area = 102;
       endcase
     end
@@ -153,20 +153,7 @@ module hvf_ram_1r1w #(
           wire [TILE_WIDTH-1:0] tile_rdata;
 
           case (MACRO_KIND)
-            0: begin : g_fakeregfile_128x64
-              fakeregfile_128x64 u_macro (
-                  .wclk     (clk),
-                  .rclk     (clk),
-                  .wen_in   (ram_wen),
-                  .waddr_in (ram_tile_waddr),
-                  .wdata_in (tile_wdata),
-                  .wmask_in ({TILE_WIDTH{1'b1}}),
-                  .ren_in   (ram_ren),
-                  .raddr_in (ram_tile_raddr),
-                  .rdata_out(tile_rdata)
-              );
-            end
-            1: begin : g_fakeregfile_64x64
+            0: begin : g_fakeregfile_64x64
               fakeregfile_64x64 u_macro (
                   .wclk     (clk),
                   .rclk     (clk),

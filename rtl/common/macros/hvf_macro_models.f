@@ -8,6 +8,5 @@ rtl/common/macros/fakeram7_64x256.v
 rtl/common/macros/fakeram_256x128.v
 rtl/common/macros/fakeram_256x64.v
 rtl/common/macros/fakeram_512x8.v
-rtl/common/macros/fakeregfile_128x64.v
 rtl/common/macros/fakeregfile_32x46.v
 rtl/common/macros/fakeregfile_64x64.v
