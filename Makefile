@@ -79,7 +79,7 @@ help:
 	@echo "make gate-test         one top-level test on the synthesized netlist (GATE_TEST=basic)"
 	@echo "make gate-reset        reset from unknown values on the netlist and the RTL"
 	@echo "make synth             synthesis of the whole design at the slow corner"
-	@echo "make pnr               layout of every unit in turn, timed at WC and BC"
+	@echo "make pnr               layouts of every unit at WC and BC, routed equivalence, gate-level runs"
 	@echo "make pnr-TOP           layout of one unit"
 	@echo "SEED=N RANDOM_INIT=1 JOBS=N BUILD=DIR change a run"
 
