@@ -126,8 +126,17 @@ changed stays inside a partition together with the registers that decide
 when it is read, and the proof compares them over cycles. The reset input
 stays free, so the proof covers every run that starts with a reset. The
 mutant counts as proved only if eqy proves the two equal within
-``MUTANT_PROOF_TIMEOUT`` seconds (900 by default); otherwise the row fails.
+``MUTANT_PROOF_TIMEOUT`` seconds (1800 by default); otherwise the row fails.
 A passed proof keeps only its eqy script and log under ``build/mutants/<id>``.
+
+A reason that says ``proved by eqy and pdr on MODULE`` is proved in the same
+way, except that each partition is first tried by Yosys's own induction
+(``sat``, depth 5) and, where that is undecided, by abc's ``pdr`` engine
+through SymbiYosys. Property-directed reachability finds an inductive
+invariant of the partition itself, so it proves a partition in which a
+register differs between the two designs only while a valid bit is low, even
+when a stall can hold that state for longer than any induction depth. A
+partition that ``pdr`` cannot decide fails the row.
 
 Drawing the lines
 -----------------

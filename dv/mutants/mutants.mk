@@ -2,7 +2,7 @@ PYTHON ?= python3
 MUTANT_SCRIPT := dv/mutants/mutants.py
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 300
-MUTANT_PROOF_TIMEOUT ?= 900
+MUTANT_PROOF_TIMEOUT ?= 1800
 EQY ?= eqy
 
 MUTANT_ROWS := $(shell $(PYTHON) $(MUTANT_SCRIPT) rows)

@@ -499,24 +499,24 @@ def equivalent(row):
     return row["waiver"].startswith("equivalent")
 
 
-# proof top and unmatched nets
-PROOF = re.compile(r"proved by eqy on (\w+)(?: with ([\w.*\[\], ]+?) unmatched)?\s*$")
+# proof engine, top and unmatched nets
+PROOF = re.compile(r"proved by eqy( and pdr)? on (\w+)(?: with ([\w.*\[\], ]+?) unmatched)?\s*$")
 
 
 def proof_plan(row, copy):
     line_top = re.search(r"^\s*module\s+(\w+)", (copy / row["file"]).read_text(), re.M).group(1)
     match = PROOF.search(row["waiver"])
     if not match:
-        return line_top, []
-    nets = re.split(r",\s*|\s+and\s+", match.group(2) or "")
-    return match.group(1), [net for net in nets if net]
+        return line_top, [], False
+    nets = re.split(r",\s*|\s+and\s+", match.group(3) or "")
+    return match.group(2), [net for net in nets if net], bool(match.group(1))
 
 
 # a waiver that claims equivalence is proved again on every run: the module
 # named in the reason (or that of the changed line), with the copy as gate and
 # the tree as gold
 def prove(row, copy, rtl, eqy, limit):
-    top, unmatched = proof_plan(row, copy)
+    top, unmatched, pdr = proof_plan(row, copy)
     work = copy / "proof"
     work.mkdir()
     sections = []
@@ -529,7 +529,14 @@ def prove(row, copy, rtl, eqy, limit):
     if unmatched:
         sections.append("[match *]\n" + "".join(f"gold-nomatch {net}\n" for net in unmatched))
     sections.append("[collect *]\njoin *\n")
-    sections.append("[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 5\n")
+    # pdr finds its own invariant, for a partition whose differing registers
+    # can be held longer than any induction depth; the cheaper induction runs
+    # first because a flattened unit has thousands of partitions
+    if pdr:
+        sections.append("[strategy sat]\nuse sat\ndepth 5\n")
+        sections.append("[strategy pdr]\nuse sby\nengine abc pdr\n")
+    else:
+        sections.append("[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 5\n")
     (work / "proof.eqy").write_text("\n".join(sections))
     code, _, _ = run_step(f"{eqy} -f -j 4 proof.eqy", work, work / "log", limit)
     if code is None:
@@ -661,7 +668,7 @@ def main():
     command.add_argument("build_command")
     command.add_argument("sim_command")
     command.add_argument("--timeout", type=int, default=300)
-    command.add_argument("--proof-timeout", type=int, default=900)
+    command.add_argument("--proof-timeout", type=int, default=1800)
     command.add_argument("--eqy", default="eqy")
     command = commands.add_parser("summary", help="print the verdicts and fail on a survivor")
     command.add_argument("statuses", nargs="*")
