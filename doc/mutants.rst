@@ -205,8 +205,10 @@ line (``tb_<module>``), or else the unit's main test ``tb_hvf_<unit>``.
 Results
 -------
 
-``make mutants`` runs all 30 rows, on the ``main`` tree with seed 1. It
-takes about 80 seconds on eight cores, most of it the three eqy proofs.
+``make mutants`` runs all 30 rows with seed 1. With ``JOBS=3`` on eight
+busy cores it took 18 minutes, of which 17 were the proof of m09. That proof
+has about 4,600 partitions, because ``hvf_cand`` is flattened with its
+64-entry queue.
 
 .. list-table::
    :header-rows: 1
@@ -218,16 +220,17 @@ takes about 80 seconds on eight cores, most of it the three eqy proofs.
      - 22
      - m01 to m07, m10, m11, m16 to m26, m28, m29
    * - ``PROVED``
-     - 3
-     - m12, m13, m30
+     - 4
+     - m09, m12, m13, m30
    * - ``WAIVED``
      - 2
      - m08, m14
-   * - ``SURVIVED``
-     - 3
-     - m09, m15, m27
+   * - ``KNOWN-SURVIVED``
+     - 2
+     - m15, m27
 
-The target therefore still fails. The rows that survived the first run are
+The two survivors are listed in ``dv/known_issues.txt``, so the target
+reports them without failing. The rows that survived the first run are
 resolved as follows.
 
 .. list-table::
@@ -254,20 +257,38 @@ resolved as follows.
        ``rg_running_q`` is set, reset clears that bit, and the cycle that
        sets it loads the timer.
    * - m09
-     - Open. The default of ``drp_pick`` is used only when no candidate is
-       doomed, and then ``drp_valid_s2`` is loaded low, so the slot is never
-       read. No test can see it. The eqy proof on ``hvf_cand`` needs the
-       invariant that the valid bits of the drop pipeline agree, which
-       k-induction from an arbitrary state does not find, because a full
-       drop buffer can hold the pipeline for any number of cycles.
+     - Proved by eqy and pdr on ``hvf_cand``. The default of ``drp_pick``
+       is taken only when no entry is doomed. In that cycle the queue sees
+       no drop claim and ``drp_valid_s2`` is loaded low, so the slot that
+       moves down the drop pipeline is never read or freed. The drop slots
+       of the two designs differ only while their valid bits are low. A full
+       drop buffer can hold the pipeline for any number of cycles, so
+       induction does not find that invariant, and ``pdr`` does. The slots,
+       valid bits and load enables of the drop pipeline and the free and
+       claim inputs of the queue are kept unmatched.
    * - m15
-     - Open. A job-table entry is written by each span of its job before
-       the issue stage and the reorder buffer read it for that span. The table is an output
-       of ``hvf_fetch_setup``, so a proof has to reach from the span write
-       to both reads in ``hvf_fetch``.
+     - Open. The job-table generation is read at the issue stage (s8) and
+       at the reorder buffer (r2), for the slot that a burst carries. Every
+       span writes the entry of its slot at s1 before it enters the span
+       FIFO, so no burst reads the reset value. At the unit's ports the
+       reset value can only be reached by a read response for an ID with no
+       burst outstanding, which AXI forbids. A proof on ``hvf_fetch`` must
+       therefore assume the AXI read rules, and it needs an invariant that
+       ties the slot of every span in the FIFO and of every reorder-buffer
+       entry to a written entry. Those entries are cut points of eqy's
+       partitions, and keeping them unmatched would put the FIFO and the
+       reorder buffer into a single partition. No such proof was tried.
    * - m27
-     - Open. The solver's fixed-point results are cleared at every job
-       start, and the fit presents them only with ``fit_res_valid``. The
-       result ports show the reset value until the first job, so the fit is
-       not equivalent at its ports, and a proof needs its payload compared
-       only while valid.
+     - Open. The changed line is the reset value of the solver's fixed-point
+       results, and every job start clears them to zero before the first
+       pass reads them. Until the first job, the reset value shows on the
+       result payload while ``fit_res_valid`` is low and in the unreset
+       registers of the moments pipeline, which reach its accumulators only
+       with a valid sample. ``hvf_out`` emits the payload only in a result
+       record, which it starts only while ``fit_res_valid`` is high, so
+       nothing changes at the top's ports and no test can see the mutant. A
+       proof on ``hvf_fit`` must compare the payload only while
+       ``fit_res_valid`` is high, which the runner cannot do yet. Its
+       partitions would also have to hold the moments pipeline with its
+       multipliers together with the fit's state machine, and no such proof
+       was tried.
