@@ -206,9 +206,9 @@ Results
 -------
 
 ``make mutants`` runs all 30 rows with seed 1. With ``JOBS=3`` on eight
-busy cores it took 18 minutes, of which 17 were the proof of m09. That proof
-has about 4,600 partitions, because ``hvf_cand`` is flattened with its
-64-entry queue.
+cores shared with other work it took 18 minutes, of which 17 were the proof
+of m09. That proof alone took 10 minutes on a quieter machine. It has about
+4,600 partitions, because ``hvf_cand`` is flattened with its 64-entry queue.
 
 .. list-table::
    :header-rows: 1
