@@ -288,7 +288,10 @@ resolved as follows.
        record, which it starts only while ``fit_res_valid`` is high, so
        nothing changes at the top's ports and no test can see the mutant. A
        proof on ``hvf_fit`` must compare the payload only while
-       ``fit_res_valid`` is high, which the runner cannot do yet. Its
-       partitions would also have to hold the moments pipeline with its
-       multipliers together with the fit's state machine, and no such proof
-       was tried.
+       ``fit_res_valid`` is high, which the runner cannot do yet. A trial
+       outside the runner put ``hvf_fit`` in a wrapper that zeroes the
+       payload while ``fit_res_valid`` is low, and kept the results, the
+       moments pipeline, the fit's state and read valid, and the solver's
+       load control unmatched. Of its 737 partitions, 194 were proved, and
+       the induction on the partitions that hold the moments pipeline had
+       not ended when the trial was stopped after 20 minutes.
