@@ -151,22 +151,20 @@ corner, with two equivalence checks at a time on a shared machine.
      - 6
    * - ``make gate-test`` (``basic``, 57,579 cycles)
      - passed, records equal to those of the RTL run
-     - 418
+     - 278
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 6
+     - 9
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
-     - 2
+     - 1
    * - ``make gate-reset``, RTL without reset
      - failed as required, every control output unknown from cycle 1
-     - 1
+     - 3
 
-The routed netlists below come from layouts of the RTL before
-``m_axi_wlast`` and ``m_axis_rec_tlast`` were gated by their valids, and
-were checked against that RTL with ``EQ_FROM=routed``. The layouts of
-``hvf_delay`` and ``hvf_fetch`` ended with router violations, and their
-netlists were checked all the same.
+The routed netlists below come from the layouts of this release given in
+the layout document, and were checked with ``EQ_FROM=routed`` against the
+RTL they were synthesized from, two checks at a time.
 
 .. list-table::
    :header-rows: 1
@@ -176,41 +174,43 @@ netlists were checked all the same.
      - Time (s)
    * - ``hvf_out``
      - proved
-     - 21
+     - 6
    * - ``hvf_delay``
      - proved
-     - 47
+     - 8
    * - ``hvf_integ``
      - proved
-     - 48
+     - 16
    * - ``hvf_log``
      - proved
-     - 78
+     - 55
    * - ``hvf_cfg``
      - proved
-     - 103
+     - 29
    * - ``hvf_fetch``
      - proved
-     - 165
+     - 28
    * - ``hvf_fit``
      - proved
-     - 89
+     - 211
    * - ``hvf_ingest``
      - proved
-     - 110
+     - 54
+   * - ``hvf_mask``
+     - proved
+     - 70
    * - ``hvf_cand``
      - proved
-     - 116
+     - 103
 
-Against the current RTL the routed ``hvf_out`` differs at
-``m_axis_rec_tlast`` and the routed ``hvf_ingest`` at ``m_axi_wlast``, so
-these two units must be laid out again.
+The equivalence checks of the synthesized unit netlists in the first table
+were made on the RTL before the invalid ranges were cleared in one event at
+a generation bump and before the 1R1W wrapper stopped using
+``fakeregfile_128x64``. The gate-level runs in that table are from the RTL
+of this release.
 
 Not Run
 -------
-
-The routed ``hvf_mask`` was not checked, because its layout stopped at its
-time limit in detailed routing and left no routed netlist.
 
 Timing is not simulated, because the cell models run without their
 specify blocks and no delays are annotated. The gate-level test covers the

@@ -1,7 +1,7 @@
 Layout
 ======
 
-The default build of ``hvf_top`` has about 488,000 cells, far past the
+The default build of ``hvf_top`` has about 500,000 cells, far past the
 40,000 cells up to which the specification lays out a block whole, so it is
 laid out unit by unit. Each of the ten units below the top is
 synthesized and then placed, clock-tree synthesized and routed on its own,
@@ -106,11 +106,12 @@ Outputs
 Results
 -------
 
-Measured by ``make pnr`` with three threads, and for ``hvf_mask`` at 25% by
-``make pnr-hvf_mask``. The target of each figure is given in its heading.
-Cells are the standard cells after layout, buffers and tap cells included,
-without fill. Area is that of the standard cells and macros. The minutes are
-the flow's wall time.
+Measured by ``make pnr-TOP`` for each unit, two or three units at a time on
+eight cores, on the RTL of this release. The target of each figure is given
+in its heading. Cells are the standard cells after layout, buffers and tap
+cells included, without fill. Area is that of the standard cells and macros.
+The minutes are the flow's wall time. Every unit ended with no router
+violation and no open net.
 
 .. list-table::
    :header-rows: 1
@@ -122,32 +123,23 @@ the flow's wall time.
      - Setup BC (ps, >= 0)
      - Hold WC (ps, >= 0)
      - Hold BC (ps, >= 0)
-     - Router violations (0)
-     - Open nets (0)
      - Minutes (< 30)
-     - Result
    * - ``hvf_out``
-     - 9,552
-     - 1,265
-     - 338
-     - 404
-     - 29
-     - 36
-     - 0
-     - 0
-     - 0.9
-     - Pass
+     - 9,669
+     - 1,269
+     - 341
+     - 407
+     - 30
+     - 34
+     - 1.6
    * - ``hvf_delay``
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - 2,086
-     - --
-     - 1.7
-     - Fail
+     - 20,677
+     - 9,680
+     - 271
+     - 883
+     - 54
+     - 18
+     - 2.4
    * - ``hvf_integ``
      - 47,533
      - 10,003
@@ -155,10 +147,7 @@ the flow's wall time.
      - 1,019
      - 49
      - 6
-     - 0
-     - 0
-     - 2.8
-     - Pass
+     - 3.5
    * - ``hvf_log``
      - 43,942
      - 6,023
@@ -166,10 +155,7 @@ the flow's wall time.
      - 934
      - 43
      - 16
-     - 0
-     - 0
-     - 4.1
-     - Pass
+     - 3.5
    * - ``hvf_cfg``
      - 68,951
      - 25,219
@@ -177,21 +163,15 @@ the flow's wall time.
      - 815
      - 44
      - 31
-     - 0
-     - 0
-     - 4.1
-     - Pass
+     - 4.3
    * - ``hvf_fetch``
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - 1,186
-     - --
-     - 7.2
-     - Fail
+     - 65,441
+     - 12,854
+     - 392
+     - 1,132
+     - 45
+     - 5
+     - 4.4
    * - ``hvf_fit``
      - 73,243
      - 10,597
@@ -199,60 +179,50 @@ the flow's wall time.
      - 946
      - 43
      - 21
-     - 0
-     - 0
-     - 7.6
-     - Pass
+     - 5.7
    * - ``hvf_ingest``
-     - 89,675
-     - 18,534
-     - 480
-     - 967
-     - 65
-     - 12
-     - 0
-     - 0
-     - 4.9
-     - Pass
+     - 91,078
+     - 18,648
+     - 419
+     - 1,004
+     - 67
+     - 11
+     - 4.5
    * - ``hvf_mask``
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - 612
-     - --
-     - 5.8
-     - Fail
+     - 138,396
+     - 29,374
+     - 327
+     - 911
+     - 40
+     - 4
+     - 6.2
    * - ``hvf_cand``
-     - 136,905
-     - 18,472
-     - 79
-     - 298
-     - 44
-     - 21
-     - 0
-     - 0
-     - 8.2
-     - Pass
+     - 136,425
+     - 18,471
+     - 124
+     - 303
+     - 49
+     - 19
+     - 9.4
 
-``hvf_delay``, ``hvf_fetch`` and ``hvf_mask`` fail because some of their
-RAMs are built from ``fakeregfile_128x64`` macros (16 in ``hvf_delay``, 8 in
-``hvf_fetch`` and 6 in ``hvf_mask``). The router's violations lie on M4
-between the pins at the macro's edge and the ends of the macro's own VDD and
-VSS strips, which stop 0.024 um from those pins. In ``hvf_mask``, 610 of the
-612 violations are at its six ``fakeregfile_128x64`` macros and none at its
-32 ``fakeregfile_64x64`` macros. The strips of ``fakeregfile_64x64`` and
-``fakeregfile_32x46`` stop 0.096 um from the pins, and ``hvf_integ`` and
-``hvf_fit`` route their ``fakeregfile_32x46`` macros with no violation. The
-final report stops at parasitic extraction, which refuses a layout with
-violations, so no timing is given for these three units.
+The smallest margins are the setup slack of ``hvf_cand`` at WC (124 ps) and
+the hold slack of ``hvf_mask`` and ``hvf_fetch`` at BC (4 and 5 ps).
+
+The 1R1W wrapper does not use ``fakeregfile_128x64``. With it, the layouts
+of ``hvf_delay``, ``hvf_fetch`` and ``hvf_mask`` ended with 2,086, 1,186 and
+612 router violations on M4, between the pins at the macro's edge and the
+ends of the macro's own VDD and VSS strips, which stop 0.024 um from those
+pins. The strips of ``fakeregfile_64x64`` and ``fakeregfile_32x46`` stop
+0.096 um from their pins and route cleanly.
 
 Not run
 -------
 
 The following were not run for these results: the top level as a whole,
 the narrow and wide builds, KLayout DRC and LVS of the merged GDS, and IR
-drop limits. The equivalence check of the routed netlists and the
-gate-level test are separate targets.
+drop limits. ``make pnr`` goes on to the equivalence check of every routed
+netlist and the gate-level runs, whose results are given with the
+gate-level checks. For this release ``make pnr`` was not run as one
+command. Its steps were run as ``make pnr-TOP`` for every unit,
+``make eqcheck-TOP EQ_FROM=routed`` for every unit, ``make gate-test`` and
+``make gate-reset``.

@@ -82,9 +82,9 @@ Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
      - 90
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 488,441
-     - 118,145
-     - 37
+     - 502,256
+     - 124,815
+     - 6
      - moment weight to a partial product in ``hvf_fit``
 
 The subband and job queues of ``hvf_mask`` (64 x 68 and 32 x 227 bits) are
@@ -95,6 +95,11 @@ each a cycle after the part below. Its variance products and the gain
 products of the on- and off-sums cut their wider operand into 8-bit pieces,
 so each partial product is short.
 
-Only synthesis was run. No placement, routing, hold timing, fast corner,
-equivalence check or synthesis of the narrow and wide builds was run for
-these figures.
+The unit rows were measured before two later changes, the clearing of the
+invalid ranges in one event at a generation bump (``hvf_ingest``,
+``hvf_fetch``, ``hvf_cand``) and the 1R1W wrapper's move from
+``fakeregfile_128x64`` to smaller register files (``hvf_delay``,
+``hvf_fetch``, ``hvf_mask``). The ``hvf_top`` row is from the RTL of this
+release. The narrow and wide builds were not synthesized for these
+figures. Placement, routing, both corners and the equivalence of the routed
+netlists are given in the layout document.
