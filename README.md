@@ -52,7 +52,7 @@ The test command is
 make ci
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on every build), `make test` (unit and top-level tests in the simulator), `make elab` (synthesis lint of every build), `make formal` (SymbiYosys proofs of bank isolation and the retention check, with the same properties as assertions in the simulator) and the planted faults of `make mutants`, and ends with a line `N passed, N failed`. `.ci/run` installs what a fresh machine lacks and calls it. `make model` runs the protocol models (needs the Debian package rumur), `make top-long` the full-rate throughput and 2,000-burst accuracy runs, and `make synth` synthesis at the slow corner. Further targets are listed by `make help` and in [doc/verification.rst](doc/verification.rst). The tools that run each step, their versions and settings are in [tools/README.rst](tools/README.rst).
+which runs `make lint` (Verilator `-Wall` and slang on every build), `make test` (unit and top-level tests in the simulator), `make elab` (synthesis lint of every build), `make formal` (SymbiYosys proofs of bank isolation and the retention check, with the same properties as assertions in the simulator) and the planted faults of `make mutants`, and ends with a line `N passed, N failed`. `.ci/run` installs what a fresh machine lacks and calls it. `make model` runs the protocol models (needs the Debian package rumur), `make top-long` the full-rate throughput and 2,000-burst accuracy runs, and `make synth` synthesis at the slow corner. `make pnr`, which runs outside `make ci`, lays out the default build unit by unit, because the whole block is about 500,000 cells. Every unit is placed and routed from one flow configuration and one constraint file, timed at the slow and fast corners, and its routed netlist proved equal to its RTL, and the synthesized top then runs one top-level test and a reset from unknown values ([doc/layout.rst](doc/layout.rst), [doc/gate_level.rst](doc/gate_level.rst)). Further targets are listed by `make help` and in [doc/verification.rst](doc/verification.rst). The tools that run each step, their versions and settings are in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -73,18 +73,24 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | admission hold at a generation bump, bumps back to back under a flood of 3-beat packets | 52 cycles | at most 80 cycles | `make test-tb_hvf_ingest` |
 | candidate intake interval | 4 cycles | 4 cycles | `make test-tb_hvf_cand` |
 | line and branch coverage of the RTL, default build | 99.9% lines, 99.5% branches | 90% | `make coverage` |
-| worst setup slack at the slow corner, whole design before placement | +36.9 ps at 2.353 ns | 0 or more | `make synth` |
+| worst setup slack at the slow corner, whole design before placement | +5.7 ps at 2.353 ns | 0 or more | `make synth` |
+| worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +124 ps WC (hvf_cand), +303 ps BC | 0 or more | `make pnr-TOP` |
+| worst hold slack after routing, every unit, both corners | +4 ps (hvf_mask, BC) | 0 or more | `make pnr-TOP` |
+| router violations and open nets after routing, every unit | 0 and 0 | 0 | `make pnr-TOP` |
+| routed unit netlists proved equal to their RTL | 10 of 10 | 10 of 10 | `make eqcheck-TOP EQ_FROM=routed` |
+| synthesized top, top-level test `basic` without timing | records equal to the reference model | pass | `make gate-test` |
+| synthesized top started from unknown values, control outputs unknown in or after reset | 0 of 315 cycles | 0 | `make gate-reset` |
 
-Synthesis figures are the synthesis tool's estimate before placement; no placement or routing has been run (see [doc/synthesis.rst](doc/synthesis.rst)).
+The synthesis figure is the synthesis tool's estimate before placement ([doc/synthesis.rst](doc/synthesis.rst)). The layout figures are for the ten units laid out one by one. The top level, which holds the reset synchronizer and the wiring between units, and the narrow and wide builds were not laid out.
 
 ## Known issues
 
 Each line is a missed target, a weakness or a feature not yet built, with its reason. Tests and mutants listed in `dv/known_issues.txt` still run in `make ci` and are reported there without failing it.
 
-- Three planted faults survive (`mutant-m09`, `mutant-m15`, `mutant-m27`). Each looks equivalent at its unit's ports, but the equivalence proofs that would show it need an invariant or a wider proof than the mutant runner makes today. See [doc/mutants.rst](doc/mutants.rst).
-- Read-data use for back-to-back DM 0 jobs with the shortest window is 0.19 (`make top-throughput-short`). The 0.85 target is met at the largest DM and window (0.906), which the throughput budget names as the case to meet. Short jobs are limited by the delay unit (four channels per cycle, 1,024 cycles for a 4,096-channel job) and by the mask's per-subband passes.
+- Two planted faults survive (`mutant-m15`, `mutant-m27`). Neither can change the block's ports as far as reasoning shows, but the equivalence proofs that would show it need the AXI read rules (m15) or a result payload masked by its valid and a proof of the fit's moments pipeline (m27), which the mutant runner does not make. See [doc/mutants.rst](doc/mutants.rst).
+- Read-data use for back-to-back DM 0 jobs with the shortest window is 0.19 (`make top-throughput-short`), below the 0.85 target, which is met at the largest DM and window (0.906). Short jobs are limited by the delay unit (four channels per cycle, 1,024 cycles for a 4,096-channel job) and by the mask's per-subband passes.
 - The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions (`make formal`, [doc/formal.rst](doc/formal.rst)).
-- Timing is a synthesis estimate before placement (`make synth`). The slack at ideal clocks before buffering is negative on high-fan-out nets, hvf_mask meets the clock by under 1 ps on its own, and hvf_ingest's receiver address path is 10 ps short at ideal clocks. Placement, routing, the fast corner, equivalence of the netlist and a gate-level test (`make pnr`) are not built yet.
+- The layout is signed off unit by unit. The top level as a whole, the narrow and wide builds, KLayout DRC and LVS of the merged GDS and IR drop were not run, and the gate-level run covers one top-level test without timing. `make pnr` was run step by step rather than as one command ([doc/layout.rst](doc/layout.rst)).
 - In the running power law, rounding y to 16 fraction bits moves the index by up to about 0.003 when the index error is near 2, so a fit with a larger index error could exceed the 0.005 tolerance. No test has seen it.
 - A job in flight while its beam's 8-bit generation wraps (256 restarts or bumps) would compare equal to the new generation.
 - The top-level tests run in Verilator only inside `make coverage`, on the default build, without the random-initial-state test and the long runs.
