@@ -38,14 +38,17 @@ $(COV_DIR)/unit/%/status: FORCE
 	  $(@D)/sim +verilator+seed+$(SEED) +verilator+coverage+file+$(@D)/coverage.dat' test
 	@rm -f $(@D)/sim
 
-# one top-level model per build, with the test plan cover points
+# one top-level model per build, with the test plan cover points; every top
+# test waits for it, so its compiler runs on every job slot, and its time
+# limit allows for a loaded machine
+COV_MODEL_TIMEOUT ?= 2400
 $(COV_DIR)/model/%/status: FORCE
 	@rm -rf $(@D)/obj $(@D)/sim
 	@mkdir -p $(@D)
 	@$(call top_files,$(patsubst %-random-init,%,$*),$(@D)/files.f)
 	@printf '%s\n' $(COV_PLAN_POINTS) >>$(@D)/files.f
-	@$(RUN_CHECK) coverage-model-$* $(@D) '$(call cov_build,$(if $(filter %-random-init,$*),$(VERILATOR_RANDOM_BUILD)) \
-	  -f $(@D)/files.f --top-module tb_hvf_top,$(@D))'
+	@CHECK_TIMEOUT=$(COV_MODEL_TIMEOUT) $(RUN_CHECK) coverage-model-$* $(@D) '$(call cov_build,$(if $(filter %-random-init,$*),$(VERILATOR_RANDOM_BUILD)) \
+	  --build-jobs $(JOBS) -f $(@D)/files.f --top-module tb_hvf_top,$(@D))'
 
 # top-level tests
 define cov_top_test
