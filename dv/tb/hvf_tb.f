@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/hvf_tb_dram.sv
 dv/tb/hvf_tb_spec_src.sv
 dv/tb/hvf_tb_cand_src.sv

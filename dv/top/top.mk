@@ -11,7 +11,7 @@ TOP_LONG_TESTS := throughput-full accuracy
 TOP_TESTS := $(filter-out $(TOP_LONG_TESTS),$(TOP_ALL_TESTS))
 TOP_CHECKER_FILES := $(sort $(wildcard dv/checkers/*.sv))
 TOP_TB_LIST := dv/tb/hvf_tb.f
-TOP_SOURCES := $(TOP_CHECKER_FILES) $(shell cat $(TOP_TB_LIST)) $(wildcard rtl/*/*.v rtl/include/*.vh)
+TOP_SOURCES := $(TOP_CHECKER_FILES) $(filter-out +%,$(shell cat $(TOP_TB_LIST))) $(wildcard dv/tb/*.svh) $(wildcard rtl/*/*.v rtl/include/*.vh)
 
 top_case = dv/tests/cases/$(1).json
 top_field = $(shell sed -n 's/.*"$(2)": *"\{0,1\}\([A-Za-z0-9_]*\).*/\1/p' $(call top_case,$(1)))
