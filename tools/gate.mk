@@ -15,11 +15,11 @@ GATE_RESET_TB := dv/gate/tb_hvf_reset.sv
 
 # $(call gate_netlist_files,FILE,TESTBENCH): the cell models come last, because
 # their timescale would otherwise carry over to the testbench and round its clock
-gate_netlist_files = printf '%s\n' +incdir+rtl/include $(GATE_DEFINES) $(MACRO_MODELS) \
+gate_netlist_files = printf '%s\n' +incdir+rtl/include +incdir+dv/tb $(GATE_DEFINES) $(MACRO_MODELS) \
   $(2) $(GATE_NETLIST) $(GATE_CELLS) >$(1)
 
 # $(call gate_rtl_files,FILE): the same build in RTL
-gate_rtl_files = printf '%s\n' $(SYNTH_DEFINES) '-f $(SYNTH_LIST)' $(MACRO_MODELS) >$(1)
+gate_rtl_files = printf '%s\n' +incdir+dv/tb $(SYNTH_DEFINES) '-f $(SYNTH_LIST)' $(MACRO_MODELS) >$(1)
 
 gate_netlist_ready = test -s $(GATE_NETLIST) || { echo "ERROR: no netlist $(GATE_NETLIST)"; exit 1; }
 
