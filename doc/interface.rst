@@ -383,7 +383,7 @@ F is signed and Q unsigned. The variance of F is ``W * (N + W) / (N - 1) * Q``. 
 Logarithms
 ~~~~~~~~~~
 
-log2 takes an unsigned integer of up to 96 bits and returns a signed value with 16 fractional bits, within 2^-15 of the exact logarithm for every input from 1 upward. exp2 takes a signed value with 16 fractional bits and returns an 18-bit mantissa m in [2^17, 2^18) and a signed exponent e, meaning ``m * 2^(e - 17)``, within a relative error of 2^-16.
+log2 takes an unsigned integer of up to 96 bits and returns a signed value with 16 fractional bits, within 2^-15 of the exact logarithm for every input from 1 upward. The logarithms that form y are taken from the same cores with 20 fractional bits, each within 2^-19. exp2 takes a signed value with 16 fractional bits and returns an 18-bit mantissa m in [2^17, 2^18) and a signed exponent e, meaning ``m * 2^(e - 17)``, within a relative error of 2^-16.
 
 A subband with F <= 0 or Q = 0 that has no other flag is flagged NEG. For the unflagged subbands
 
@@ -392,7 +392,7 @@ A subband with F <= 0 or Q = 0 that has no other flag is flagged NEG. For the un
    y = log2 F - log2 N - log2 n
    w = (F ln 2)^2 / (W (N + W) / (N - 1) * Q)
 
-so y is the log2 of the mean fluence per unmasked channel in sample units and w is the inverse variance of y. The weight is formed as ``exp2(2 log2 F - log2 Q - log2 W - log2 (N + W) + log2 (N - 1) + 2 log2 ln 2)``.
+so y is the log2 of the mean fluence per unmasked channel in sample units, with 20 fractional bits, and w is the inverse variance of y. The weight is formed as ``exp2(2 log2 F - log2 Q - log2 W - log2 (N + W) + log2 (N - 1) + 2 log2 ln 2)``.
 
 Fit
 ~~~

@@ -390,7 +390,7 @@ Inputs: the final word interface, ``cfg_bank_param``, ``cfg_lf_rd_data``, ``cfg_
 hvf_log
 -------
 
-Takes the subband stream and gives ``log_sb_*`` with the same fields plus ``log_sb_y`` (``HVF_LOG_W``), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined.
+Takes the subband stream and gives ``log_sb_*`` with the same fields plus ``log_sb_y`` (``HVF_Y_W``, 20 fractional bits), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined. ``hvf_log2`` rounds one sum twice, to 16 fractional bits (``out_data``) for the weight and to 20 (``out_fine``) for y.
 
 hvf_fit
 -------

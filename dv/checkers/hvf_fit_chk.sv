@@ -36,7 +36,7 @@ module hvf_fit_chk (
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
 
-  localparam int IN_W = HVF_LOG_W + HVF_WM_W + HVF_WE_W + HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W +
+  localparam int IN_W = HVF_Y_W + HVF_WM_W + HVF_WE_W + HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W +
       HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
   localparam int RES_W = HVF_JOB_W + 5 * HVF_RES_W + 7 + HVF_FLAGS_W + HVF_REASON_W + 1;
   localparam int BUFFERS = 2;
@@ -45,7 +45,7 @@ module hvf_fit_chk (
   input logic rst_n;
   input logic log_sb_valid;
   input logic log_sb_ready;
-  input logic [HVF_LOG_W-1:0] log_sb_y;
+  input logic [HVF_Y_W-1:0] log_sb_y;
   input logic [HVF_WM_W-1:0] log_sb_wm;
   input logic [HVF_WE_W-1:0] log_sb_we;
   input logic [HVF_F_W-1:0] log_sb_f;

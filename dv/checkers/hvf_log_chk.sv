@@ -50,7 +50,7 @@ module hvf_log_chk (
   input logic [HVF_JOB_W-1:0] msk_sb_job;
   input logic log_sb_valid;
   input logic log_sb_ready;
-  input logic [HVF_LOG_W-1:0] log_sb_y;
+  input logic [HVF_Y_W-1:0] log_sb_y;
   input logic [HVF_WM_W-1:0] log_sb_wm;
   input logic [HVF_WE_W-1:0] log_sb_we;
   input logic [HVF_F_W-1:0] log_sb_f;
@@ -85,7 +85,7 @@ module hvf_log_chk (
   );
 
   hvf_hs_chk #(
-      .WIDTH(SIDE_W + HVF_LOG_W + HVF_WM_W + HVF_WE_W)
+      .WIDTH(SIDE_W + HVF_Y_W + HVF_WM_W + HVF_WE_W)
   ) u_out_hs (
       .clk(clk),
       .rst_n(rst_n),

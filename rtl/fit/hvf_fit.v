@@ -47,7 +47,7 @@ module hvf_fit (
   // log-domain subbands
   input wire log_sb_valid;
   output wire log_sb_ready;
-  input wire [HVF_LOG_W-1:0] log_sb_y;
+  input wire [HVF_Y_W-1:0] log_sb_y;
   input wire [HVF_WM_W-1:0] log_sb_wm;
   input wire [HVF_WE_W-1:0] log_sb_we;
   input wire [HVF_F_W-1:0] log_sb_f;
@@ -100,7 +100,7 @@ module hvf_fit (
   localparam integer E_WE_LSB = 0;
   localparam integer E_WM_LSB = E_WE_LSB + HVF_WE_W;
   localparam integer E_Y_LSB = E_WM_LSB + HVF_WM_W;
-  localparam integer E_FLAGS_LSB = E_Y_LSB + HVF_LOG_W;
+  localparam integer E_FLAGS_LSB = E_Y_LSB + HVF_Y_W;
   localparam integer E_COUNT_LSB = E_FLAGS_LSB + HVF_FLAGS_W;
   localparam integer E_X_LSB = E_COUNT_LSB + HVF_SBCH_W;
   localparam integer E_Q_LSB = E_X_LSB + HVF_LF_W;
@@ -420,7 +420,7 @@ module hvf_fit (
       .in_wm     (fit_rd_entry[E_WM_LSB+:HVF_WM_W]),
       .in_we     (fit_rd_entry[E_WE_LSB+:HVF_WE_W]),
       .in_x      (fit_rd_entry[E_X_LSB+:HVF_LF_W]),
-      .in_y      (fit_rd_entry[E_Y_LSB+:HVF_LOG_W]),
+      .in_y      (fit_rd_entry[E_Y_LSB+:HVF_Y_W]),
       .weight_max(fit_emax_q),
       .dx_shift  (fit_dx_shift),
       .centre_x  (fit_centre_x[DX_W-1:0]),

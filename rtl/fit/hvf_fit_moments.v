@@ -67,7 +67,7 @@ module hvf_fit_moments (
   input wire [HVF_WM_W-1:0] in_wm;
   input wire [HVF_WE_W-1:0] in_we;
   input wire [HVF_LF_W-1:0] in_x;
-  input wire [HVF_LOG_W-1:0] in_y;
+  input wire [HVF_Y_W-1:0] in_y;
   input wire [HVF_WE_W-1:0] weight_max;
   input wire [3:0] dx_shift;
   input wire [DX_W-1:0] centre_x;
@@ -108,7 +108,7 @@ module hvf_fit_moments (
   );
   wire signed [DX_W-1:0] mom_dx = mom_dx_centred <<< dx_shift;
   wire signed [DY_W-1:0] mom_dy = $signed(
-      {{(DY_W - HVF_LOG_W - 4) {in_y[HVF_LOG_W-1]}}, in_y, 4'b0}
+      {{(DY_W - HVF_Y_W) {in_y[HVF_Y_W-1]}}, in_y}
   ) - $signed(
       centre_y
   );

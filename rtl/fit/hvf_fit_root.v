@@ -48,6 +48,7 @@ module hvf_fit_root #(
   wire rt_log_valid;
   wire [HVF_LOG_W-1:0] rt_log_mant;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   hvf_log2 #(
       .IN_W(MANT_W)
   ) u_log2 (
@@ -56,8 +57,10 @@ module hvf_fit_root #(
       .in_valid (rt_valid_s1),
       .in_data  (rt_mant_s1),
       .out_valid(rt_log_valid),
-      .out_data (rt_log_mant)
+      .out_data (rt_log_mant),
+      .out_fine ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // log2 v = log2 m + e - 25, halved
   wire signed [EXP_W:0] rt_exp_unbiased = $signed(

@@ -91,6 +91,8 @@ localparam integer HVF_MULT_FRAC = 8;
 // log domain and fit
 localparam integer HVF_LOG_W = 24;
 localparam integer HVF_LOG_FRAC = 16;
+localparam integer HVF_Y_W = 28;
+localparam integer HVF_Y_FRAC = 20;
 localparam integer HVF_WM_W = 18;
 localparam integer HVF_WE_W = 8;
 localparam integer HVF_RES_W = 32;

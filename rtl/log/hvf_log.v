@@ -53,7 +53,7 @@ module hvf_log (
   // log-domain subbands out
   output wire log_sb_valid;
   input wire log_sb_ready;
-  output wire [HVF_LOG_W-1:0] log_sb_y;
+  output wire [HVF_Y_W-1:0] log_sb_y;
   output wire [HVF_WM_W-1:0] log_sb_wm;
   output wire [HVF_WE_W-1:0] log_sb_we;
   output wire [HVF_F_W-1:0] log_sb_f;
@@ -77,7 +77,7 @@ module hvf_log (
   // two queues so that neither array exceeds 4,096 bits
   localparam integer SIDE_W = HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
       HVF_REASON_W + HVF_SB_W + 1;
-  localparam integer RES_W = HVF_LOG_W + HVF_WM_W + HVF_WE_W;
+  localparam integer RES_W = HVF_Y_W + HVF_WM_W + HVF_WE_W;
 
   wire log_accept = msk_sb_valid & msk_sb_ready;
   wire log_release = log_sb_valid & log_sb_ready;
@@ -143,11 +143,12 @@ module hvf_log (
   wire log_valid_core;
   wire [HVF_LOG_W-1:0] log_lf_core;
   wire [HVF_LOG_W-1:0] log_lq_core;
-  wire [HVF_LOG_W-1:0] log_ln_core;
   wire [HVF_LOG_W-1:0] log_lon_core;
-  wire [HVF_LOG_W-1:0] log_lflank_core;
   wire [HVF_LOG_W-1:0] log_lflank_on_core;
   wire [HVF_LOG_W-1:0] log_lflank_less_core;
+  wire [HVF_Y_W-1:0] log_lf_fine;
+  wire [HVF_Y_W-1:0] log_ln_fine;
+  wire [HVF_Y_W-1:0] log_lflank_fine;
 
   // the other cores run in lock step with this one
   /* verilator lint_off PINCONNECTEMPTY */
@@ -159,7 +160,8 @@ module hvf_log (
       .in_valid (log_valid_a),
       .in_data  (log_f_a),
       .out_valid(log_valid_core),
-      .out_data (log_lf_core)
+      .out_data (log_lf_core),
+      .out_fine (log_lf_fine)
   );
 
   hvf_log2 #(
@@ -170,7 +172,8 @@ module hvf_log (
       .in_valid (log_valid_a),
       .in_data  (log_q_a),
       .out_valid(),
-      .out_data (log_lq_core)
+      .out_data (log_lq_core),
+      .out_fine ()
   );
 
   hvf_log2 #(
@@ -181,7 +184,8 @@ module hvf_log (
       .in_valid (log_valid_a),
       .in_data  (log_count_a),
       .out_valid(),
-      .out_data (log_ln_core)
+      .out_data (),
+      .out_fine (log_ln_fine)
   );
 
   hvf_log2 #(
@@ -192,7 +196,8 @@ module hvf_log (
       .in_valid (log_valid_a),
       .in_data  (log_on_a),
       .out_valid(),
-      .out_data (log_lon_core)
+      .out_data (log_lon_core),
+      .out_fine ()
   );
 
   hvf_log2 #(
@@ -203,7 +208,8 @@ module hvf_log (
       .in_valid (log_valid_a),
       .in_data  (log_flank_a),
       .out_valid(),
-      .out_data (log_lflank_core)
+      .out_data (),
+      .out_fine (log_lflank_fine)
   );
 
   hvf_log2 #(
@@ -214,7 +220,8 @@ module hvf_log (
       .in_valid (log_valid_a),
       .in_data  (log_flank_on_a),
       .out_valid(),
-      .out_data (log_lflank_on_core)
+      .out_data (log_lflank_on_core),
+      .out_fine ()
   );
 
   hvf_log2 #(
@@ -225,7 +232,8 @@ module hvf_log (
       .in_valid (log_valid_a),
       .in_data  (log_flank_less_a),
       .out_valid(),
-      .out_data (log_lflank_less_core)
+      .out_data (log_lflank_less_core),
+      .out_fine ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -235,16 +243,16 @@ module hvf_log (
   wire signed [ARG_W-1:0] log_lon = {2'b00, log_lon_core};
   wire signed [ARG_W-1:0] log_lflank_on = {2'b00, log_lflank_on_core};
   wire signed [ARG_W-1:0] log_lflank_less = {2'b00, log_lflank_less_core};
-  wire [HVF_LOG_W-1:0] log_y_sum = log_lf_core - log_lflank_core - log_ln_core;
+  wire [HVF_Y_W-1:0] log_y_sum = log_lf_fine - log_lflank_fine - log_ln_fine;
   wire signed [ARG_W-1:0] log_arg_sum = (log_lf <<< 1) - log_lq - log_lon - log_lflank_on +
       log_lflank_less + LOG_LN2_TWICE;
 
   reg log_valid_b;
   reg [ARG_W-1:0] log_arg_b;
-  reg [HVF_LOG_W-1:0] log_y_b;
-  reg [HVF_LOG_W-1:0] log_y_c;
-  reg [HVF_LOG_W-1:0] log_y_d;
-  reg [HVF_LOG_W-1:0] log_y_e;
+  reg [HVF_Y_W-1:0] log_y_b;
+  reg [HVF_Y_W-1:0] log_y_c;
+  reg [HVF_Y_W-1:0] log_y_d;
+  reg [HVF_Y_W-1:0] log_y_e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,7 +360,7 @@ module hvf_log (
   assign {log_sb_f, log_sb_q, log_sb_x, log_sb_count, log_sb_flags, log_sb_drop, log_sb_idx,
           log_sb_last} = log_side_out;
   assign log_sb_job = log_job_out;
-  assign log_sb_y = log_res_out[RES_W-1-:HVF_LOG_W];
+  assign log_sb_y = log_res_out[RES_W-1-:HVF_Y_W];
   assign log_sb_wm = log_res_out[HVF_WE_W+:HVF_WM_W];
   assign log_sb_we = log_res_out[HVF_WE_W-1:0];
 

@@ -6,7 +6,8 @@ module hvf_log2 #(
     in_valid,
     in_data,
     out_valid,
-    out_data
+    out_data,
+    out_fine
 );
 
   // shared include files, not every constant is used here
@@ -21,6 +22,7 @@ module hvf_log2 #(
   input wire [IN_W-1:0] in_data;
   output wire out_valid;
   output wire [HVF_LOG_W-1:0] out_data;
+  output wire [HVF_Y_W-1:0] out_fine;
 
   localparam integer EXP_W = $clog2(IN_W);
   localparam integer FRAC_W = 21;
@@ -40,6 +42,8 @@ module hvf_log2 #(
   localparam integer P2_SHIFT = 10;
   localparam integer ROUND_SHIFT = C0_W - HVF_LOG_FRAC;
   localparam [SUM_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
+  localparam integer FINE_SHIFT = C0_W - HVF_Y_FRAC;
+  localparam [SUM_W-1:0] FINE_HALF = 1 << (FINE_SHIFT - 1);
   localparam integer EXP_TOP_INT = IN_W - 1;
   localparam [EXP_W-1:0] EXP_TOP = EXP_TOP_INT[EXP_W-1:0];
   localparam integer PAD_W = IN_W + FRAC_W;
@@ -70,6 +74,7 @@ module hvf_log2 #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg                       log2_valid_s5;
   reg     [  HVF_LOG_W-1:0] log2_result_s5;
+  reg     [    HVF_Y_W-1:0] log2_fine_s5;
 
   // leading one
   reg     [      EXP_W-1:0] log2_lead;
@@ -123,6 +128,18 @@ module hvf_log2 #(
     {(HVF_LOG_W - HVF_LOG_FRAC - EXP_W) {1'b0}}, log2_exp_s4, {HVF_LOG_FRAC{1'b0}}
   };
 
+  // the same sum rounded to the fraction bits of y
+  // low bits are truncated
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-1:0] log2_rounded_fine = log2_sum + FINE_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HVF_Y_W-1:0] log2_frac_fine = {
+    {(HVF_Y_W - SUM_W + FINE_SHIFT) {1'b0}}, log2_rounded_fine[SUM_W-1:FINE_SHIFT]
+  };
+  wire [HVF_Y_W-1:0] log2_int_fine = {
+    {(HVF_Y_W - HVF_Y_FRAC - EXP_W) {1'b0}}, log2_exp_s4, {HVF_Y_FRAC{1'b0}}
+  };
+
   // valid chain
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,9 +178,11 @@ module hvf_log2 #(
     log2_p2_s4     <= log2_c2_s3 * log2_square_s3;
 
     log2_result_s5 <= log2_int_out + log2_frac_out;
+    log2_fine_s5   <= log2_int_fine + log2_frac_fine;
   end
 
   assign out_valid = log2_valid_s5;
   assign out_data  = log2_result_s5;
+  assign out_fine  = log2_fine_s5;
 
 endmodule

@@ -203,7 +203,7 @@ module hvf_top (
   // logarithms
   wire                               log_sb_valid;
   wire                               log_sb_ready;
-  wire [              HVF_LOG_W-1:0] log_sb_y;
+  wire [                HVF_Y_W-1:0] log_sb_y;
   wire [               HVF_WM_W-1:0] log_sb_wm;
   wire [               HVF_WE_W-1:0] log_sb_we;
   wire [                HVF_F_W-1:0] log_sb_f;

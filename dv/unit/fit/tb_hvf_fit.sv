@@ -16,6 +16,7 @@ module tb_hvf_fit;
   localparam real CHI2_REL_LIMIT = 0.02;
   localparam real CHI2_LIMIT = 0.01;
   localparam real HALF_STEP = 1.0 / 131072.0;
+  localparam real Y_SCALE = 1048576.0;
   localparam real LN2 = 0.6931471805599453;
   localparam real TWO_PI = 6.283185307179586;
 
@@ -29,7 +30,7 @@ module tb_hvf_fit;
     logic [HVF_SB_W-1:0]     idx;
     logic                    last;
     logic [HVF_JOB_W-1:0]    job;
-    logic [HVF_LOG_W-1:0]    y;
+    logic [HVF_Y_W-1:0]      y;
     logic [HVF_WM_W-1:0]     wm;
     logic [HVF_WE_W-1:0]     we;
   } subband_t;
@@ -356,7 +357,7 @@ module tb_hvf_fit;
         q = wide_real(128'(sb[i].q));
         y = log2_real(f) - log2_real(real'(flank)) - log2_real(real'(n));
         w = (f * LN2) * (f * LN2) * (flank - 1) / (on * (flank + on) * q);
-        sb[i].y = HVF_LOG_W'($rtoi($floor(y * 65536.0 + 0.5)));
+        sb[i].y = HVF_Y_W'($rtoi($floor(y * Y_SCALE + 0.5)));
         e = $rtoi($floor(log2_real(w)));
         m = $floor(w / $pow(2.0, e - 17) + 0.5);
         if (m >= 262144.0) begin
@@ -375,7 +376,7 @@ module tb_hvf_fit;
         // +quantized fits the rounded values the unit receives, to separate
         // its own arithmetic from the rounding of y and w at its input
         if ($test$plusargs("quantized")) begin
-          ys[used] = real'($signed(sb[i].y)) / 65536.0;
+          ys[used] = real'($signed(sb[i].y)) / Y_SCALE;
           ws[used] = m * $pow(2.0, e - 17);
         end
         used++;

@@ -8,9 +8,10 @@ module tb_hvf_log;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam real LOG_UNIT = 1.0 / 32768.0;
   localparam real WEIGHT_UNIT = 1.0 / 65536.0;
-  // y sums three logarithms of 2^-15 each; the weight exponent sums six with
-  // 2 log2 F counted twice, a constant rounded to 2^-17, and exp2 adds 2^-16
-  localparam real Y_LIMIT = 3.0;
+  // y sums three logarithms of 2^-19 each; the weight exponent sums six of
+  // 2^-15 with 2 log2 F counted twice, a constant rounded to 2^-17, and exp2
+  // adds 2^-16
+  localparam real Y_LIMIT = 3.0 / 16.0;
   localparam real W_LIMIT = (6.25 * 2.0 * 0.6931471805599453) + 1.0;
 
   typedef struct {
@@ -32,7 +33,7 @@ module tb_hvf_log;
   subband_t                    in_sb;
   logic                        log_sb_valid;
   logic                        log_sb_ready = 1'b0;
-  logic     [   HVF_LOG_W-1:0] log_sb_y;
+  logic     [     HVF_Y_W-1:0] log_sb_y;
   logic     [    HVF_WM_W-1:0] log_sb_wm;
   logic     [    HVF_WE_W-1:0] log_sb_we;
   logic     [     HVF_F_W-1:0] log_sb_f;
@@ -143,7 +144,7 @@ module tb_hvf_log;
     y_ref = log2_real(f) - log2_real(real'(flank)) - log2_real(real'(sb.count));
     w_ref = log2_real(f * $ln(2.0)) * 2.0 - log2_real(q) - log2_real(real'(on)) -
         log2_real(real'(flank + on)) + log2_real(real'(flank - 1));
-    y_got = real'($signed(log_sb_y)) / 65536.0;
+    y_got = real'($signed(log_sb_y)) / 1048576.0;
     w_got = log2_real(real'(log_sb_wm) / 131072.0) + real'($signed(log_sb_we));
     y_error = (y_got - y_ref) / LOG_UNIT;
     // relative weight error from the difference of logarithms

@@ -2,26 +2,31 @@ module tb_hvf_log2;
 
   localparam int IN_W = 96;
   localparam int OUT_W = 24;
+  localparam int FINE_W = 28;
   localparam int LATENCY = 5;
   localparam int SWEEP_STEPS = 1024;
   localparam int SMALL_LIMIT = 1 << 16;
   localparam int RANDOM_COUNT = 20000;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam real ERROR_UNIT = 1.0 / 32768.0;
+  // the output with the fraction bits of y must stay within 2^-19
+  localparam real FINE_LIMIT = 1.0 / 16.0;
 
-  logic             clk = 1'b0;
-  logic             rst_n = 1'b0;
-  logic             in_valid = 1'b0;
-  logic [ IN_W-1:0] in_data = '0;
-  logic             out_valid;
-  logic [OUT_W-1:0] out_data;
+  logic              clk = 1'b0;
+  logic              rst_n = 1'b0;
+  logic              in_valid = 1'b0;
+  logic [  IN_W-1:0] in_data = '0;
+  logic              out_valid;
+  logic [ OUT_W-1:0] out_data;
+  logic [FINE_W-1:0] out_fine;
 
-  logic [ IN_W-1:0] sent             [$];
-  int               errors = 0;
-  int               checked = 0;
-  real              worst = 0.0;
-  logic [ IN_W-1:0] worst_input = '0;
-  int               cycles = 0;
+  logic [  IN_W-1:0] sent             [$];
+  int                errors = 0;
+  int                checked = 0;
+  real               worst = 0.0;
+  real               worst_fine = 0.0;
+  logic [  IN_W-1:0] worst_input = '0;
+  int                cycles = 0;
 
   always #5 clk = ~clk;
 
@@ -33,7 +38,8 @@ module tb_hvf_log2;
       .in_valid (in_valid),
       .in_data  (in_data),
       .out_valid(out_valid),
-      .out_data (out_data)
+      .out_data (out_data),
+      .out_fine (out_fine)
   );
 
   task automatic fail(input string what);
@@ -83,6 +89,13 @@ module tb_hvf_log2;
             worst_input = value;
           end
           if (error > 1.0) fail($sformatf("log2(%0d) = %f, error %f x 2^-15", value, got, error));
+          got   = real'($signed(out_fine)) / 1048576.0;
+          error = got - reference_log2(value);
+          if (error < 0.0) error = -error;
+          error = error / ERROR_UNIT;
+          if (error > worst_fine) worst_fine = error;
+          if (error > FINE_LIMIT)
+            fail($sformatf("fine log2(%0d) = %f, error %f x 2^-15", value, got, error));
         end
       end
       if (in_valid) sent.push_back(in_data);
@@ -164,6 +177,7 @@ module tb_hvf_log2;
 
     $display("checked %0d, worst at %0d", checked, worst_input);
     $display("FIGURE log2_worst_error %0.4f", worst);
+    $display("FIGURE log2_fine_worst_error %0.4f", worst_fine);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
