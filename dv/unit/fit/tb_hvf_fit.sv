@@ -43,6 +43,7 @@ module tb_hvf_fit;
     int                      used;
     bit                      singular;
     bit                      borderline;
+    bit                      bound_case;
     real                     det;
     real                     index;
     real                     err;
@@ -94,6 +95,7 @@ module tb_hvf_fit;
   real                         worst_amp = 0.0;
   real                         worst_curv = 0.0;
   real                         worst_chi2 = 0.0;
+  real                         bound_index = -1.0;
   real                         det_thresh           [2];
 
   always #5 clk = ~clk;
@@ -397,6 +399,7 @@ module tb_hvf_fit;
     res.used = used;
     res.singular = (used < 2 + mode);
     res.borderline = 1'b0;
+    res.bound_case = 1'b0;
     if (!res.singular) begin
       real total;
       total = 0.0;
@@ -427,6 +430,149 @@ module tb_hvf_fit;
       res.err   = $sqrt(var_index);
       res.chi2  = chi2;
     end
+    expected.push_back(res);
+  endtask
+
+  // Worst accepted case of the index against y errors: a running power law
+  // on a 1.2 to 1.5 GHz table referenced to 2 GHz, S/N 5 in the weakest
+  // subband and equal noise in all, so the weights follow the spectrum. Each
+  // y is moved by the largest error the log unit may give (log2 F and log2 n
+  // within 2^-19 each) towards the side that moves the index.
+  task automatic add_bound_job();
+    localparam real X_CENTRE = -0.576;
+    localparam real X_SPAN = 0.322;
+    localparam real INDEX = -10.0;
+    localparam real CURVATURE = 20.0;
+    localparam real Y_ERROR = 2.0 / 524288.0;
+    localparam int ON = 4;
+    localparam int FLANK = 16;
+    localparam int CHANNELS = 32;
+    subband_t sb[HVF_SB_MAX];
+    result_t res;
+    logic [HVF_JOB_W-1:0] job;
+    real xs[HVF_SB_MAX];
+    real ys[HVF_SB_MAX];
+    real ws[HVF_SB_MAX];
+    real unit[HVF_SB_MAX];
+    real slope[HVF_SB_MAX];
+    real coef[3];
+    real var_index;
+    real chi2;
+    real top;
+    real peak;
+    real level;
+    real sigma;
+    real moment[5];
+    real total;
+    real mean;
+    int subbands;
+
+    subbands = (HVF_SB_MAX < 32) ? HVF_SB_MAX : 32;
+    for (int i = 0; i < HVF_JOB_W; i += 32) job[i+:32] = $urandom;
+    job[HVF_JOB_BANK_LSB] = 1'b1;
+    job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(ON);
+    job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(FLANK / 2);
+    job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(FLANK / 2);
+    if (cfg_bank_param[HVF_BP_W+HVF_BP_MODE_LSB] !== 1'b1)
+      fail("bank 1 is not in running power law mode");
+
+    // abscissae and the level that keeps F and Q inside their widths
+    top = (HVF_Q_W - 6) / 2;
+    if (top > HVF_F_W - 8) top = HVF_F_W - 8;
+    peak = -1.0e9;
+    for (int i = 0; i < subbands; i++) begin
+      real x;
+      x = X_CENTRE + X_SPAN * ((i + 0.5) / subbands - 0.5);
+      xs[i] = real'($rtoi($floor(x * 16384.0 + 0.5))) / 16384.0;
+      x = INDEX * xs[i] + CURVATURE * xs[i] * xs[i];
+      if (x > peak) peak = x;
+    end
+    level = top - peak - log2_real(real'(FLANK * CHANNELS));
+    sigma = 1.0e300;
+    for (int i = 0; i < subbands; i++) begin
+      real f;
+      f = $pow(2.0, level + INDEX * xs[i] + CURVATURE * xs[i] * xs[i]) * FLANK * CHANNELS;
+      if (f / 5.0 < sigma) sigma = f / 5.0;
+    end
+
+    for (int i = 0; i < subbands; i++) begin
+      real f;
+      real q;
+      f = $floor(
+          $pow(2.0, level + INDEX * xs[i] + CURVATURE * xs[i] * xs[i]) * FLANK * CHANNELS + 0.5);
+      q = $floor(sigma * sigma * (FLANK - 1) / (ON * (FLANK + ON)) + 0.5);
+      sb[i].f = HVF_F_W'(real_wide(f));
+      sb[i].q = HVF_Q_W'(real_wide(q));
+      f = wide_real(128'(sb[i].f));
+      q = wide_real(128'(sb[i].q));
+      ys[i] = log2_real(f) - log2_real(real'(FLANK)) - log2_real(real'(CHANNELS));
+      ws[i] = (f * LN2) * (f * LN2) * (FLANK - 1) / (ON * (FLANK + ON) * q);
+    end
+
+    // index coefficient of every y, from fits of unit vectors
+    for (int i = 0; i < subbands; i++) begin
+      for (int k = 0; k < subbands; k++) unit[k] = (k == i) ? 1.0 : 0.0;
+      reference_fit(subbands, xs, unit, ws, 3, coef, var_index, chi2);
+      slope[i] = coef[1];
+    end
+
+    res.job = job;
+    res.subbands = subbands;
+    res.flags = '0;
+    res.drop = HVF_DROP_NONE;
+    res.used = subbands;
+    res.singular = 1'b0;
+    res.borderline = 1'b0;
+    res.bound_case = 1'b1;
+    for (int i = 0; i < subbands; i++) begin
+      real y;
+      int  e;
+      real m;
+      y = ys[i] + ((slope[i] < 0.0) ? -1.0 : 1.0) * (Y_ERROR - 0.5 / Y_SCALE);
+      sb[i].y = HVF_Y_W'($rtoi($floor(y * Y_SCALE + 0.5)));
+      e = $rtoi($floor(log2_real(ws[i])));
+      m = $floor(ws[i] / $pow(2.0, e - 17) + 0.5);
+      if (m >= 262144.0) begin
+        m = 131072.0;
+        e++;
+      end
+      sb[i].wm = HVF_WM_W'($rtoi(m));
+      sb[i].we = HVF_WE_W'(e);
+      sb[i].x = HVF_LF_W'($rtoi(xs[i] * 16384.0));
+      sb[i].count = HVF_SBCH_W'(CHANNELS);
+      sb[i].flags = '0;
+      sb[i].drop = HVF_DROP_NONE;
+      sb[i].idx = HVF_SB_W'(i);
+      sb[i].last = (i == subbands - 1);
+      sb[i].job = job;
+      res.words[3*i] = HVF_REC_W'($signed(sb[i].f));
+      res.words[3*i+1] = 64'(sb[i].q);
+      res.words[3*i+2] = {16'(sb[i].q >> 64), sb[i].flags, 13'd0, sb[i].count, sb[i].x};
+      stimulus.push_back(sb[i]);
+    end
+
+    // the case must be well clear of the singular rule
+    total = 0.0;
+    mean  = 0.0;
+    for (int i = 0; i < subbands; i++) begin
+      total += ws[i];
+      mean += ws[i] * xs[i];
+    end
+    mean /= total;
+    for (int k = 0; k < 5; k++) moment[k] = 0.0;
+    for (int i = 0; i < subbands; i++) begin
+      for (int k = 0; k < 5; k++) moment[k] += ws[i] * $pow(xs[i] - mean, k) / total;
+    end
+    res.det = moment[2] * moment[4] - moment[3] * moment[3] - $pow(moment[2], 3);
+    if (res.det < 1.0e-12 || res.det < 1.1 * det_thresh[1])
+      fail($sformatf("bound case is near singular, normalized determinant %e", res.det));
+
+    reference_fit(subbands, xs, ys, ws, 3, coef, var_index, chi2);
+    res.amp   = coef[0];
+    res.index = coef[1];
+    res.curv  = coef[2];
+    res.err   = $sqrt(var_index);
+    res.chi2  = chi2;
     expected.push_back(res);
   endtask
 
@@ -494,6 +640,10 @@ module tb_hvf_fit;
     end
     fitted++;
     compare("index", fixed_real(fit_res_index, HVF_RES_FRAC), res.index, INDEX_LIMIT, worst_index);
+    if (res.bound_case) begin
+      bound_index = fixed_real(fit_res_index, HVF_RES_FRAC) - res.index;
+      if (bound_index < 0.0) bound_index = -bound_index;
+    end
     compare("amplitude", fixed_real(fit_res_amp, HVF_RES_FRAC), res.amp, AMP_LIMIT, worst_amp);
     compare("curvature", fixed_real(fit_res_curv, HVF_RES_FRAC), res.curv,
             CURV_LIMIT + CURV_REL_LIMIT * (res.curv < 0.0 ? -res.curv : res.curv), worst_curv);
@@ -645,6 +795,9 @@ module tb_hvf_fit;
     #3 rst_n = 1'b1;
     wait_idle();
     run_jobs(JOBS_PER_PHASE / 2, 80, 80);
+    add_bound_job();
+    wait_idle();
+    if (bound_index < 0.0) fail("bound case not checked");
 
     if (fitted < JOBS_PER_PHASE || singulars < 5 || vectors < 10) begin
       fail($sformatf(
@@ -653,6 +806,7 @@ module tb_hvf_fit;
     $display("results %0d, fitted %0d, singular %0d, vectors %0d", results, fitted, singulars,
              vectors);
     $display("FIGURE fit_index_worst %0.5f", worst_index);
+    $display("FIGURE fit_index_bound_case %0.5f", bound_index);
     $display("FIGURE fit_error_worst_rel %0.5f", worst_err);
     $display("FIGURE fit_amp_worst %0.5f", worst_amp);
     $display("FIGURE fit_curv_worst %0.5f", worst_curv);
