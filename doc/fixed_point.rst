@@ -22,7 +22,7 @@ Rounding a sample to 8 bits moves it by at most half a step, which for a full-sc
    * - w, proportional to F^2 / Q
      - 2^-7 relative
 
-Averaged over the samples of a subband, the random part of the rounding shrinks with the square root of their number. At full scale with the largest window and 1,024 channels it is about 2^-18 in y, below the log2 error. The statistical error of y, 1 / sqrt(w), always includes it.
+Averaged over the samples of a subband, the random part of the rounding shrinks with the square root of their number. At full scale with the largest window and 1,024 channels it is about 2^-18 in y, the same order as the log2 error. The statistical error of y, 1 / sqrt(w), always includes it.
 
 Formats and bounds
 ------------------
@@ -45,13 +45,13 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - none
      - exact
    * - log2 (hvf_log2)
-     - 21 mantissa bits after the leading one, 32 segments with quadratic interpolation, result with 16 fraction bits rounded to nearest
-     - 0.29 x 2^-15, of which 2^-17 is the final rounding
+     - 21 mantissa bits after the leading one, 32 segments with quadratic interpolation, one sum rounded to nearest twice, to 16 fraction bits and, for y, to 20
+     - 0.29 x 2^-15 at 16 fraction bits, of which 2^-17 is the final rounding, and 0.059 x 2^-15 at 20
      - 2^-16.8 against 2^-8.5 for log2 F
    * - y
-     - 24 bits, 16 fraction bits
-     - three logarithms, at most 0.72 x 2^-15 measured
-     - 2^-15.5 against 2^-8.5
+     - 28 bits, 20 fraction bits
+     - three logarithms, at most 0.068 x 2^-15 measured
+     - 2^-18.9 against 2^-8.5
    * - exp2 (hvf_exp2)
      - 32 segments with quadratic interpolation on 16 fraction bits, 18-bit mantissa rounded to nearest
      - 0.26 x 2^-16 relative
@@ -109,9 +109,52 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - 2^-9
      - below the 0.01 tolerance
 
+Index and the error of y
+------------------------
+
+The index is linear in the ordinates, b = sum c_i y_i, where c is the row of (A^T W A)^-1 A^T W that belongs to b, A has the columns 1, x and (running power law) x^2, and W holds the weights. Scaling every weight by one factor leaves c unchanged, so the effect of an error of y is set by the relative weights and the abscissae and not by the S/N level. Because the fit has a constant term, the c_i sum to zero and an error common to all subbands of a job, such as that of log2 N, does not move the index. With errors e_i of y the index therefore moves by at most G E, where G = sum |c_i| and E bounds the part of e_i that differs between subbands, which is the sum of the errors of log2 F and log2 n. The fit of the rounded inputs adds at most 2^-15, and the rounding of the index 2^-17.
+
+The accepted bursts have an index from -10 to +10 and an S/N of 5 or more in every subband, with the same noise in every subband, so the weights follow the spectrum (w_i proportional to F_i^2). G was evaluated by ``dv/model/hvf_index_bound.py`` for 4 to 64 subbands of 32 channels and both fit modes on three kinds of table:
+
+#. the L-band table of the top-level tests (1.2 to 1.5 GHz) with the reference frequency anywhere in the band and a curvature within 30,
+#. the same table referenced to 1 GHz or 2 GHz, as the ``rpl-offset`` test does, with a curvature within 20,
+#. the tables of the fit unit test, spans of 0.15 to 1.4 centred within 0.6 of the reference, with a curvature within 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - G, power law
+     - G, running power law
+     - worst running power law
+     - bound with y at 16 fraction bits
+     - bound with y at 20 fraction bits
+   * - L-band, reference in the band
+     - 14
+     - 141
+     - 16 subbands, reference 1.2 GHz, index +10, curvature +30
+     - 0.0024
+     - 0.0006
+   * - L-band, reference at 1 or 2 GHz
+     - 14
+     - 1,042
+     - 32 subbands, reference 2 GHz, index -10, curvature +20
+     - 0.0172
+     - 0.0040
+   * - fit unit test tables
+     - 22
+     - 854
+     - 4 subbands, span 0.15 centred 0.6 from the reference, index -9, curvature -3
+     - 0.0141
+     - 0.0033
+
+With the logarithms rounded to 16 fraction bits, E is 0.54 x 2^-15 (0.29 x 2^-15 for log2 F, 0.25 x 2^-15 for log2 n), and a running power law whose reference frequency lies outside the band could exceed the 0.005 tolerance by more than a factor of three. The logarithms that form y are therefore rounded to 20 fraction bits, and y is carried with 20 fraction bits into the fit, whose ordinate already has them. With each of these logarithms within 2^-19, E is 2^-18 and the worst bound is 0.0040, below the tolerance. The cores reach 0.059 x 2^-15 for log2 F and 0.036 x 2^-15 for log2 n, which gives 0.0031.
+
+The fit unit test runs the worst case of the second table, on evenly spaced abscissae over the same span (G is 1,059 with 32 subbands), with y moved by 2^-18 in every subband, in the direction that moves the index, and compares the index with the float64 fit of the exact y (``make test-tb_hvf_fit``, figure ``fit_index_bound_case``). It measures 0.0037 on the default build (16 subbands), 0.0038 with 32 subbands and 0.0026 with 8. The same case with y rounded to 16 fraction bits and moved by up to 0.54 x 2^-15 measures 0.012.
+
 Limits
 ------
 
-The log2 error of y enters chi-square in first order, through terms of the form sqrt(w) times the error of y. With the log2 accuracy of the specification, chi-square stays within its tolerance for subbands with w below about 2^20, a signal-to-noise ratio near 1,500. In the same way, the index of a running power law whose index error is of order one moves by a few thousandths from the rounding of y to 16 fraction bits alone. Both are effects of the interface formats, not of the fit, and a fit of the rounded inputs agrees with float64 to within 2^-15.
+The error of y enters chi-square in first order, through terms of the form sqrt(w) times the error of y. With 2^-15 logarithms, chi-square stays within its tolerance for subbands with w below about 2^20, a signal-to-noise ratio near 1,500, which is the limit the specification states. The index bound above covers spectra whose weights follow a power law or running power law. A running power law referenced well outside its band with a larger curvature than the tests use can still exceed it (G is 2,180 at 2 GHz with a curvature of 30, a bound of 0.0083), and so can weights concentrated on a few adjacent subbands, for which G approaches twice the inverse of their spacing in x.
 
 A weight below 2^-31 of the largest weight of its job is dropped by the alignment. Such a subband changes a float64 fit by less than its weight ratio.
