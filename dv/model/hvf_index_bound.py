@@ -1,13 +1,9 @@
 #!/usr/bin/env python3
 """Worst index deviation from errors of y over the accepted bursts.
 
-The index is a weighted sum of the ordinates, b = sum c_i y_i. An error e_i
-of y moves it by at most G E, with G = sum |c_i| and E the bound on the part
-of e_i that differs between subbands. G depends on the abscissae and on the
-relative weights only, so each burst is given by its spectrum with equal
-noise in every subband, which makes w_i proportional to F_i^2.
-
-Usage: python3 dv/model/hvf_index_bound.py
+G = sum |c_i| of the index coefficients depends only on the abscissae and the
+relative weights, which follow the spectrum when every subband has the same
+noise. The derivation is in the fixed-point chapter.
 """
 
 import itertools
