@@ -67,24 +67,24 @@ Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
      - 18
      - gain group sum of the variance rows in pass two
    * - ``hvf_log``
-     - 38,557
-     - 5,635
-     - 10
-     - log2 segment offset to the first interpolation product
+     - 39,012
+     - 5,696
+     - 30
+     - exp2 coefficient to the second interpolation product
    * - ``hvf_fit``
-     - 61,384
-     - 9,626
-     - 41
-     - moment product, partial sums
+     - 61,276
+     - 9,620
+     - 30
+     - aligned weight to a weighted moment product
    * - ``hvf_out``
      - 7,804
      - 1,155
      - 90
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 502,256
-     - 124,815
-     - 6
+     - 500,156
+     - 124,847
+     - 41
      - moment weight to a partial product in ``hvf_fit``
 
 The subband and job queues of ``hvf_mask`` (64 x 68 and 32 x 227 bits) are
@@ -99,7 +99,7 @@ The unit rows were measured before two later changes, the clearing of the
 invalid ranges in one event at a generation bump (``hvf_ingest``,
 ``hvf_fetch``, ``hvf_cand``) and the 1R1W wrapper's move from
 ``fakeregfile_128x64`` to smaller register files (``hvf_delay``,
-``hvf_fetch``, ``hvf_mask``). The ``hvf_top`` row is from the RTL of this
-release. The narrow and wide builds were not synthesized for these
+``hvf_fetch``, ``hvf_mask``). The ``hvf_top``, ``hvf_log`` and ``hvf_fit``
+rows are from the RTL of this release, with y at 20 fraction bits. The narrow and wide builds were not synthesized for these
 figures. Placement, routing, both corners and the equivalence of the routed
 netlists are given in the layout document.
