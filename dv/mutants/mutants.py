@@ -462,6 +462,20 @@ def apply(row, copy):
     return "", note
 
 
+# eqy runs its partitions under a make of their own process group, so a stop
+# kills every process of the step's session, not only its group
+def kill_session(leader):
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+            if int(fields[3]) == leader:
+                os.kill(int(entry.name), signal.SIGKILL)
+        except (OSError, IndexError, ValueError):
+            continue
+
+
 # a failing mutant can print an error every cycle, so the run stops at the
 # first error line and the log keeps only its head
 def run_step(command, cwd, log, limit):
@@ -481,14 +495,14 @@ def run_step(command, cwd, log, limit):
                     seen["passed"] = True
                 if not seen["error"] and ERROR_LINE.search(text):
                     seen["error"] = text.strip()
-                    os.killpg(process.pid, signal.SIGKILL)
+                    kill_session(process.pid)
 
     reader = threading.Thread(target=drain)
     reader.start()
     try:
         code = process.wait(timeout=limit)
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
+        kill_session(process.pid)
         process.wait()
         code = None
     reader.join()
