@@ -138,6 +138,15 @@ register differs between the two designs only while a valid bit is low, even
 when a stall can hold that state for longer than any induction depth. A
 partition that ``pdr`` cannot decide fails the row.
 
+A payload that counts only while its valid is high is named after the
+module, as in ``proved by eqy and pdr on MODULE with PORT and PORT masked by
+VALID``, optionally followed by ``and NET and NET unmatched``. The named module is then placed in a wrapper,
+read into gold and gate alike, that zeroes each listed output while
+``VALID`` is low, and the unmatched nets are named inside its instance. The
+wrapper gives ``VALID`` out one cycle late through a register. Because eqy
+uses every output port as a cut point, the mask would otherwise see that
+port as a free input and take any value.
+
 Drawing the lines
 -----------------
 

@@ -2,6 +2,7 @@
 
 import argparse
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -513,40 +514,104 @@ def equivalent(row):
     return row["waiver"].startswith("equivalent")
 
 
-# proof engine, top and unmatched nets
-PROOF = re.compile(r"proved by eqy( and pdr)? on (\w+)(?: with ([\w.*\[\], ]+?) unmatched)?\s*$")
+# proof engine, top, outputs masked by a valid and unmatched nets
+PROOF = re.compile(r"proved by eqy( and pdr)? on (\w+)"
+                   r"(?: with ([\w, ]+?) masked by (\w+))?"
+                   r"(?: (?:with|and) ([\w.*\[\], ]+?) unmatched)?\s*$")
+
+
+def name_list(text):
+    return [name for name in re.split(r",\s*|\s+and\s+", text or "") if name]
 
 
 def proof_plan(row, copy):
     line_top = re.search(r"^\s*module\s+(\w+)", (copy / row["file"]).read_text(), re.M).group(1)
     match = PROOF.search(row["waiver"])
     if not match:
-        return line_top, [], False
-    nets = re.split(r",\s*|\s+and\s+", match.group(3) or "")
-    return match.group(2), [net for net in nets if net], bool(match.group(1))
+        return {"top": line_top, "unmatched": [], "pdr": False, "masked": [], "valid": ""}
+    return {"top": match.group(2), "unmatched": name_list(match.group(5)),
+            "pdr": bool(match.group(1)), "masked": name_list(match.group(3)),
+            "valid": match.group(4) or ""}
+
+
+# a payload that only counts while its valid is high is compared through a
+# wrapper that zeroes it while the valid is low, in gold and gate alike. The
+# wrapper gives the valid out one cycle late through a register, because eqy
+# would otherwise cut the design at that output port and let the mask take
+# any value.
+MASK_INSTANCE = "dut"
+CLOCK = "clk"
+
+
+def mask_wrapper(top, masked, valid, read_command, work):
+    ports_file = (work / "ports.json").resolve()
+    result = subprocess.run(["yosys", "-q", "-p", f"{read_command}; hierarchy -top {top}; proc; "
+                             f"write_json {ports_file}"], cwd=work, capture_output=True, text=True)
+    if result.returncode != 0:
+        return "", f"ports of {top} not read: {result.stderr.strip()[-200:]}"
+    ports = json.loads(ports_file.read_text())["modules"][top]["ports"]
+    missing = [name for name in masked + [valid] if name not in ports]
+    if missing:
+        return "", f"{top} has no port {', '.join(missing)}"
+    if any(ports[name]["direction"] != "output" for name in masked + [valid]):
+        return "", "a masked port or its valid is not an output"
+    if len(ports[valid]["bits"]) != 1:
+        return "", f"{valid} is not one bit"
+
+    def width(name):
+        return len(ports[name]["bits"])
+
+    inner = {name: f"unmasked_{name}" for name in masked}
+    inner[valid] = f"unregistered_{valid}"
+    wrapper = f"{top}_masked"
+    lines = [f"module {wrapper} ("]
+    lines.append(",\n".join(f"    {ports[name]['direction']} {'reg' if name == valid else 'wire'} "
+                             f"[{width(name) - 1}:0] {name}" for name in ports))
+    lines.append(");")
+    for name in masked + [valid]:
+        lines.append(f"  wire [{width(name) - 1}:0] {inner[name]};")
+    lines.append(f"  {top} {MASK_INSTANCE} (")
+    lines.append(",\n".join(f"      .{name}({inner.get(name, name)})" for name in ports))
+    lines.append("  );")
+    for name in masked:
+        lines.append(f"  assign {name} = {inner[valid]} ? {inner[name]} : {width(name)}'d0;")
+    lines.append(f"  always @(posedge {CLOCK}) {valid} <= {inner[valid]};")
+    lines.append("endmodule")
+    (work / "mask.v").write_text("\n".join(lines) + "\n")
+    return wrapper, list(inner.values()) + [f"{MASK_INSTANCE}.{name}" for name in inner]
 
 
 # a waiver that claims equivalence is proved again on every run: the module
 # named in the reason (or that of the changed line), with the copy as gate and
 # the tree as gold
 def prove(row, copy, rtl, eqy, limit):
-    top, unmatched, pdr = proof_plan(row, copy)
+    plan = proof_plan(row, copy)
+    top, unmatched = plan["top"], plan["unmatched"]
     work = copy / "proof"
     work.mkdir()
     sections = []
-    flatten = "flatten\n" if unmatched else ""
+    flatten = "flatten\n" if unmatched or plan["masked"] else ""
+    reads = {}
     for name, tree in (("gold", Path.cwd()), ("gate", copy.resolve())):
         options = [f"-I{tree / line[len('+incdir+'):]}" for line in rtl if line.startswith("+incdir+")]
         options += [f"-D{line[len('+define+'):]}" for line in rtl if line.startswith("+define+")]
         files = [str(tree / line) for line in rtl if line.startswith("rtl/")]
-        sections.append(f"[{name}]\nread_verilog -sv {' '.join(options + files)}\nprep -top {top}\n{flatten}")
+        reads[name] = f"read_verilog -sv {' '.join(options + files)}"
+    if plan["masked"]:
+        top, inner = mask_wrapper(top, plan["masked"], plan["valid"], reads["gold"], work)
+        if not top:
+            return inner
+        reads = {name: f"{read}\nread_verilog {work.resolve() / 'mask.v'}" for name, read in reads.items()}
+        unmatched = [f"{MASK_INSTANCE}.{net}" for net in unmatched] + inner
+    for name in ("gold", "gate"):
+        sections.append(f"[{name}]\n{reads[name]}\nprep -top {top}\n{flatten}")
     if unmatched:
         sections.append("[match *]\n" + "".join(f"gold-nomatch {net}\n" for net in unmatched))
     sections.append("[collect *]\njoin *\n")
     # pdr finds its own invariant, for a partition whose differing registers
     # can be held longer than any induction depth; the cheaper induction runs
     # first because a flattened unit has thousands of partitions
-    if pdr:
+    if plan["pdr"]:
         sections.append("[strategy sat]\nuse sat\ndepth 5\n")
         sections.append("[strategy pdr]\nuse sby\nengine abc pdr\n")
     else:
