@@ -297,10 +297,17 @@ resolved as follows.
        record, which it starts only while ``fit_res_valid`` is high, so
        nothing changes at the top's ports and no test can see the mutant. A
        proof on ``hvf_fit`` must compare the payload only while
-       ``fit_res_valid`` is high, which the runner cannot do yet. A trial
-       outside the runner put ``hvf_fit`` in a wrapper that zeroes the
-       payload while ``fit_res_valid`` is low, and kept the results, the
-       moments pipeline, the fit's state and read valid, and the solver's
-       load control unmatched. Of its 737 partitions, 194 were proved, and
-       the induction on the partitions that hold the moments pipeline had
-       not ended when the trial was stopped after 20 minutes.
+       ``fit_res_valid`` is high, which the runner now does through its
+       masking wrapper. It must also leave unmatched the results, the
+       solver's run bit, issue and load path, the fit's state, read valid
+       and start signals, and the moments pipeline with its multipliers,
+       because each of them differs between the designs or decides when a
+       difference is read. The runner's proof step on that plan stopped at its
+       1,800 s limit with 192 of 690 partitions proved. Induction took five
+       to ten minutes on each partition that holds an accumulator of the
+       moments pipeline and ended undecided, so no partition reached
+       ``pdr``, and ``pdr`` alone on one of them (the low part of
+       ``sum_wx``) was still undecided after 15 minutes. Each such partition
+       holds two copies of the pipeline's multipliers, and the invariant that
+       ties a stage's data to its valid bit has to be found bit by bit. The row
+       carries no reason and stays a known survivor.
