@@ -14,6 +14,7 @@ rtl/include/hvf_build.vh
 rtl/include/hvf_params.vh
 rtl/include/hvf_defs.vh
 rtl/include/hvf_regs.vh
+rtl/include/hvf_ram_macros.vh
 rtl/common/hvf_ram_1p.v
 rtl/cfg/hvf_cfg_bank.v
 rtl/cfg/hvf_cfg_epoch.v

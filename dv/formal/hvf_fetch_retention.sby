@@ -14,6 +14,7 @@ prep -top hvf_formal_rob_top
 rtl/include/hvf_build.vh
 rtl/include/hvf_params.vh
 rtl/include/hvf_defs.vh
+rtl/include/hvf_ram_macros.vh
 rtl/common/hvf_fifo.v
 rtl/common/hvf_ram_1r1w.v
 rtl/fetch/hvf_fetch_rob.v

@@ -1,3 +1,4 @@
++incdir+rtl/include
 rtl/common/hvf_reset_sync.v
 rtl/common/hvf_fifo.v
 rtl/common/hvf_fifo_ram.v

@@ -18,92 +18,9 @@ module hvf_ram_1p #(
   localparam integer USE_MACROS = 0;
 `endif
 
-  // asap7 one-port macros, footprint in square micrometres
-  localparam integer MACRO_KINDS = 8;
+  `include "hvf_ram_macros.vh"
 
-  function integer macro_depth;
-    input integer kind;
-    begin
-      case (kind)
-        0: macro_depth = 256;
-        1: macro_depth = 64;
-        2: macro_depth = 256;
-        3: macro_depth = 256;
-        4: macro_depth = 256;
-        5: macro_depth = 128;
-        6: macro_depth = 256;
-        default: macro_depth = 512;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width;
-    input integer kind;
-    begin
-      case (kind)
-        0: macro_width = 256;
-        1: macro_width = 256;
-        2: macro_width = 128;
-        3: macro_width = 64;
-        4: macro_width = 34;
-        5: macro_width = 64;
-        6: macro_width = 32;
-        default: macro_width = 8;
-      endcase
-    end
-  endfunction
-
-  function integer macro_area;
-    input integer kind;
-    begin
-      case (kind)
-        0: macro_area = 2793;
-        1: macro_area = 1556;
-        2: macro_area = 1404;
-        3: macro_area = 702;
-        4: macro_area = 375;
-        5: macro_area = 361;
-        6: macro_area = 351;
-        default: macro_area = 176;
-      endcase
-    end
-  endfunction
-
-  function integer macro_tiles;
-    input integer kind;
-    input integer depth;
-    input integer width;
-    begin
-      macro_tiles = ((depth + macro_depth(kind) - 1) / macro_depth(kind)) *
-          ((width + macro_width(kind) - 1) / macro_width(kind));
-    end
-  endfunction
-
-  // smallest total area, then fewest tiles
-  function integer macro_pick;
-    input integer depth;
-    input integer width;
-    integer kind;
-    integer cost;
-    integer best_cost;
-    begin
-      macro_pick = 0;
-      best_cost  = macro_tiles(0, depth, width) * macro_area(0);
-      for (kind = 1; kind < MACRO_KINDS; kind = kind + 1) begin
-        cost = macro_tiles(kind, depth, width) * macro_area(kind);
-        if ((cost < best_cost) || ((cost == best_cost) && (macro_tiles(
-                kind, depth, width
-            ) < macro_tiles(
-                macro_pick, depth, width
-            )))) begin
-          macro_pick = kind;
-          best_cost  = cost;
-        end
-      end
-    end
-  endfunction
-
-  localparam integer MACRO_KIND = macro_pick(DEPTH, WIDTH);
+  localparam integer MACRO_KIND = macro_pick(0, 7, DEPTH, WIDTH);
 
   generate
     if (USE_MACROS != 0) begin : g_macro

@@ -19,77 +19,9 @@ module hvf_ram_1r1w #(
   localparam integer USE_MACROS = 0;
 `endif
 
-  // asap7 register-file macros, footprint in square micrometres
-  // fakeregfile_128x64 is not offered. The power strips of its abstract end
-  // 0.024 um from its edge pins on M4, and the router cannot reach those pins
-  // without spacing violations.
-  localparam integer MACRO_KINDS = 2;
+  `include "hvf_ram_macros.vh"
 
-  function integer macro_depth;
-    input integer kind;
-    begin
-      case (kind)
-        0: macro_depth = 64;
-        default: macro_depth = 32;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width;
-    input integer kind;
-    begin
-      case (kind)
-        0: macro_width = 64;
-        default: macro_width = 46;
-      endcase
-    end
-  endfunction
-
-  function integer macro_area;
-    input integer kind;
-    begin
-      case (kind)
-        0: macro_area = 234;
-        default: macro_area = 102;
-      endcase
-    end
-  endfunction
-
-  function integer macro_tiles;
-    input integer kind;
-    input integer depth;
-    input integer width;
-    begin
-      macro_tiles = ((depth + macro_depth(kind) - 1) / macro_depth(kind)) *
-          ((width + macro_width(kind) - 1) / macro_width(kind));
-    end
-  endfunction
-
-  // smallest total area, then fewest tiles
-  function integer macro_pick;
-    input integer depth;
-    input integer width;
-    integer kind;
-    integer cost;
-    integer best_cost;
-    begin
-      macro_pick = 0;
-      best_cost  = macro_tiles(0, depth, width) * macro_area(0);
-      for (kind = 1; kind < MACRO_KINDS; kind = kind + 1) begin
-        cost = macro_tiles(kind, depth, width) * macro_area(kind);
-        if ((cost < best_cost) || ((cost == best_cost) && (macro_tiles(
-                kind, depth, width
-            ) < macro_tiles(
-                macro_pick, depth, width
-            )))) begin
-          macro_pick = kind;
-          best_cost  = cost;
-        end
-      end
-    end
-  endfunction
-
-  localparam integer MACRO_KIND = macro_pick(DEPTH, WIDTH);
+  localparam integer MACRO_KIND = macro_pick(8, 9, DEPTH, WIDTH);
 
   generate
     if (USE_MACROS != 0) begin : g_macro
@@ -153,7 +85,7 @@ module hvf_ram_1r1w #(
           wire [TILE_WIDTH-1:0] tile_rdata;
 
           case (MACRO_KIND)
-            0: begin : g_fakeregfile_64x64
+            8: begin : g_fakeregfile_64x64
               fakeregfile_64x64 u_macro (
                   .wclk     (clk),
                   .rclk     (clk),
