@@ -89,12 +89,9 @@ points were hit in the run.
 
    * - Lines
      - Reason
-   * - ``rtl/common/hvf_ram_1p.v`` 24-104
-     - constant functions that choose the macro tiling run at elaboration
-       only
-   * - ``rtl/common/hvf_ram_1r1w.v`` 25-90
-     - constant functions that choose the macro tiling run at elaboration
-       only
+   * - ``rtl/include/hvf_ram_macros.vh`` 6-94
+     - constant functions of both RAM wrappers that choose the macro tiling
+       run at elaboration only
    * - ``rtl/cfg/hvf_cfg_bank.v`` 127
      - default of the parameter write, the register decode passes only
        parameter indices 0 to 6
