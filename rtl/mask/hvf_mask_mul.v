@@ -21,6 +21,13 @@ module hvf_mask_mul #(
   input wire [B_W-1:0] b;
   output wire [P_W-1:0] p;
 
+  // a width that needs a fifth piece stops elaboration on a missing module
+  generate
+    if (PIECES > 4) begin : g_too_wide
+      hvf_mask_mul_b_wider_than_four_pieces u_check ();
+    end
+  endgenerate
+
   wire    [B_PAD_W-1:0] mul_b_pad = {{(B_PAD_W - B_W) {1'b0}}, b};
 
   // partial products
