@@ -1,7 +1,8 @@
 # equivalence of a unit netlist and its RTL: make eqcheck-TOP, make eqcheck
 # EQ_FROM picks the netlist (synth or routed); % in a path stands for the top
 EQ_FROM ?= synth
-EQ_DIR ?= $(BUILD)/eqcheck/$(EQ_FROM)
+EQ_ROOT ?= $(BUILD)/eqcheck
+EQ_DIR ?= $(EQ_ROOT)/$(EQ_FROM)
 EQ_BUDGET ?= 1800
 EQ_SCRIPT := tools/eqcheck.sh
 PNR_DIR ?= $(BUILD)/pnr

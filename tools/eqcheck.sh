@@ -78,7 +78,7 @@ grep -m 1 'Verdict:' "$dir/eqcheck.out" | sed 's/^.*Verdict: /verdict: /'
 
 case $code in
   0)
-    echo "FIGURE eqcheck_proved 1"
+    echo "FIGURE equiv_proved 1"
     ;;
   1)
     echo "ERROR: $top netlist differs from the RTL (exit 1)"

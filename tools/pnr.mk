@@ -39,7 +39,7 @@ $(PNR_DIR)/%/status: FORCE
 # one unit at a time, as one layout takes most of the memory; then each routed
 # netlist against its RTL, and the synthesized top through one top-level test
 # and the reset from unknown values
-PNR_EQ_STATUS = $(foreach top,$(PNR_UNITS),$(BUILD)/eqcheck/routed/$(top)/status)
+PNR_EQ_STATUS = $(foreach top,$(PNR_UNITS),$(EQ_ROOT)/routed/$(top)/status)
 PNR_GATE_STATUS = $(SYNTH_DIR)/$(SYNTH_TOP)/status $(GATE_DIR)/test-$(GATE_TEST)/status \
   $(GATE_DIR)/reset-netlist/status $(GATE_DIR)/reset-rtl/status $(GATE_DIR)/reset-rtl-fault/status
 
@@ -47,7 +47,7 @@ pnr:
 	@for top in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory $(PNR_DIR)/$$top/status; done
 	@for top in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory EQ_FROM=routed $(BUILD)/eqcheck/routed/$$top/status; done
+	  $(MAKE) --no-print-directory EQ_FROM=routed $(EQ_ROOT)/routed/$$top/status; done
 	@for status in $(PNR_GATE_STATUS); do \
 	  $(MAKE) --no-print-directory $$status; done
 	@$(SUMMARY) $(PNR_DIR)/figures.txt $(foreach top,$(PNR_UNITS),$(PNR_DIR)/$(top)/status) \
