@@ -55,7 +55,7 @@ include syn/synth.mk tools/synth.mk tools/pnr.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
-include tools/eqcheck.mk tools/gate.mk
+include tools/equiv.mk tools/gate.mk
 .DEFAULT_GOAL := help
 
 .PHONY: help lint test test-verilator elab model ci clean FORCE
@@ -74,8 +74,8 @@ help:
 	@echo "make top-long          the long top-level runs (full-rate throughput, accuracy)"
 	@echo "make formal            formal proofs and their assertions in the simulator"
 	@echo "make mutants           the planted faults marked for CI (mutants-all: every row)"
-	@echo "make eqcheck-TOP       equivalence of one unit netlist and its RTL (EQ_FROM=synth or routed)"
-	@echo "make eqcheck           the same for every unit"
+	@echo "make equiv-TOP         equivalence of one unit netlist and its RTL (EQ_FROM=synth or routed)"
+	@echo "make equiv             the same for every unit"
 	@echo "make gate-test         one top-level test on the synthesized netlist (GATE_TEST=basic)"
 	@echo "make gate-reset        reset from unknown values on the netlist and the RTL"
 	@echo "make synth             synthesis of the whole design at the slow corner"

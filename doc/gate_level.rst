@@ -11,8 +11,8 @@ synthesis and layout. The commands of the tools are in ``tools/``.
 Equivalence of Unit Netlists
 ----------------------------
 
-``make eqcheck-TOP`` proves the netlist of one unit equal to the RTL of the
-default build, and ``make eqcheck`` does so for all ten units. The
+``make equiv-TOP`` proves the netlist of one unit equal to the RTL of the
+default build, and ``make equiv`` does so for all ten units. The
 reference is read from the file list and Liberty files of synthesis, so
 the ASAP7 macros are black boxes in both designs and are compared at their
 pins. The inner stages that synthesis keeps in ``build/synth/TOP/stages``
@@ -39,8 +39,8 @@ unknown value in the RTL is not taken as a don't-care.
 for the unit. The check passes only on a proof. A difference fails and
 prints the first differing output with the cells that the checker suspects.
 No answer within ``EQ_BUDGET`` seconds (1,800 by default) also fails.
-Results are written to ``build/eqcheck/synth/TOP`` or
-``build/eqcheck/routed/TOP``.
+Results are written to ``build/equiv/synth/TOP`` or
+``build/equiv/routed/TOP``.
 
 A routed netlist must be compared with the RTL that its layout was
 synthesized from. The check reads the RTL of the work tree, so a layout
@@ -119,34 +119,34 @@ corner, with two equivalence checks at a time on a shared machine.
    * - Check
      - Result
      - Time (s)
-   * - ``make eqcheck``, ``hvf_cfg``
+   * - ``make equiv``, ``hvf_cfg``
      - proved
      - 51
-   * - ``make eqcheck``, ``hvf_ingest``
+   * - ``make equiv``, ``hvf_ingest``
      - proved
      - 119
-   * - ``make eqcheck``, ``hvf_cand``
+   * - ``make equiv``, ``hvf_cand``
      - proved
      - 456
-   * - ``make eqcheck``, ``hvf_delay``
+   * - ``make equiv``, ``hvf_delay``
      - proved
      - 16
-   * - ``make eqcheck``, ``hvf_fetch``
+   * - ``make equiv``, ``hvf_fetch``
      - proved
      - 175
-   * - ``make eqcheck``, ``hvf_integ``
+   * - ``make equiv``, ``hvf_integ``
      - proved
      - 94
-   * - ``make eqcheck``, ``hvf_mask``
+   * - ``make equiv``, ``hvf_mask``
      - proved
      - 160
-   * - ``make eqcheck``, ``hvf_log``
+   * - ``make equiv``, ``hvf_log``
      - proved
      - 44
-   * - ``make eqcheck``, ``hvf_fit``
+   * - ``make equiv``, ``hvf_fit``
      - proved
      - 82
-   * - ``make eqcheck``, ``hvf_out``
+   * - ``make equiv``, ``hvf_out``
      - proved
      - 6
    * - ``make gate-test`` (``basic``, 57,579 cycles)

@@ -224,5 +224,5 @@ drop limits. ``make pnr`` goes on to the equivalence check of every routed
 netlist and the gate-level runs, whose results are given with the
 gate-level checks. For this release ``make pnr`` was not run as one
 command. Its steps were run as ``make pnr-TOP`` for every unit,
-``make eqcheck-TOP EQ_FROM=routed`` for every unit, ``make gate-test`` and
+``make equiv-TOP EQ_FROM=routed`` for every unit, ``make gate-test`` and
 ``make gate-reset``.

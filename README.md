@@ -77,7 +77,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +124 ps WC (hvf_cand), +303 ps BC | 0 or more | `make pnr-TOP` |
 | worst hold slack after routing, every unit, both corners | +4 ps (hvf_mask, BC) | 0 or more | `make pnr-TOP` |
 | router violations and open nets after routing, every unit | 0 and 0 | 0 | `make pnr-TOP` |
-| routed unit netlists proved equal to their RTL | 10 of 10 | 10 of 10 | `make eqcheck-TOP EQ_FROM=routed` |
+| routed unit netlists proved equal to their RTL | 10 of 10 | 10 of 10 | `make equiv-TOP EQ_FROM=routed` |
 | synthesized top, top-level test `basic` without timing | records equal to the reference model | pass | `make gate-test` |
 | synthesized top started from unknown values, control outputs unknown in or after reset | 0 of 315 cycles | 0 | `make gate-reset` |
 
