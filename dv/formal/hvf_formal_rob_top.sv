@@ -25,6 +25,7 @@ module hvf_formal_rob_top (
     fch_jt_seq,
     fch_jt_gen,
     fch_jt_b32,
+    dly_slot_stale,
     rv_pair_started,
     rv_pair_issued,
     rv_pair_oldest,
@@ -67,6 +68,7 @@ module hvf_formal_rob_top (
   input wire [HVF_SLOTS*HVF_SEQ_W-1:0] fch_jt_seq;
   input wire [HVF_SLOTS*HVF_GEN_W-1:0] fch_jt_gen;
   input wire [HVF_SLOTS*B32_W-1:0] fch_jt_b32;
+  input wire [HVF_SLOTS-1:0] dly_slot_stale;
   input wire [PAIR-1:0] rv_pair_started;
   input wire [PAIR*HVF_SEQ_W-1:0] rv_pair_issued;
   input wire [PAIR*HVF_SEQ_W-1:0] rv_pair_oldest;
@@ -125,6 +127,7 @@ module hvf_formal_rob_top (
       .fch_jt_seq      (fch_jt_seq),
       .fch_jt_gen      (fch_jt_gen),
       .fch_jt_b32      (fch_jt_b32),
+      .dly_slot_stale  (dly_slot_stale),
       .rv_started      (rv_started),
       .rv_issued       (rv_issued),
       .rv_oldest       (rv_oldest),

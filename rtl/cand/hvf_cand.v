@@ -33,6 +33,7 @@ module hvf_cand (
     cnd_job_valid,
     cnd_job_ready,
     cnd_job,
+    cnd_job_stale,
     cnd_drop_valid,
     cnd_drop_ready,
     cnd_drop_job
@@ -85,6 +86,7 @@ module hvf_cand (
   output wire cnd_job_valid;
   input wire cnd_job_ready;
   output wire [HVF_JOB_W-1:0] cnd_job;
+  output wire cnd_job_stale;
   output wire cnd_drop_valid;
   input wire cnd_drop_ready;
   output wire [HVF_JOB_W-1:0] cnd_drop_job;
@@ -643,6 +645,9 @@ module hvf_cand (
       .rv_oldest      (rv_oldest),
       .rv_gen_start   (rv_gen_start),
       .rv_gen         (rv_gen),
+      .bc_valid       (ing_bc_valid),
+      .bc_beam        (ing_bc_beam),
+      .bc_gen         (ing_bc_gen),
       .best_valid     (disp_best_valid),
       .best_idx       (disp_best_idx),
       .best_tag       (disp_best_tag),
@@ -671,7 +676,8 @@ module hvf_cand (
       .free_grant     (disp_free_grant),
       .cnd_job_valid  (cnd_job_valid),
       .cnd_job_ready  (cnd_job_ready),
-      .cnd_job        (cnd_job)
+      .cnd_job        (cnd_job),
+      .cnd_job_stale  (cnd_job_stale)
   );
 
   // drop record buffer

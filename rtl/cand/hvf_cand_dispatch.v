@@ -10,6 +10,9 @@ module hvf_cand_dispatch #(
     rv_oldest,
     rv_gen_start,
     rv_gen,
+    bc_valid,
+    bc_beam,
+    bc_gen,
     best_valid,
     best_idx,
     best_tag,
@@ -38,7 +41,8 @@ module hvf_cand_dispatch #(
     free_grant,
     cnd_job_valid,
     cnd_job_ready,
-    cnd_job
+    cnd_job,
+    cnd_job_stale
 );
 
   `include "hvf_params.vh"
@@ -61,6 +65,11 @@ module hvf_cand_dispatch #(
   input wire [HVF_BEAMS*HVF_SEQ_W-1:0] rv_oldest;
   input wire [HVF_BEAMS*HVF_SEQ_W-1:0] rv_gen_start;
   input wire [HVF_BEAMS*HVF_GEN_W-1:0] rv_gen;
+
+  // ring broadcast, one cycle ahead of the ring view
+  input wire bc_valid;
+  input wire [HVF_BEAM_W-1:0] bc_beam;
+  input wire [HVF_GEN_W-1:0] bc_gen;
 
   // best ready entry, a few cycles old
   input wire best_valid;
@@ -98,6 +107,7 @@ module hvf_cand_dispatch #(
   output wire cnd_job_valid;
   input wire cnd_job_ready;
   output wire [HVF_JOB_W-1:0] cnd_job;
+  output wire cnd_job_stale;
 
   reg disp_valid_s1;
   reg disp_valid_s2;
@@ -137,6 +147,7 @@ module hvf_cand_dispatch #(
   reg [HVF_SEQ_W-1:0] disp_last_s3;
   reg [HVF_SNR_W-1:0] disp_snr_s3;
   reg [PAYLOAD_W-1:0] disp_payload_s3;
+  reg disp_stale_s3;
   reg disp_started_s3;
   reg [HVF_GEN_W-1:0] disp_ring_gen_s3;
   reg [HVF_SEQ_W-1:0] disp_gen_start_s3;
@@ -150,9 +161,17 @@ module hvf_cand_dispatch #(
   reg [HVF_SNR_W-1:0] disp_snr_s4;
   reg [PAYLOAD_W-1:0] disp_payload_s4;
   reg disp_gen_fail_s4;
+  reg disp_stale_s4;
   reg [HVF_SEQ_W-1:0] disp_oldest_margin_s4;
 
   wire [HVF_SEQ_W-1:0] disp_first_gen_s3 = disp_first_s3 - disp_gen_start_s3;
+
+  // the ring view sampled at s3 holds the broadcasts up to the cycle before; every later
+  // broadcast of another generation of the beam marks the job, because enough changes
+  // bring the generation back to the job's own
+  wire disp_moved_s2 = bc_valid & (bc_beam == disp_beam_s2) & (bc_gen != disp_gen_s2);
+  wire disp_moved_s3 = bc_valid & (bc_beam == disp_beam_s3) & (bc_gen != disp_gen_s3);
+  wire disp_moved_s4 = bc_valid & (bc_beam == disp_beam_s4) & (bc_gen != disp_gen_s4);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,6 +205,7 @@ module hvf_cand_dispatch #(
     disp_ring_gen_s3 <= rv_gen[disp_beam_s2*HVF_GEN_W+:HVF_GEN_W];
     disp_gen_start_s3 <= rv_gen_start[disp_beam_s2*HVF_SEQ_W+:HVF_SEQ_W];
     disp_oldest_s3 <= rv_oldest[disp_beam_s2*HVF_SEQ_W+:HVF_SEQ_W];
+    disp_stale_s3 <= disp_moved_s2;
     if (!disp_valid_s4) begin
       disp_slot_s4 <= disp_slot_s3;
       disp_beam_s4 <= disp_beam_s3;
@@ -197,12 +217,15 @@ module hvf_cand_dispatch #(
       disp_gen_fail_s4 <= ~disp_started_s3 | (disp_ring_gen_s3 != disp_gen_s3) |
           disp_first_gen_s3[HVF_SEQ_W-1];
       disp_oldest_margin_s4 <= disp_oldest_s3 + {{(HVF_SEQ_W - 16) {1'b0}}, cfg_margin};
+      disp_stale_s4 <= disp_stale_s3 | disp_moved_s3;
+    end else begin
+      disp_stale_s4 <= disp_stale_s4 | disp_moved_s4;
     end
   end
 
   // stage 4 waits for the queue to free the entry, unless a check drops it
   wire [HVF_SEQ_W-1:0] disp_first_oldest_s4 = disp_first_s4 - disp_oldest_margin_s4;
-  wire disp_drop_gen_s4 = disp_gen_fail_s4 | q_gen_bad[disp_slot_s4];
+  wire disp_drop_gen_s4 = disp_gen_fail_s4 | disp_stale_s4 | q_gen_bad[disp_slot_s4];
   wire disp_drop_expired_s4 = disp_first_oldest_s4[HVF_SEQ_W-1] | q_expired[disp_slot_s4];
   wire disp_drop_s4 = disp_valid_s4 & (disp_drop_gen_s4 | disp_drop_expired_s4);
   wire disp_send_s4 = disp_valid_s4 & ~disp_drop_gen_s4 & ~disp_drop_expired_s4;
@@ -257,13 +280,19 @@ module hvf_cand_dispatch #(
     end
   end
 
+  // a change in the cycle of the hand-over travels with the job; later ones are watched by
+  // the delay unit from the cycle the job is offered
+  reg disp_job_stale_q;
+
   always @(posedge clk) begin
     if (disp_free_go) begin
-      disp_job_q <= disp_job_s4;
+      disp_job_q       <= disp_job_s4;
+      disp_job_stale_q <= disp_moved_s4;
     end
   end
 
   assign cnd_job_valid = disp_job_valid_q;
   assign cnd_job       = disp_job_q;
+  assign cnd_job_stale = disp_job_stale_q;
 
 endmodule

@@ -4,6 +4,10 @@ module hvf_delay (
     cnd_job_valid,
     cnd_job_ready,
     cnd_job,
+    cnd_job_stale,
+    ing_bc_valid,
+    ing_bc_beam,
+    ing_bc_gen,
     cfg_bank_param,
     dly_const_rd_en,
     dly_const_rd_bank,
@@ -16,6 +20,7 @@ module hvf_delay (
     int_slot_free,
     int_slot_free_id,
     dly_slot_job,
+    dly_slot_stale,
     dly_span_valid,
     dly_span_ready,
     dly_span_slot,
@@ -37,7 +42,13 @@ module hvf_delay (
   input wire cnd_job_valid;
   output wire cnd_job_ready;
   input wire [HVF_JOB_W-1:0] cnd_job;
+  input wire cnd_job_stale;
   input wire [2*HVF_BP_W-1:0] cfg_bank_param;
+
+  // generation changes from the ring broadcast
+  input wire ing_bc_valid;
+  input wire [HVF_BEAM_W-1:0] ing_bc_beam;
+  input wire [HVF_GEN_W-1:0] ing_bc_gen;
 
   // delay constants, four channels per read
   output wire dly_const_rd_en;
@@ -55,6 +66,7 @@ module hvf_delay (
   input wire int_slot_free;
   input wire int_slot_free_id;
   output wire [2*HVF_JOB_W-1:0] dly_slot_job;
+  output wire [1:0] dly_slot_stale;
 
   // spans
   output wire dly_span_valid;
@@ -185,6 +197,45 @@ module hvf_delay (
           (span_pop ? CREDIT_ONE : {CREDIT_W{1'b0}});
     end
   end
+
+  // stale marks: a broadcast of another generation of the job's beam, from the cycle the job
+  // is offered until its slot is taken again
+  wire [HVF_BEAM_W-1:0] job_beam = cnd_job[HVF_JOB_BEAM_LSB+:HVF_BEAM_W];
+  wire [HVF_GEN_W-1:0] job_gen = cnd_job[HVF_JOB_GEN_LSB+:HVF_GEN_W];
+  wire job_moved = ing_bc_valid & (ing_bc_beam == job_beam) & (ing_bc_gen != job_gen);
+  reg wait_stale_q;
+  reg [1:0] slot_stale_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_stale_q <= 1'b0;
+    end else if (job_take) begin
+      wait_stale_q <= 1'b0;
+    end else if (cnd_job_valid) begin
+      wait_stale_q <= wait_stale_q | job_moved;
+    end
+  end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_stale
+      wire [HVF_BEAM_W-1:0] slot_beam = slot_job_q[slot][HVF_JOB_BEAM_LSB+:HVF_BEAM_W];
+      wire [HVF_GEN_W-1:0] slot_gen = slot_job_q[slot][HVF_JOB_GEN_LSB+:HVF_GEN_W];
+      wire slot_moved = ing_bc_valid & (ing_bc_beam == slot_beam) & (ing_bc_gen != slot_gen);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_stale_q[slot] <= 1'b0;
+        end else if (job_take && (slot_next_q == slot[0])) begin
+          slot_stale_q[slot] <= cnd_job_stale | wait_stale_q | job_moved;
+        end else if (slot_busy_q[slot]) begin
+          slot_stale_q[slot] <= slot_stale_q[slot] | slot_moved;
+        end
+      end
+    end
+  endgenerate
+
+  assign dly_slot_stale = slot_stale_q;
 
   always @(posedge clk) begin
     if (job_take) begin

@@ -10,6 +10,7 @@ module hvf_fetch (
     dly_span_flags,
     dly_span_sb_last,
     dly_span_job,
+    dly_slot_stale,
     ing_bc_valid,
     ing_bc_beam,
     ing_bc_started,
@@ -84,6 +85,9 @@ module hvf_fetch (
   input wire [HVF_FLAGS_W-1:0] dly_span_flags;
   input wire dly_span_sb_last;
   input wire [HVF_JOB_W-1:0] dly_span_job;
+
+  // jobs whose beam changed generation since dispatch
+  input wire [HVF_SLOTS-1:0] dly_slot_stale;
 
   // ring broadcast
   input wire ing_bc_valid;
@@ -334,6 +338,7 @@ module hvf_fetch (
       .fch_jt_beam    (fch_jt_beam),
       .fch_jt_seq     (fch_jt_seq),
       .fch_jt_gen     (fch_jt_gen),
+      .dly_slot_stale (dly_slot_stale),
       .rv_started     (rv_started),
       .rv_committed   (rv_committed),
       .rv_oldest      (rv_oldest),
@@ -391,6 +396,7 @@ module hvf_fetch (
       .fch_jt_seq      (fch_jt_seq),
       .fch_jt_gen      (fch_jt_gen),
       .fch_jt_b32      (fch_jt_b32),
+      .dly_slot_stale  (dly_slot_stale),
       .rv_started      (rv_started),
       .rv_issued       (rv_issued),
       .rv_oldest       (rv_oldest),

@@ -22,6 +22,7 @@ module hvf_fetch_issue (
     fch_jt_beam,
     fch_jt_seq,
     fch_jt_gen,
+    dly_slot_stale,
     rv_started,
     rv_committed,
     rv_oldest,
@@ -95,6 +96,7 @@ module hvf_fetch_issue (
   input wire [HVF_SLOTS*HVF_BEAM_W-1:0] fch_jt_beam;
   input wire [HVF_SLOTS*HVF_SEQ_W-1:0] fch_jt_seq;
   input wire [HVF_SLOTS*HVF_GEN_W-1:0] fch_jt_gen;
+  input wire [HVF_SLOTS-1:0] dly_slot_stale;
   input wire [HVF_BEAMS-1:0] rv_started;
   input wire [HVF_BEAMS*HVF_SEQ_W-1:0] rv_committed;
   input wire [HVF_BEAMS*HVF_SEQ_W-1:0] rv_oldest;
@@ -310,6 +312,7 @@ module hvf_fetch_issue (
   reg fch_started_s9;
   reg [HVF_GEN_W-1:0] fch_ring_gen_s9;
   reg [HVF_GEN_W-1:0] fch_job_gen_s9;
+  reg fch_stale_s9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,18 +348,20 @@ module hvf_fetch_issue (
   // pointers of the beam in the check stage, refreshed every cycle so a stalled burst is
   // checked against the view of the cycle before it leaves
   wire [HVF_BEAM_W-1:0] fch_view_beam = fch_stall ? fch_beam_s9 : fch_beam_s8;
+  wire fch_view_slot = fch_stall ? fch_slot_s9 : fch_slot_s8;
 
   always @(posedge clk) begin
     fch_oldest_s9    <= rv_oldest[fch_view_beam*HVF_SEQ_W+:HVF_SEQ_W];
     fch_committed_s9 <= rv_committed[fch_view_beam*HVF_SEQ_W+:HVF_SEQ_W];
     fch_started_s9   <= rv_started[fch_view_beam];
     fch_ring_gen_s9  <= rv_gen[fch_view_beam*HVF_GEN_W+:HVF_GEN_W];
+    fch_stale_s9     <= dly_slot_stale[fch_view_slot];
   end
 
   wire [HVF_SEQ_W-1:0] fch_old_diff_s9 = fch_row_abs_s9 - fch_oldest_s9;
   wire [HVF_SEQ_W-1:0] fch_com_diff_s9 = fch_last_abs_s9 - fch_committed_s9;
   wire fch_gap_s9 = fch_old_diff_s9[HVF_SEQ_W-1] | ~fch_com_diff_s9[HVF_SEQ_W-1];
-  wire fch_gen_bad_s9 = ~fch_started_s9 | (fch_ring_gen_s9 != fch_job_gen_s9);
+  wire fch_gen_bad_s9 = ~fch_started_s9 | (fch_ring_gen_s9 != fch_job_gen_s9) | fch_stale_s9;
   wire fch_dropped_s9 = fch_drop_known_q[fch_slot_s9] | fch_drop_s9 | fch_gen_bad_s9;
 
   // the stall depends on registers only

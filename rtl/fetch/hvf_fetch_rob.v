@@ -25,6 +25,7 @@ module hvf_fetch_rob (
     fch_jt_seq,
     fch_jt_gen,
     fch_jt_b32,
+    dly_slot_stale,
     rv_started,
     rv_issued,
     rv_oldest,
@@ -101,6 +102,7 @@ module hvf_fetch_rob (
   input wire [HVF_SLOTS*HVF_SEQ_W-1:0] fch_jt_seq;
   input wire [HVF_SLOTS*HVF_GEN_W-1:0] fch_jt_gen;
   input wire [HVF_SLOTS*FCH_B32_W-1:0] fch_jt_b32;
+  input wire [HVF_SLOTS-1:0] dly_slot_stale;
   input wire [HVF_BEAMS-1:0] rv_started;
   input wire [HVF_BEAMS*HVF_SEQ_W-1:0] rv_issued;
   input wire [HVF_BEAMS*HVF_SEQ_W-1:0] rv_oldest;
@@ -325,6 +327,7 @@ module hvf_fetch_rob (
   reg fch_started_r3;
   reg [HVF_GEN_W-1:0] fch_ring_gen_r3;
   reg [HVF_GEN_W-1:0] fch_job_gen_r3;
+  reg fch_stale_r3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,6 +347,7 @@ module hvf_fetch_rob (
       fch_started_r3  <= rv_started[fch_beam_r2];
       fch_ring_gen_r3 <= rv_gen[fch_beam_r2*HVF_GEN_W+:HVF_GEN_W];
       fch_job_gen_r3  <= fch_jt_gen[fch_slot_r2*HVF_GEN_W+:HVF_GEN_W];
+      fch_stale_r3    <= dly_slot_stale[fch_slot_r2];
     end
   end
 
@@ -370,7 +374,7 @@ module hvf_fetch_rob (
       fch_err_r4     <= fch_err_r3;
       fch_behind_r4  <= fch_issued_r3 - fch_row_abs_r3;
       fch_old_r4     <= fch_old_diff_r3[HVF_SEQ_W-1];
-      fch_gen_bad_r4 <= ~fch_started_r3 | (fch_ring_gen_r3 != fch_job_gen_r3);
+      fch_gen_bad_r4 <= ~fch_started_r3 | (fch_ring_gen_r3 != fch_job_gen_r3) | fch_stale_r3;
     end
   end
 

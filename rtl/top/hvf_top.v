@@ -127,6 +127,7 @@ module hvf_top (
   wire                               cnd_job_valid;
   wire                               cnd_job_ready;
   wire [              HVF_JOB_W-1:0] cnd_job;
+  wire                               cnd_job_stale;
   wire                               cnd_drop_valid;
   wire                               cnd_drop_ready;
   wire [              HVF_JOB_W-1:0] cnd_drop_job;
@@ -137,6 +138,7 @@ module hvf_top (
   wire [               HVF_CH_W-3:0] dly_const_rd_addr;
   wire [            HVF_DWORD_W-1:0] dly_rd_data;
   wire [            2*HVF_JOB_W-1:0] dly_slot_job;
+  wire [              HVF_SLOTS-1:0] dly_slot_stale;
   wire                               dly_span_valid;
   wire                               dly_span_ready;
   wire                               dly_span_slot;
@@ -391,6 +393,7 @@ module hvf_top (
       .cnd_job_valid     (cnd_job_valid),
       .cnd_job_ready     (cnd_job_ready),
       .cnd_job           (cnd_job),
+      .cnd_job_stale     (cnd_job_stale),
       .cnd_drop_valid    (cnd_drop_valid),
       .cnd_drop_ready    (cnd_drop_ready),
       .cnd_drop_job      (cnd_drop_job)
@@ -402,6 +405,10 @@ module hvf_top (
       .cnd_job_valid    (cnd_job_valid),
       .cnd_job_ready    (cnd_job_ready),
       .cnd_job          (cnd_job),
+      .cnd_job_stale    (cnd_job_stale),
+      .ing_bc_valid     (ing_bc_valid),
+      .ing_bc_beam      (ing_bc_beam),
+      .ing_bc_gen       (ing_bc_gen),
       .cfg_bank_param   (cfg_bank_param),
       .dly_const_rd_en  (dly_const_rd_en),
       .dly_const_rd_bank(dly_const_rd_bank),
@@ -414,6 +421,7 @@ module hvf_top (
       .int_slot_free    (int_slot_free),
       .int_slot_free_id (int_slot_free_id),
       .dly_slot_job     (dly_slot_job),
+      .dly_slot_stale   (dly_slot_stale),
       .dly_span_valid   (dly_span_valid),
       .dly_span_ready   (dly_span_ready),
       .dly_span_slot    (dly_span_slot),
@@ -437,6 +445,7 @@ module hvf_top (
       .dly_span_flags    (dly_span_flags),
       .dly_span_sb_last  (dly_span_sb_last),
       .dly_span_job      (dly_span_job),
+      .dly_slot_stale    (dly_slot_stale),
       .ing_bc_valid      (ing_bc_valid),
       .ing_bc_beam       (ing_bc_beam),
       .ing_bc_started    (ing_bc_started),
