@@ -8,6 +8,7 @@ module tb_hvf_cand;
   localparam int MARGIN = 16;
   localparam int ADMIT_WINDOW = 40;
   localparam int DROP_LATENCY = 80;
+  localparam int CLOCK_PERIOD = 10;
   localparam logic [3:0] KIND_JOB = 4'd0;
 
   logic                               clk = 1'b0;
@@ -46,11 +47,12 @@ module tb_hvf_cand;
   logic                               cnd_job_valid;
   logic                               cnd_job_ready = 1'b0;
   logic [              HVF_JOB_W-1:0] cnd_job;
+  logic                               cnd_job_stale;
   logic                               cnd_drop_valid;
   logic                               cnd_drop_ready = 1'b0;
   logic [              HVF_JOB_W-1:0] cnd_drop_job;
 
-  always #5 clk = ~clk;
+  always #(CLOCK_PERIOD / 2) clk = ~clk;
 
   hvf_cand dut (
       .clk               (clk),
@@ -87,6 +89,7 @@ module tb_hvf_cand;
       .cnd_job_valid     (cnd_job_valid),
       .cnd_job_ready     (cnd_job_ready),
       .cnd_job           (cnd_job),
+      .cnd_job_stale     (cnd_job_stale),
       .cnd_drop_valid    (cnd_drop_valid),
       .cnd_drop_ready    (cnd_drop_ready),
       .cnd_drop_job      (cnd_drop_job)
@@ -173,6 +176,7 @@ module tb_hvf_cand;
     logic [7:0] gen;
     logic [HVF_WENT_W-1:0] win;
     bit gen_seen;
+    longint moved_time;
     bit exp_seen;
     bit future_seen;
     bit ready_seen;
@@ -286,6 +290,7 @@ module tb_hvf_cand;
     c.admit_reason = HVF_DROP_NONE;
     pointer_checks(c, gen_bad, expired, future, ready);
     c.gen_seen = gen_bad;
+    c.moved_time = -1;
     c.exp_seen = expired;
     c.future_seen = future;
     c.ready_seen = ready;
@@ -313,6 +318,8 @@ module tb_hvf_cand;
         bit ready;
         pointer_checks(cands[tag], gen_bad, expired, future, ready);
         cands[tag].gen_seen |= gen_bad;
+        if (beam_gen[b] != cands[tag].gen && cands[tag].moved_time < 0)
+          cands[tag].moved_time = $time;
         cands[tag].exp_seen |= expired;
         cands[tag].ready_seen |= ready;
         if (cycle - cands[tag].intake <= ADMIT_WINDOW) cands[tag].future_seen |= future;
@@ -323,18 +330,49 @@ module tb_hvf_cand;
   // outputs
   int job_ready_percent = 100;
   int drop_ready_percent = 100;
+  bit job_offered = 1'b0;
+  longint job_offer_time;
+  int stale_jobs = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cnd_job_ready  <= 1'b0;
       cnd_drop_ready <= 1'b0;
+      job_offered = 1'b0;
     end else begin
       cnd_job_ready  <= ($urandom % 100) < job_ready_percent;
       cnd_drop_ready <= ($urandom % 100) < drop_ready_percent;
-      if (cnd_job_valid && cnd_job_ready) take_output(cnd_job, 1'b1);
+      // the job was set valid at the edge before the one that first sees it
+      if (cnd_job_valid && !job_offered) begin
+        job_offered = 1'b1;
+        job_offer_time = $time - CLOCK_PERIOD;
+      end
+      if (cnd_job_valid && cnd_job_ready) begin
+        check_stale(cnd_job, cnd_job_stale);
+        take_output(cnd_job, 1'b1);
+        job_offered = 1'b0;
+      end
       if (cnd_drop_valid && cnd_drop_ready) take_output(cnd_drop_job, 1'b0);
     end
   end
+
+  // the unit answers for broadcasts up to the cycle before the job is offered: a change of the
+  // beam's generation by then either dropped the job or marks it stale
+  task automatic check_stale(input logic [HVF_JOB_W-1:0] desc, input bit stale);
+    int tag;
+    tag = int'(desc[HVF_JOB_TAG_LSB+:HVF_TAG_W]);
+    if (!cands.exists(tag)) return;
+    if (stale) stale_jobs++;
+    if (stale && cands[tag].moved_time < 0)
+      fail($sformatf("job tag %0d marked stale without a generation change", tag));
+    if (!stale && cands[tag].moved_time >= 0 && cands[tag].moved_time <= job_offer_time)
+      fail($sformatf(
+           "job tag %0d offered at %0t after a generation change at %0t, without its stale mark",
+           tag,
+           job_offer_time,
+           cands[tag].moved_time
+           ));
+  endtask
 
   task automatic take_output(input logic [HVF_JOB_W-1:0] desc, input bit is_job);
     int tag;
@@ -1011,6 +1049,28 @@ module tb_hvf_cand;
     valid_percent = 100;
   endtask
 
+  // a restart swept over the dispatch of one ready job, from its admission on: the job is dropped
+  // in the queue or at dispatch, or leaves marked stale, or leaves clean when the change comes
+  // after its offer
+  task automatic phase_stale();
+    int stale_before;
+    int taken;
+    job_ready_percent = 100;
+    stale_before = stale_jobs;
+    for (int k = 0; k < 30; k++) begin
+      taken = evt_admit;
+      send(20, 32'd3000, 10, 0, 200);
+      while (evt_admit == taken) @(posedge clk);
+      repeat (k) @(posedge clk);
+      restart_beam(20, 32'd1000);
+      set_beam(20, 32'd1000, 32'd1000, 32'd5000);
+      wait_done(500);
+    end
+    check_admission(1'b0);
+    $display("stale sweep: %0d jobs left marked stale", stale_jobs - stale_before);
+    if (stale_jobs == stale_before) fail("no job left marked stale in the restart sweep");
+  endtask
+
   task automatic phase_reset();
     valid_percent = 100;
     job_ready_percent = 30;
@@ -1059,6 +1119,7 @@ module tb_hvf_cand;
     phase_aging();
     phase_queue_drops();
     phase_margin();
+    phase_stale();
     for (int i = 0; i < 3; i++) phase_random(3000);
     repeat (4) @(posedge clk);
     check_events();
