@@ -1,12 +1,22 @@
 bind hvf_delay hvf_delay_chk #(
-    .JOB_W (HVF_JOB_W),
-    .SPAN_W(SPAN_W)
+    .JOB_W   (HVF_JOB_W),
+    .SPAN_W  (SPAN_W),
+    .BEAM_LSB(HVF_JOB_BEAM_LSB),
+    .BEAM_W  (HVF_BEAM_W),
+    .GEN_LSB (HVF_JOB_GEN_LSB),
+    .GEN_W   (HVF_GEN_W)
 ) u_hvf_delay_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .cnd_job_valid   (cnd_job_valid),
     .cnd_job_ready   (cnd_job_ready),
     .cnd_job         (cnd_job),
+    .cnd_job_stale   (cnd_job_stale),
+    .ing_bc_valid    (ing_bc_valid),
+    .ing_bc_beam     (ing_bc_beam),
+    .ing_bc_gen      (ing_bc_gen),
+    .dly_slot_job    (dly_slot_job),
+    .dly_slot_stale  (dly_slot_stale),
     .dly_span_valid  (dly_span_valid),
     .dly_span_ready  (dly_span_ready),
     .span_payload    (span_head),

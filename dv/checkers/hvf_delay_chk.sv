@@ -1,28 +1,38 @@
 module hvf_delay_chk #(
-    parameter int JOB_W  = 8,
-    parameter int SPAN_W = 8
+    parameter int JOB_W    = 8,
+    parameter int SPAN_W   = 8,
+    parameter int BEAM_LSB = 0,
+    parameter int BEAM_W   = 5,
+    parameter int GEN_LSB  = 0,
+    parameter int GEN_W    = 8
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              cnd_job_valid,
-    input logic              cnd_job_ready,
-    input logic [ JOB_W-1:0] cnd_job,
-    input logic              dly_span_valid,
-    input logic              dly_span_ready,
-    input logic [SPAN_W-1:0] span_payload,
-    input logic              dly_span_slot,
-    input logic              dly_span_sb_last,
-    input logic              int_slot_free,
-    input logic              int_slot_free_id,
-    input logic              int_dly_rd_en,
-    input logic              int_dly_rd_slot,
-    input logic              dly_const_rd_en,
-    input logic [       1:0] slot_busy,
-    input logic              slot_next,
-    input logic              eng_busy,
-    input logic              eng_slot,
-    input logic              iss_active,
-    input logic              ram_wen
+    input logic               clk,
+    input logic               rst_n,
+    input logic               cnd_job_valid,
+    input logic               cnd_job_ready,
+    input logic [  JOB_W-1:0] cnd_job,
+    input logic               cnd_job_stale,
+    input logic               ing_bc_valid,
+    input logic [ BEAM_W-1:0] ing_bc_beam,
+    input logic [  GEN_W-1:0] ing_bc_gen,
+    input logic [2*JOB_W-1:0] dly_slot_job,
+    input logic [        1:0] dly_slot_stale,
+    input logic               dly_span_valid,
+    input logic               dly_span_ready,
+    input logic [ SPAN_W-1:0] span_payload,
+    input logic               dly_span_slot,
+    input logic               dly_span_sb_last,
+    input logic               int_slot_free,
+    input logic               int_slot_free_id,
+    input logic               int_dly_rd_en,
+    input logic               int_dly_rd_slot,
+    input logic               dly_const_rd_en,
+    input logic [        1:0] slot_busy,
+    input logic               slot_next,
+    input logic               eng_busy,
+    input logic               eng_slot,
+    input logic               iss_active,
+    input logic               ram_wen
 );
 
   hvf_hs_chk #(
@@ -69,6 +79,58 @@ module hvf_delay_chk #(
   a_span_of_busy_slot :
   assert property (@(posedge clk) disable iff (!rst_n) dly_span_valid |-> slot_busy[dly_span_slot])
   else $error("%m: span of slot %0d, which holds no job", dly_span_slot);
+
+  // stale marks: a broadcast of another generation of the job's beam, from its offer on
+  logic [1:0] slot_moved;
+  logic offer_moved;
+  logic offered_moved;
+  wire take = cnd_job_valid && cnd_job_ready;
+
+  always_comb begin
+    offer_moved = cnd_job_valid && ing_bc_valid && ing_bc_beam == cnd_job[BEAM_LSB+:BEAM_W] &&
+        ing_bc_gen != cnd_job[GEN_LSB+:GEN_W];
+    for (int s = 0; s < 2; s++) begin
+      slot_moved[s] = ing_bc_valid && ing_bc_beam == dly_slot_job[s*JOB_W+BEAM_LSB+:BEAM_W] &&
+          ing_bc_gen != dly_slot_job[s*JOB_W+GEN_LSB+:GEN_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offered_moved <= 1'b0;
+    else if (take) offered_moved <= 1'b0;
+    else if (offer_moved) offered_moved <= 1'b1;
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_stale
+    wire taken_here = take && slot_next == s;
+    wire marked_at_take = taken_here && (cnd_job_stale || offered_moved || offer_moved);
+    wire cause = marked_at_take || (slot_busy[s] && !taken_here && slot_moved[s]);
+
+    a_stale_on_change :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_busy[s] && slot_moved[s] |=> dly_slot_stale[s])
+    else $error("%m: slot %0d not marked stale after its beam changed generation", s);
+
+    a_stale_at_take :
+    assert property (@(posedge clk) disable iff (!rst_n) marked_at_take |=> dly_slot_stale[s])
+    else $error("%m: job taken into slot %0d after a generation change without its mark", s);
+
+    a_stale_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dly_slot_stale[s] && !taken_here |=> dly_slot_stale[s])
+    else $error("%m: stale mark of slot %0d cleared while it holds its job", s);
+
+    a_stale_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (!dly_slot_stale[s] || taken_here) && !cause |=> !dly_slot_stale[s])
+    else $error("%m: slot %0d marked stale without a generation change", s);
+
+    c_stale_by_broadcast :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        slot_busy[s] && !dly_slot_stale[s] && slot_moved[s]);
+
+    c_stale_while_offered :
+    cover property (@(posedge clk) disable iff (!rst_n) taken_here && offered_moved);
+  end
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

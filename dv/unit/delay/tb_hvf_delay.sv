@@ -12,6 +12,10 @@ module tb_hvf_delay;
   logic                     cnd_job_valid = 1'b0;
   logic                     cnd_job_ready;
   logic [    HVF_JOB_W-1:0] cnd_job = '0;
+  logic                     cnd_job_stale = 1'b0;
+  logic                     ing_bc_valid = 1'b0;
+  logic [   HVF_BEAM_W-1:0] ing_bc_beam = '0;
+  logic [    HVF_GEN_W-1:0] ing_bc_gen = '0;
   logic [   2*HVF_BP_W-1:0] cfg_bank_param;
   logic                     dly_const_rd_en;
   logic                     dly_const_rd_bank;
@@ -24,6 +28,7 @@ module tb_hvf_delay;
   logic                     int_slot_free = 1'b0;
   logic                     int_slot_free_id = 1'b0;
   logic [  2*HVF_JOB_W-1:0] dly_slot_job;
+  logic [              1:0] dly_slot_stale;
   logic                     dly_span_valid;
   logic                     dly_span_ready = 1'b0;
   logic                     dly_span_slot;
@@ -34,7 +39,9 @@ module tb_hvf_delay;
   logic                     dly_span_sb_last;
   logic [    HVF_JOB_W-1:0] dly_span_job;
 
-  always #5 clk = ~clk;
+  localparam int CLOCK_PERIOD = 10;
+
+  always #(CLOCK_PERIOD / 2) clk = ~clk;
 
   hvf_delay dut (
       .clk              (clk),
@@ -42,6 +49,10 @@ module tb_hvf_delay;
       .cnd_job_valid    (cnd_job_valid),
       .cnd_job_ready    (cnd_job_ready),
       .cnd_job          (cnd_job),
+      .cnd_job_stale    (cnd_job_stale),
+      .ing_bc_valid     (ing_bc_valid),
+      .ing_bc_beam      (ing_bc_beam),
+      .ing_bc_gen       (ing_bc_gen),
       .cfg_bank_param   (cfg_bank_param),
       .dly_const_rd_en  (dly_const_rd_en),
       .dly_const_rd_bank(dly_const_rd_bank),
@@ -54,6 +65,7 @@ module tb_hvf_delay;
       .int_slot_free    (int_slot_free),
       .int_slot_free_id (int_slot_free_id),
       .dly_slot_job     (dly_slot_job),
+      .dly_slot_stale   (dly_slot_stale),
       .dly_span_valid   (dly_span_valid),
       .dly_span_ready   (dly_span_ready),
       .dly_span_slot    (dly_span_slot),
@@ -141,6 +153,9 @@ module tb_hvf_delay;
     int sbch;
     int slot;
     int spans;
+    bit stale_in;
+    longint offered;
+    bit freed;
   } job_t;
 
   job_t to_send[$];
@@ -151,8 +166,22 @@ module tb_hvf_delay;
   int clipped_spans = 0;
   int jobs_done = 0;
 
+  // generations as broadcast, and every broadcast with the edge that drove it
+  typedef struct {
+    longint t;
+    int beam;
+    int gen;
+  } broadcast_t;
+
+  int beam_gen[HVF_BEAMS];
+  broadcast_t bc_log[$];
+  broadcast_t bc_pending[$];
+  int bc_percent = 0;
+  int stale_in_percent = 0;
+
   function automatic job_t make_job(input int bank, input int m, input logic [31:0] seq,
-                                    input int on, input int pre, input int post, input int guard);
+                                    input int on, input int pre, input int post, input int guard,
+                                    input int beam);
     job_t job;
     logic [HVF_WENT_W-1:0] win;
     logic [31:0] last;
@@ -165,6 +194,9 @@ module tb_hvf_delay;
     job.sbch = bank_sbch[bank];
     job.slot = -1;
     job.spans = 0;
+    job.stale_in = ($urandom % 100) < stale_in_percent;
+    job.offered = -1;
+    job.freed = 0;
     win = '0;
     win[HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(on);
     win[HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(pre);
@@ -172,7 +204,7 @@ module tb_hvf_delay;
     win[HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = HVF_GUARD_W'(guard);
     last = seq + 32'(job.dmax) + 32'(job.rows_after);
     job.desc = '0;
-    job.desc[HVF_JOB_BEAM_LSB+:HVF_JOB_BEAM_W] = HVF_JOB_BEAM_W'($urandom_range(0, 31));
+    job.desc[HVF_JOB_BEAM_LSB+:HVF_JOB_BEAM_W] = HVF_JOB_BEAM_W'(beam);
     job.desc[HVF_JOB_SEQ_LSB+:HVF_SEQ_W] = seq;
     job.desc[HVF_JOB_DM_LSB+:HVF_DM_W] = HVF_DM_W'(m);
     job.desc[HVF_JOB_WCODE_LSB+:HVF_WCODE_W] = HVF_WCODE_W'($urandom_range(0, 15));
@@ -180,7 +212,7 @@ module tb_hvf_delay;
     job.desc[HVF_JOB_SNR_LSB+:HVF_SNR_W] = HVF_SNR_W'($urandom);
     job.desc[HVF_JOB_EPOCH_LSB+:HVF_EPOCH_W] = HVF_EPOCH_W'(bank_epoch[bank]);
     job.desc[HVF_JOB_BANK_LSB] = 1'(bank);
-    job.desc[HVF_JOB_GEN_LSB+:HVF_GEN_W] = HVF_GEN_W'($urandom);
+    job.desc[HVF_JOB_GEN_LSB+:HVF_GEN_W] = HVF_GEN_W'(beam_gen[beam]);
     job.desc[HVF_JOB_WIN_LSB+:HVF_WENT_W] = win;
     job.desc[HVF_JOB_FIRST_LSB+:HVF_SEQ_W] = seq - 32'(job.rows_before);
     job.desc[HVF_JOB_LAST_LSB+:HVF_SEQ_W] = last;
@@ -213,6 +245,8 @@ module tb_hvf_delay;
         if (to_send.size() > 0 && ($urandom % 100) < valid_percent) begin
           cnd_job_valid <= 1'b1;
           cnd_job       <= to_send[0].desc;
+          cnd_job_stale <= to_send[0].stale_in;
+          to_send[0].offered = $time;
         end else begin
           cnd_job_valid <= 1'b0;
         end
@@ -348,6 +382,7 @@ module tb_hvf_delay;
           int_slot_free <= 1'b1;
           int_slot_free_id <= 1'(job.slot);
           slot_owner[job.slot] = -1;
+          accepted[rd_job].freed = 1;
           rd_job <= rd_job + 1;
           rd_sb <= 0;
           rd_group <= 0;
@@ -388,6 +423,88 @@ module tb_hvf_delay;
     end
     checked_words++;
   endtask
+
+  // ring broadcast: queued ones first, otherwise random ones when enabled, a tenth of them
+  // moving the beam to its next generation
+  always @(posedge clk) begin
+    broadcast_t b;
+    ing_bc_valid <= 1'b0;
+    if (rst_n) begin
+      if (bc_pending.size() > 0) begin
+        b = bc_pending.pop_front();
+      end else if (($urandom % 100) < bc_percent) begin
+        b.beam = $urandom_range(0, 31);
+        if ($urandom % 10 == 0) beam_gen[b.beam] = (beam_gen[b.beam] + 1) % 256;
+        b.gen = beam_gen[b.beam];
+      end else begin
+        b.beam = -1;
+      end
+      if (b.beam >= 0) begin
+        b.t = $time;
+        bc_log.push_back(b);
+        ing_bc_valid <= 1'b1;
+        ing_bc_beam  <= HVF_BEAM_W'(b.beam);
+        ing_bc_gen   <= HVF_GEN_W'(b.gen);
+      end
+    end
+  end
+
+  task automatic broadcast(input int beam, input int gen);
+    broadcast_t b;
+    b.beam = beam;
+    b.gen = gen;
+    bc_pending.push_back(b);
+  endtask
+
+  // A broadcast driven at edge E is seen by the unit in the cycle that ends at E + 1 and shows
+  // on the mark after that edge, so the value sampled at edge t holds the broadcasts driven
+  // from the job's offer to t - 2 cycles.
+  function automatic bit stale_model(input job_t job, input longint t);
+    int beam;
+    int gen;
+    beam = int'(job.desc[HVF_JOB_BEAM_LSB+:HVF_BEAM_W]);
+    gen  = int'(job.desc[HVF_JOB_GEN_LSB+:HVF_GEN_W]);
+    if (job.stale_in) return 1'b1;
+    for (int i = bc_log.size() - 1; i >= 0 && bc_log[i].t >= job.offered; i--) begin
+      if (bc_log[i].t <= t - 2 * CLOCK_PERIOD && bc_log[i].beam == beam && bc_log[i].gen != gen)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the mark of every job that holds a slot, the slot found from its descriptor after the take
+  int stale_checks = 0;
+  int stale_marked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < accepted.size(); i++) begin
+        if (accepted[i].freed) continue;
+        if (accepted[i].slot < 0) begin
+          for (int k = 0; k < 2; k++) begin
+            if (slot_owner[k] < 0 && dly_slot_job[k*HVF_JOB_W+:HVF_JOB_W] === accepted[i].desc) begin
+              accepted[i].slot = k;
+              slot_owner[k] = 1;
+            end
+          end
+        end
+        if (accepted[i].slot >= 0) begin
+          bit expected;
+          expected = stale_model(accepted[i], $time);
+          if (dly_slot_stale[accepted[i].slot] !== expected)
+            fail($sformatf(
+                 "job %0d slot %0d stale mark %b, expected %b",
+                 i,
+                 accepted[i].slot,
+                 dly_slot_stale[accepted[i].slot],
+                 expected
+                 ));
+          stale_checks++;
+          stale_marked += int'(expected);
+        end
+      end
+    end
+  end
 
   // slots in use never exceed two
   always @(posedge clk) begin
@@ -448,7 +565,7 @@ module tb_hvf_delay;
     post = $urandom_range((pre >= 2) ? 0 : 2 - pre, window_max());
     guard = $urandom_range(0, 1023);
     seq = ($urandom % 4 == 0) ? 32'hFFFF_FF00 + 32'($urandom_range(0, 511)) : 32'($urandom);
-    to_send.push_back(make_job(bank, m, seq, on, pre, post, guard));
+    to_send.push_back(make_job(bank, m, seq, on, pre, post, guard, $urandom_range(0, 31)));
   endtask
 
   // largest DM code whose D stays below 65,536 for this C_MAX
@@ -482,6 +599,7 @@ module tb_hvf_delay;
   initial begin
     slot_owner[0] = -1;
     slot_owner[1] = -1;
+    foreach (beam_gen[b]) beam_gen[b] = $urandom_range(0, 255);
     bank_epoch[0] = 0;
     bank_epoch[1] = 0;
     set_bank(0, 4, HVF_LANES, 1 << 18, 0);
@@ -513,7 +631,48 @@ module tb_hvf_delay;
     busy_cycles = cycle - busy_cycles;
     $display("FIGURE wide_subband_cycles_per_job %0d", busy_cycles / 8);
 
-    // random layouts on both banks with backpressure everywhere
+    // 256 generation changes of one beam while one of its jobs holds a slot and another waits
+    // to be taken; a job of another beam sees only broadcasts of its own generation
+    begin
+      int first;
+      int gen5;
+      int gen6;
+      first = accepted.size();
+      valid_percent = 100;
+      ready_percent = 0;
+      read_gap_percent = 0;
+      free_delay_max = 1;
+      set_bank(0, 4, HVF_LANES, 1 << 18, 0);
+      to_send.push_back(make_job(0, 100, 32'd5000, 4, 4, 4, 0, 5));
+      to_send.push_back(make_job(0, 100, 32'd6000, 4, 4, 4, 0, 6));
+      to_send.push_back(make_job(0, 100, 32'd7000, 4, 4, 4, 0, 5));
+      while (accepted.size() < first + 2 || !cnd_job_valid) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (cnd_job_ready !== 1'b0) fail("third job taken while both slots are busy");
+      gen5 = beam_gen[5];
+      gen6 = beam_gen[6];
+      for (int n = 1; n <= 256; n++) begin
+        broadcast(5, (gen5 + n) % 256);
+        broadcast(6, gen6);
+      end
+      while (bc_pending.size() > 0) @(posedge clk);
+      repeat (3) @(posedge clk);
+      if (dly_slot_stale[accepted[first].slot] !== 1'b1)
+        fail("job of beam 5 not marked after 256 generation changes");
+      if (dly_slot_stale[accepted[first+1].slot] !== 1'b0)
+        fail("job of beam 6 marked by changes of beam 5");
+      ready_percent = 100;
+      while (accepted.size() < first + 3 || accepted[first+2].slot < 0) @(posedge clk);
+      @(posedge clk);
+      if (dly_slot_stale[accepted[first+2].slot] !== 1'b1)
+        fail("job of beam 5 offered during the changes not marked when taken");
+      drain(20000);
+    end
+
+    // random layouts on both banks with backpressure everywhere, with broadcasts and stale
+    // jobs from the candidate unit
+    bc_percent = 40;
+    stale_in_percent = 10;
     for (int phase = 0; phase < 4; phase++) begin
       random_layout(0, $urandom_range(1, 1 << 20), $urandom_range(0, 5));
       random_layout(1, $urandom_range(1, (1 << HVF_CONST_W) - 1), $urandom_range(0, 5));
@@ -551,6 +710,10 @@ module tb_hvf_delay;
     if (checked_spans < 60) fail($sformatf("only %0d spans checked", checked_spans));
     if (checked_words < 200) fail($sformatf("only %0d delay words checked", checked_words));
     if (clipped_spans == 0) fail("no clipped subband was seen");
+    if (stale_marked == 0 || stale_marked == stale_checks)
+      fail($sformatf("stale marks %0d of %0d checks, both values needed", stale_marked, stale_checks
+           ));
+    $display("stale mark checked %0d times, %0d of them set", stale_checks, stale_marked);
     $display("jobs %0d spans %0d words %0d clipped %0d", sent_jobs, checked_spans, checked_words,
              clipped_spans);
     if (errors == 0) $display("TEST PASSED");
