@@ -36,7 +36,9 @@ bind hvf_fetch hvf_fetch_chk #(
     .FLAGS_W    (HVF_FLAGS_W),
     .REASON_W   (HVF_REASON_W),
     .POOLCNT_W  (HVF_POOLCNT_W),
-    .POOL_WORDS (HVF_POOL_WORDS)
+    .POOL_WORDS (HVF_POOL_WORDS),
+    .SLOTS      (HVF_SLOTS),
+    .GENERATION (HVF_DROP_GENERATION)
 ) u_hvf_fetch_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -64,7 +66,13 @@ bind hvf_fetch hvf_fetch_chk #(
     .m_axi_rready(m_axi_rready),
     .msk_credit_valid(msk_credit_valid),
     .msk_credit_words(msk_credit_words),
+    .dly_slot_stale(dly_slot_stale),
+    .fch_al_valid(fch_al_valid),
+    .fch_al_kind(fch_al_kind),
+    .fch_al_slot(fch_al_slot),
+    .fch_al_id(fch_al_id),
     .fch_bt_valid(fch_bt_valid),
+    .fch_bt_slot(fch_bt_slot),
     .fch_bt_first(fch_bt_first),
     .fch_bt_last(fch_bt_last),
     .fch_bt_sb_end(fch_bt_sb_end),

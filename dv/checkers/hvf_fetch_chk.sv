@@ -7,7 +7,9 @@ module hvf_fetch_chk #(
     parameter int FLAGS_W     = 8,
     parameter int REASON_W    = 4,
     parameter int POOLCNT_W   = 7,
-    parameter int POOL_WORDS  = 64
+    parameter int POOL_WORDS  = 64,
+    parameter int SLOTS       = 2,
+    parameter int GENERATION  = 7
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -27,7 +29,13 @@ module hvf_fetch_chk #(
     input logic                 m_axi_rready,
     input logic                 msk_credit_valid,
     input logic [POOLCNT_W-1:0] msk_credit_words,
+    input logic [    SLOTS-1:0] dly_slot_stale,
+    input logic                 fch_al_valid,
+    input logic [          1:0] fch_al_kind,
+    input logic                 fch_al_slot,
+    input logic [      IDW-1:0] fch_al_id,
     input logic                 fch_bt_valid,
+    input logic                 fch_bt_slot,
     input logic                 fch_bt_first,
     input logic                 fch_bt_last,
     input logic                 fch_bt_sb_end,
@@ -170,6 +178,38 @@ module hvf_fetch_chk #(
   a_bt_drop_kept :
   assert property (@(posedge clk) disable iff (!rst_n) fch_bt_valid && job_dropped |-> fch_bt_drop != '0)
   else $error("%m: drop mark lost within a job");
+
+  // A burst whose last beat arrives while its slot is marked stale drops the job, since the
+  // mark stays up until the slot takes its next job. Bursts are tied to slots at allocation,
+  // in order per read id.
+  logic slot_q[IDS][$];
+  logic [SLOTS-1:0] must_drop;
+  logic r_slot;
+
+  assign r_slot = slot_q[m_axi_rid].size() > 0 ? slot_q[m_axi_rid][0] : 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < IDS; i++) slot_q[i].delete();
+      must_drop <= '0;
+    end else begin
+      if (fch_al_valid && fch_al_kind == 2'd0) slot_q[fch_al_id].push_back(fch_al_slot);
+      if (r_fire && m_axi_rlast && slot_q[m_axi_rid].size() > 0) begin
+        void'(slot_q[m_axi_rid].pop_front());
+        if (dly_slot_stale[r_slot]) must_drop[r_slot] <= 1'b1;
+      end
+      if (fch_bt_valid && fch_bt_job_end) must_drop[fch_bt_slot] <= 1'b0;
+    end
+  end
+
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) fch_bt_valid && fch_bt_job_end &&
+      must_drop[fch_bt_slot] |-> fch_bt_drop == REASON_W'(GENERATION))
+  else
+    $error("%m: job of slot %0d ends without GENERATION after a burst returned stale", fch_bt_slot);
+
+  c_stale_return :
+  cover property (@(posedge clk) disable iff (!rst_n) r_fire && m_axi_rlast && dly_slot_stale[r_slot]);
 
   // credits returned never exceed the pool
   a_credit_words :

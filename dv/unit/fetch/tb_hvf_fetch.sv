@@ -31,6 +31,7 @@ module tb_hvf_fetch;
   logic [   HVF_FLAGS_W-1:0] dly_span_flags = '0;
   logic                      dly_span_sb_last = 1'b0;
   logic [     HVF_JOB_W-1:0] dly_span_job = '0;
+  logic [     HVF_SLOTS-1:0] dly_slot_stale = '0;
   logic                      ing_bc_valid = 1'b0;
   logic [    HVF_BEAM_W-1:0] ing_bc_beam = '0;
   logic                      ing_bc_started = 1'b0;
@@ -95,6 +96,7 @@ module tb_hvf_fetch;
       .dly_span_flags    (dly_span_flags),
       .dly_span_sb_last  (dly_span_sb_last),
       .dly_span_job      (dly_span_job),
+      .dly_slot_stale    (dly_slot_stale),
       .ing_bc_valid      (ing_bc_valid),
       .ing_bc_beam       (ing_bc_beam),
       .ing_bc_started    (ing_bc_started),
@@ -188,6 +190,7 @@ module tb_hvf_fetch;
     bit ended;
     longint t_acc_last;
     longint t_last_beat;
+    longint t_stale;
   } job_t;
 
   typedef struct {
@@ -449,6 +452,11 @@ module tb_hvf_fetch;
     return !history[jobs[job].beam][i].started || history[jobs[job].beam][i].gen != jobs[job].gen;
   endfunction
 
+  // the delay unit's stale mark, as driven by this testbench
+  function automatic bit stale_by(input int job, input longint t);
+    return jobs[job].t_stale >= 0 && jobs[job].t_stale <= t;
+  endfunction
+
   function automatic bit range_hit_at(input int beam, input int unsigned f, input int unsigned l,
                                       input longint t);
     foreach (ranges[i]) begin
@@ -661,6 +669,15 @@ module tb_hvf_fetch;
     ing_bc_range_idx   <= HVF_RANGE_W'(e.idx);
     ing_bc_range_first <= e.rfirst;
     ing_bc_range_last  <= e.rlast;
+    // the delay unit marks the job of a slot at any broadcast of another generation of its beam
+    for (int k = 0; k < 2; k++) begin
+      int j;
+      j = slot_job[k];
+      if (j >= 0 && !jobs[j].ended && jobs[j].beam == e.beam && jobs[j].gen != e.gen) begin
+        dly_slot_stale[k] <= 1'b1;
+        if (jobs[j].t_stale < 0) jobs[j].t_stale = cyc + 1;
+      end
+    end
     h.t = cyc + 1;
     h.started = e.started;
     h.gen = e.gen;
@@ -772,6 +789,7 @@ module tb_hvf_fetch;
     j.ended = 1'b0;
     j.t_acc_last = 0;
     j.t_last_beat = 0;
+    j.t_stale = -1;
     jobs.push_back(j);
     jid = jobs.size() - 1;
     for (int sb = 0; sb < l.subbands; sb++) begin
@@ -971,8 +989,9 @@ module tb_hvf_fetch;
       longint t;
       t = jobs[jid].t_acc_last;
       if (jobs[jid].t_last_beat - 1 > t) t = jobs[jid].t_last_beat - 1;
-      req = gen_bad_at(jid, t);
-      if (dropped && !gen_bad_at(jid, cyc)) fail($sformatf("job %0d dropped without cause", jid));
+      req = gen_bad_at(jid, t) || stale_by(jid, t);
+      if (dropped && !gen_bad_at(jid, cyc) && !stale_by(jid, cyc))
+        fail($sformatf("job %0d dropped without cause", jid));
       if (!dropped && req) fail($sformatf("job %0d not dropped", jid));
       if (dropped) n_drop_jobs++;
       jobs[jid].ended = 1'b1;
@@ -1025,7 +1044,8 @@ module tb_hvf_fetch;
       if (!(fch_bt_first && fch_bt_last && fch_bt_sb_end))
         fail($sformatf("span %0d token without first, last and sb_end", sb_span));
       allowed = stale_at(s.job, s.first_abs, s.last_abs, cyc) ||
-          future_at(s.job, s.last_abs, s.t_acc) || gen_bad_at(s.job, cyc) || j.drop_seen || dropped;
+          future_at(s.job, s.last_abs, s.t_acc) || gen_bad_at(s.job, cyc) || j.drop_seen || dropped ||
+          stale_by(s.job, cyc);
       if (!allowed) fail($sformatf("span %0d passed as a token without cause", sb_span));
       if (!dropped && !fch_bt_flags[HVF_FLAG_GAP])
         fail($sformatf("span %0d token without GAP", sb_span));
@@ -1232,7 +1252,10 @@ module tb_hvf_fetch;
       s = take_slot();
     end
     jid = plan_job(beam, max_rows, s, future);
-    if (jid >= 0) slot_job[s] = jid;
+    if (jid >= 0) begin
+      slot_job[s] = jid;
+      dly_slot_stale[s] <= 1'b0;
+    end
   endtask
 
   // the newest layout goes to the bank the layout before the current one used, once its
@@ -1324,6 +1347,7 @@ module tb_hvf_fetch;
     ing_bc_valid <= 1'b0;
     msk_credit_valid <= 1'b0;
     ing_bump_busy <= 1'b0;
+    dly_slot_stale <= '0;
     send_busy = 1'b0;
     send_queue.delete();
     events.delete();
@@ -1367,7 +1391,7 @@ module tb_hvf_fetch;
     repeat (hold) @(negedge clk);
     // a span and a broadcast are waiting in the first cycle after reset
     for (int b = 0; b < HVF_BEAMS; b++) history[b].push_back('{0, 1'b0, 0, 0, 0, 0, 0});
-    jobs.push_back('{0, 32'd100, 0, 0, 0, cur_layout, 0, 0, 0, 0, 0, 0});
+    jobs.push_back('{0, 32'd100, 0, 0, 0, cur_layout, 0, 0, 0, 0, 0, 0, -1});
     begin
       span_t s;
       for (int sb = 0; sb < layouts[cur_layout].subbands; sb++) begin
@@ -1387,6 +1411,7 @@ module tb_hvf_fetch;
       end
       slot_job[0] = jobs.size() - 1;
       jobs[jobs.size()-1].slot = 0;
+      dly_slot_stale <= '0;
     end
     restart(1, 32'd5000);
     rst_n = 1'b1;
@@ -1424,7 +1449,7 @@ module tb_hvf_fetch;
       s = take_slot();
       slot_job[s] = -2;
       jobs.push_back('{0, tb_issued[0] - 1000, tb_gen[0], tb_gen_start[0], s, cur_layout, 0, 0, 0,
-                     0, 0, 0});
+                     0, 0, 0, -1});
       jid = jobs.size() - 1;
       for (int sb = 0; sb < subbands; sb++) begin
         span_t sp;
@@ -1443,6 +1468,7 @@ module tb_hvf_fetch;
         send_queue.push_back(spans.size() - 1);
       end
       slot_job[s] = jid;
+      dly_slot_stale[s] <= 1'b0;
       rate_job = jid;
       rate_on = 1'b1;
     end
@@ -1493,6 +1519,44 @@ module tb_hvf_fetch;
       wait_idle();
       if (n_token_last_credit == tokens_before) fail("no token waited for a credit");
       credit_delay_min = 1;
+    end
+
+    // 256 restarts bring a beam back to the generation of its job and refill the job's rows,
+    // once while the job's bursts are in flight and once before its spans reach the fetch;
+    // only the stale mark can drop these jobs
+    begin
+      int unsigned start;
+      int unsigned top;
+      new_layout(1, 4, 64);
+      announce_layout();
+      fill_beam(0, 40);
+      credit_delay_min = 1;
+      credit_delay_max = 20;
+      for (int round = 0; round < 2; round++) begin
+        int jid;
+        start = tb_gen_start[0];
+        top = tb_issued[0];
+        lat_min = (round == 0) ? 3000 : 1;
+        lat_max = lat_min;
+        if (round == 1) span_gap_pct = 100;
+        start_job(0, 4, 1'b0);
+        jid = jobs.size() - 1;
+        if (round == 0) begin
+          while (jobs[jid].spans_sent < layouts[jobs[jid].layout].subbands) @(posedge clk);
+          wait_cycles(40);
+          if (outstanding == 0) fail("no read in flight before the restarts");
+        end
+        for (int n = 1; n < 256; n++) restart(0, top + 32'd100000 * n);
+        restart(0, start);
+        fill_beam(0, int'(top - start));
+        if (tb_gen[0] != jobs[jid].gen) fail("restarts did not bring the job's generation back");
+        span_gap_pct = 0;
+        wait_idle();
+        if (!jobs[jid].drop_seen)
+          fail($sformatf("job %0d read after 256 generation changes of its beam", jid));
+      end
+      lat_min = 1;
+      lat_max = MAX_LATENCY;
     end
 
     // random traffic with a writer racing the reads
