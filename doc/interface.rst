@@ -310,6 +310,8 @@ Queue
 
 An entry's priority is ``min(65535, S/N + age)``. Its age starts at zero and increments, saturating at 65,535, on every tick of a counter that divides ``clk`` by ``AGE_TICK`` (no aging when ``AGE_TICK`` is 0). An entry is ready when ``last`` is older than committed. It is dropped with GENERATION when its generation differs from its beam's or its ``first`` is older than gen_start, with EXPIRED when ``first`` is older than ``oldest valid + MARGIN``, and with TIMEOUT (10) when it has waited ``TIMEOUT`` cycles or more since it entered the queue. When several apply, the reason is the first of GENERATION, EXPIRED and TIMEOUT. A queue drop is decided within 80 cycles of its condition arising (a MARGIN write is applied to queued entries within the same time), and its record then waits for the output like any other. A candidate that finds the queue full while an entry is leaving it, by dispatch or by a drop, takes that entry's place without an eviction.
 
+A queued entry cannot miss a change of its beam's generation through the wrap of the 8-bit generation. A restart needs two agreeing packets of at least three beats on a stream that carries one beat per cycle, so one beam restarts at most once every 6 cycles. A bump starts only after the hold of the bump before it, which lasts at least 35 cycles. 256 changes of one beam therefore take more than 1,300 cycles, while the entry is dropped within 80 cycles of the first of them.
+
 Dispatch takes the ready entry with the highest priority, the oldest of equal ones, when the job path can take a job. It repeats the generation and expiry checks against the current pointers, dropping the entry with that reason instead of dispatching it. A job carries the epoch and bank latched at intake and its generation. Jobs are processed one after another in dispatch order.
 
 Processing a job
@@ -356,6 +358,8 @@ The following checks decide the subband flags. A subband with a flag is excluded
    * - at the last beat of each burst
      - for the oldest row r of the burst, ``issued - r > RING_DEPTH`` or r is older than oldest valid
      - RACE
+
+A job dispatched under generation g is dropped with GENERATION if its beam's generation changes at any time between the generation check at dispatch and the job's last generation check above (the return check of its last burst, for a job that reads the ring), even when 256 changes have brought it back to g. The block marks the job at every change of its beam's generation in that time and applies the mark at each generation check above. A dispatched job can wait for as long as the record sink stalls, so its checks alone could be more than 256 changes apart. A change after the last return check does not affect the job, because its rows have all been read.
 
 The checks at burst return use the pointers as they are in the cycle the last beat is accepted or later, which can only turn a clean burst into RACE. The ring geometry used to read a job is the one latched at the job's generation, so geometry registers written later (with ingest disabled) do not move the reads of jobs already admitted. A job dropped after dispatch produces a drop record with reason GENERATION in place of its result. The rest of a subband that was being read when the drop was found passes with zero data, and the later subbands of the job pass as tokens.
 

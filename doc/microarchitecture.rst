@@ -226,14 +226,32 @@ Inputs: ``s_axis_cand_*``, ``cfg_enable``, ``cfg_active_valid``, ``cfg_active_ba
    * - stream
      - payload
    * - ``cnd_job_valid``/``_ready``
-     - ``cnd_job`` (``HVF_JOB_W``), a dispatched job with ``FIRST`` and ``LAST`` set
+     - ``cnd_job`` (``HVF_JOB_W``), a dispatched job with ``FIRST`` and ``LAST`` set, and ``cnd_job_stale``
    * - ``cnd_drop_valid``/``_ready``
      - ``cnd_drop_job`` (``HVF_JOB_W``), with ``DROP`` holding the reason
 
 hvf_delay
 ---------
 
-Inputs: the job stream from hvf_cand, ``cfg_bank_param``, ``cfg_const_rd_data``, the delay RAM read port from hvf_integ, and ``int_slot_free``/``int_slot_free_id`` (pulse when a slot's job-end beat has left hvf_integ). Outputs: ``dly_const_rd_*``, ``dly_slot_job`` (``2*HVF_JOB_W``, the descriptor of each slot), ``dly_rd_data`` and the span stream.
+Inputs: the job stream from hvf_cand, ``ing_bc_valid``, ``ing_bc_beam`` and ``ing_bc_gen`` of the ring broadcast, ``cfg_bank_param``, ``cfg_const_rd_data``, the delay RAM read port from hvf_integ, and ``int_slot_free``/``int_slot_free_id`` (pulse when a slot's job-end beat has left hvf_integ). Outputs: ``dly_const_rd_*``, ``dly_slot_job`` (``2*HVF_JOB_W``, the descriptor of each slot), ``dly_slot_stale`` (2, the stale mark of each slot), ``dly_rd_data`` and the span stream.
+
+Every dispatched job carries a stale mark from the generation check at dispatch until its slot takes the next job. A broadcast of the job's beam with a generation other than the job's sets the mark, and only the next job clears it, so a generation that wraps back to the job's leaves the mark set. hvf_cand_dispatch compares the broadcast with the job from the cycle in which s3 samples the ring view. A change before the hand-over cycle drops the job at s4 as a generation failure, and a change in that cycle is passed on as ``cnd_job_stale``, which holds with the job. hvf_delay watches the job from the first cycle it is offered, while it waits for a slot, and then keeps one register per slot, which it presents as ``dly_slot_stale``. Each mark is registered, one cycle after its broadcast, like the ring views.
+
+.. list-table::
+   :header-rows: 1
+
+   * - holder
+     - from
+     - until
+   * - hvf_cand_dispatch (``disp_stale_s3``, ``disp_stale_s4``)
+     - the ring view sample at s3
+     - the hand-over cycle, as ``cnd_job_stale``
+   * - hvf_delay (``wait_stale_q``)
+     - the first cycle ``cnd_job_valid`` is high
+     - the take
+   * - hvf_delay (``slot_stale_q``)
+     - the take
+     - the take of the slot's next job
 
 The delay RAM has two slots of ``HVF_GROUPS_MAX`` words of ``HVF_DWORD_W`` bits, word g holding the delays of channels 32g to 32g + 31 (channel 32g + i in slice i). ``int_dly_rd_en``, ``int_dly_rd_slot`` and ``int_dly_rd_group`` (``HVF_GROUP_W``) give ``dly_rd_data`` one cycle later. A span is released only after every delay word of its subband is written.
 
@@ -268,7 +286,7 @@ The delay RAM has two slots of ``HVF_GROUPS_MAX`` words of ``HVF_DWORD_W`` bits,
 hvf_fetch
 ---------
 
-Inputs: the span stream, the ring broadcast with ``ing_bump_busy`` (the fetch latches the ring geometry while it is high), ``cfg_ring_base``, ``cfg_beam_stride``, ``cfg_ring_depth``, ``cfg_bank_param``, the AXI read data channel, and the mask credit return ``msk_credit_valid``/``msk_credit_words`` (``HVF_POOLCNT_W``). Outputs: the AXI read address channel, ``m_axi_rready``, ``fch_evt`` and the beat interface (valid-only).
+Inputs: the span stream, ``dly_slot_stale``, the ring broadcast with ``ing_bump_busy`` (the fetch latches the ring geometry while it is high), ``cfg_ring_base``, ``cfg_beam_stride``, ``cfg_ring_depth``, ``cfg_bank_param``, the AXI read data channel, and the mask credit return ``msk_credit_valid``/``msk_credit_words`` (``HVF_POOLCNT_W``). Outputs: the AXI read address channel, ``m_axi_rready``, ``fch_evt`` and the beat interface (valid-only).
 
 .. list-table::
    :header-rows: 1
@@ -315,6 +333,8 @@ Inputs: the span stream, the ring broadcast with ``ing_bump_busy`` (the fetch la
    * - ``fch_bt_data``
      - ``HVF_BEAT_W``
      - channel ``32 * chgroup + i`` in byte i
+
+The generation check at each burst issue (s9) and at each burst return (r3) also fails when ``dly_slot_stale`` of the burst's slot is set. Both stages sample the mark in the same cycle as the ring view's generation. The check before a subband's first burst (s4 of the setup) does not use the mark, because the issue check of that burst makes the same decision.
 
 Beats of a subband come row by row, and within a row in group order. Every subband of every job passes: a subband that is not read, or every subband after a job is known to be dropped, passes as one token beat. A burst that is not issued because of a GAP found at issue is still released as beats with zero data, so a subband is either one token or every row of its span. The fetch takes ``B/32`` credits before it releases the first beat of a subband's last row, and one credit before it releases a token. The mask returns them when pass two of the subband ends, so the credits bound both the words and the subbands held in the mask. The fetch never holds more than ``HVF_POOL_WORDS`` credits. A token's row is the span's first row, its group 0 and its channel group the subband's first.
 
