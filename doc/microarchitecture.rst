@@ -334,6 +334,8 @@ Inputs: the span stream, ``dly_slot_stale``, the ring broadcast with ``ing_bump_
      - ``HVF_BEAT_W``
      - channel ``32 * chgroup + i`` in byte i
 
+hvf_fetch_setup keeps a job table with one entry per delay slot (``fch_jt_beam``, ``fch_jt_seq``, ``fch_jt_gen`` and ``fch_jt_b32``), read by the issue and return checks. Every entry is zero after reset. A span writes the job's beam, sequence number, generation and channel groups per row into the entry of its slot in the cycle after it is accepted, so the entry shows them from the second cycle on, well before any burst of the span is issued.
+
 The generation check at each burst issue (s9) and at each burst return (r3) also fails when ``dly_slot_stale`` of the burst's slot is set. Both stages sample the mark in the same cycle as the ring view's generation. The check before a subband's first burst (s4 of the setup) does not use the mark, because the issue check of that burst makes the same decision.
 
 Beats of a subband come row by row, and within a row in group order. Every subband of every job passes: a subband that is not read, or every subband after a job is known to be dropped, passes as one token beat. A burst that is not issued because of a GAP found at issue is still released as beats with zero data, so a subband is either one token or every row of its span. The fetch takes ``B/32`` credits before it releases the first beat of a subband's last row, and one credit before it releases a token. The mask returns them when pass two of the subband ends, so the credits bound both the words and the subbands held in the mask. The fetch never holds more than ``HVF_POOL_WORDS`` credits. A token's row is the span's first row, its group 0 and its channel group the subband's first.
