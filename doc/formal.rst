@@ -152,9 +152,10 @@ are free within these rules: allocation only while ``fch_rob_room`` is high,
 lengths of 1 to 8 beats, data bursts on read IDs in turn, read data only on
 an ID with a burst outstanding, and channel groups below the subband's group
 count, with SB_CHANNELS at most 1,024. The job table and ring depth hold
-still. Even beams share one free set of ring-view pointers and odd beams
-another. For the watched burst's beam, the generation only increments and
-never returns to the job's once left, the beam is started while the job's
+still, and the slots' stale marks are free, since a mark can only add drops.
+Even beams share one free set of ring-view pointers and odd beams another.
+For the watched burst's beam, the generation only increments and never
+returns to the job's once left, the beam is started while the job's
 generation is current, and within one generation of a started beam issued
 moves by at most one row a cycle, oldest valid never moves back and stays
 within a depth behind issued. The checks at issue are taken as a contract: a
