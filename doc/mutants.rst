@@ -206,9 +206,10 @@ Results
 -------
 
 ``make mutants`` runs all 30 rows with seed 1. With ``JOBS=3`` on eight
-cores shared with other work it took 18 minutes, of which 17 were the proof
-of m09. That proof alone took 10 minutes on a quieter machine. It has about
-4,600 partitions, because ``hvf_cand`` is flattened with its 64-entry queue.
+cores shared with other work it took 26 minutes, nearly all of them the
+proof of m09 (1,556 s, close to the 1,800 s limit). That proof took 10
+minutes on a quieter machine. It has about 4,600 partitions, because
+``hvf_cand`` is flattened with its 64-entry queue.
 
 .. list-table::
    :header-rows: 1
@@ -217,8 +218,8 @@ of m09. That proof alone took 10 minutes on a quieter machine. It has about
      - Count
      - Rows
    * - ``KILLED``
-     - 22
-     - m01 to m07, m10, m11, m16 to m26, m28, m29
+     - 23
+     - m01 to m07, m10, m11, m15 to m26, m28, m29
    * - ``PROVED``
      - 4
      - m09, m12, m13, m30
@@ -226,11 +227,11 @@ of m09. That proof alone took 10 minutes on a quieter machine. It has about
      - 2
      - m08, m14
    * - ``KNOWN-SURVIVED``
-     - 2
-     - m15, m27
+     - 1
+     - m27
 
-The two survivors are listed in ``dv/known_issues.txt``, so the target
-reports them without failing. The rows that survived the first run are
+The survivor m27 is listed in ``dv/known_issues.txt``, so the target
+reports it without failing. The rows that survived the first run are
 resolved as follows.
 
 .. list-table::
@@ -267,17 +268,16 @@ resolved as follows.
        valid bits and load enables of the drop pipeline and the free and
        claim inputs of the queue are kept unmatched.
    * - m15
-     - Open. The job-table generation is read at the issue stage (s8) and
-       at the reorder buffer (r2), for the slot that a burst carries. Every
-       span writes the entry of its slot at s1 before it enters the span
-       FIFO, so no burst reads the reset value. At the unit's ports the
-       reset value can only be reached by a read response for an ID with no
-       burst outstanding, which AXI forbids. A proof on ``hvf_fetch`` must
-       therefore assume the AXI read rules, and it needs an invariant that
-       ties the slot of every span in the FIFO and of every reorder-buffer
-       entry to a written entry. Those entries are cut points of eqy's
-       partitions, and keeping them unmatched would put the FIFO and the
-       reorder buffer into a single partition. No such proof was tried.
+     - Killed by ``tb_hvf_fetch_setup``. The job-table generation is read at
+       the issue stage (s8) and at the reorder buffer (r2) only for the
+       slot of a span that has already written it at s1, so no test of
+       ``hvf_fetch`` can see the reset value. An eqy proof on ``hvf_fetch``
+       does not hold either, because a read beat on an ID with no burst
+       outstanding, which AXI forbids, reaches the return check with an
+       unwritten slot. The job table is an output of ``hvf_fetch_setup``
+       and is zero after reset, as the microarchitecture document states.
+       The new unit test compares it with its own model in every cycle,
+       through a reset with spans in flight.
    * - m27
      - Open. The changed line is the reset value of the solver's fixed-point
        results, and every job start clears them to zero before the first
