@@ -70,6 +70,9 @@ module hvf_tb_dram #(
   int                write_hold        [longint unsigned];
   logic      [255:0] held_mem          [longint unsigned];
   bit                held_open         [longint unsigned];
+  // held reads: a burst that starts in one of these ranges returns nothing until release_reads
+  longint            read_hold_lo      [       $];
+  longint            read_hold_hi      [       $];
 
   // queues
   burst_t            reads             [READ_IDS]         [$];
@@ -144,13 +147,49 @@ module hvf_tb_dram #(
     $fclose(fd);
   endtask
 
+  task automatic hold_reads(input longint lo, input longint hi);
+    read_hold_lo.push_back(lo);
+    read_hold_hi.push_back(hi);
+  endtask
+
+  task automatic release_reads();
+    read_hold_lo.delete();
+    read_hold_hi.delete();
+    for (int id = 0; id < READ_IDS; id++)
+      for (int i = 0; i < reads[id].size(); i++) reads[id][i].hold = 0;
+  endtask
+
+  function automatic bit read_held(logic [ADDR_WIDTH-1:0] addr);
+    foreach (read_hold_lo[i])
+    if (longint'(addr) >= read_hold_lo[i] && longint'(addr) < read_hold_hi[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int held_read_beats();
+    int beats;
+    beats = 0;
+    for (int id = 0; id < READ_IDS; id++)
+    for (int i = 0; i < reads[id].size(); i++)
+    if (reads[id][i].hold != 0) beats += reads[id][i].beats;
+    return beats;
+  endfunction
+
+  function automatic int held_read_bursts();
+    int bursts;
+    bursts = 0;
+    for (int id = 0; id < READ_IDS; id++)
+    for (int i = 0; i < reads[id].size(); i++) if (reads[id][i].hold != 0) bursts++;
+    return bursts;
+  endfunction
+
   // pick the next read beat to present
   function automatic int choose_id();
     int ready[$];
     if (!interleave && current >= 0 && reads[current].size() > 0 && reads[current][0].done > 0)
       return current;
     for (int id = 0; id < READ_IDS; id++)
-    if (reads[id].size() > 0 && reads[id][0].due <= cycle) ready.push_back(id);
+    if (reads[id].size() > 0 && reads[id][0].due <= cycle && reads[id][0].hold == 0)
+      ready.push_back(id);
     if (ready.size() == 0) return -1;
     if (!reorder) begin
       // oldest burst first across every ID
@@ -197,6 +236,7 @@ module hvf_tb_dram #(
         b.done = 0;
         b.due = cycle + longint'(latency());
         b.error = 1'b0;
+        b.hold = read_held(araddr) ? 1 : 0;
         // without reordering, bursts complete in the order they were taken
         if (!reorder && b.due < last_due) b.due = last_due;
         last_due = b.due;

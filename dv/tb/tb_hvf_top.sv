@@ -171,6 +171,32 @@ module tb_hvf_top;
     repeat (200) @(posedge clk);
   endtask
 
+  // held reads
+  int held_expected = 0;
+
+  task automatic wait_reads_held(input int beats, input longint limit);
+    longint start;
+    start = cycle;
+    while (dram.held_read_beats() < beats || dram.reads_open != dram.held_read_bursts()) begin
+      @(posedge clk);
+      if (cycle - start > limit)
+        $fatal(
+            1,
+            "%0d read beats held after %0d cycles, %0d expected",
+            dram.held_read_beats(),
+            limit,
+            beats
+        );
+    end
+    held_expected = beats;
+  endtask
+
+  task automatic release_reads();
+    if (dram.held_read_beats() != held_expected)
+      $error("%0d read beats held at release, %0d expected", dram.held_read_beats(), held_expected);
+    dram.release_reads();
+  endtask
+
   task automatic do_reset(input int cycles);
     @(negedge clk);
     #(CLOCK_HALF_PS / 3 * 1ps);
@@ -259,6 +285,7 @@ module tb_hvf_top;
     int g;
     int items;
     logic [63:0] addr;
+    logic [63:0] addr_end;
     logic [31:0] data;
     int line;
 
@@ -340,6 +367,15 @@ module tb_hvf_top;
           items = $fscanf(script_fd, "%h %d", addr, a);
           dram.write_hold[longint'(addr>>5)] = a;
         end
+        "rdhold": begin
+          items = $fscanf(script_fd, "%h %h", addr, addr_end);
+          dram.hold_reads(longint'(addr), longint'(addr_end));
+        end
+        "rdwait": begin
+          items = $fscanf(script_fd, "%d %d", a, b);
+          wait_reads_held(a, longint'(b));
+        end
+        "rdrelease": release_reads();
         "swcand": begin
           items = $fscanf(script_fd, "%d", a);
           switch_with_candidate(a);
