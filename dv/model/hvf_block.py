@@ -61,6 +61,7 @@ class Job:
         self.waited = 0  # cycles surely spent in the queue
         self.vector_free = False
         self.timeout_drop = False
+        self.hold = None
 
 
 class Pending:
@@ -72,6 +73,16 @@ class Pending:
         self.configs = configs
         self.waited = 0
         self.vector_free = False
+
+
+class ReadHold:
+    """Subbands of one beam whose read data the memory keeps back."""
+
+    def __init__(self, beam, subbands):
+        self.beam = beam
+        self.subbands = set(subbands)
+        self.seen = None  # every held burst issued, no other read open
+        self.released = None
 
 
 class Block:
@@ -121,6 +132,7 @@ class Block:
         self.sink_blocked = False
         # IRQ_STATUS.ERROR: False, True, or None once an error response may set it
         self.irq_error = False
+        self.read_hold = None
 
     def reset(self):
         """A reset in mid-traffic: every outstanding candidate may or may
@@ -504,6 +516,55 @@ class Block:
     def ingest_settled(self):
         self.settled = self.index()
 
+    # held reads
+
+    def hold_reads(self, beam, subbands):
+        if self.read_hold is not None and self.read_hold.released is None:
+            raise ScenarioError("a read hold is already set")
+        self.read_hold = ReadHold(beam, subbands)
+
+    def reads_held(self):
+        """The testbench waits until the one job of the held beam has issued
+        every burst of the held subbands; return the beats it waits for."""
+        hold = self.read_hold
+        self.resolve_pending()
+        now = self.index()
+        jobs = [q for q in self.queue if not q.done and q.cand.beam == hold.beam]
+        if len(jobs) != 1:
+            raise ScenarioError("a read hold needs exactly one job on beam %d" % hold.beam)
+        job = jobs[0]
+        counts = set()
+        for v in job.variants:
+            if v.reason != m.DROP_NONE:
+                raise ScenarioError("tag %d may be dropped before its reads" % job.cand.tag)
+            a = self.ready_index(job, v)
+            if a is None:
+                raise ScenarioError("tag %d is not ready when its reads are held" % job.cand.tag)
+            if m.dispatch_check(job_view(job, v), self.state(now), self.margin):
+                raise ScenarioError("tag %d may be dropped at dispatch" % job.cand.tag)
+            bank = v.tables
+            delays, _ = m.channel_delays(bank, job.cand.dm, v.big_d)
+            spans = m.subband_spans(bank, job.cand, bank.window[job.cand.wcode], delays)
+            beats = 0
+            for j in sorted(hold.subbands):
+                lo, hi = spans[j]
+                rows = [m.seq_add(job.cand.seq, off) for off in range(lo, hi + 1)]
+                for state in (self.state(a), self.state(now)):
+                    if any(not state.readable(hold.beam, r) for r in rows):
+                        raise ScenarioError("held subband %d of tag %d may not be read"
+                                            % (j, job.cand.tag))
+                beats += len(rows) * (bank.sb_channels // m.BEAT_BYTES)
+            counts.add(beats)
+        if len(counts) != 1:
+            raise ScenarioError("the held beats of tag %d depend on its bank" % job.cand.tag)
+        hold.seen = now
+        job.hold = hold
+        return counts.pop()
+
+    def release_reads(self):
+        # pointers not yet settled may reach the block after the release
+        self.read_hold.released = self.settled
+
     # candidates
 
     def candidate(self, cand):
@@ -725,7 +786,9 @@ class Block:
             self.counters[counter].hi += max(high)
         if "result" in kinds:
             self.counters[m.CNT_RESULT].add(1, certain)
-            self.counters[m.CNT_DISPATCH].add(1, certain)
+        dispatched = [a for a in alts if a["kind"] == "result" or a.get("dispatched")]
+        if dispatched:
+            self.counters[m.CNT_DISPATCH].add(1, len(dispatched) == len(alts))
         if kinds & {"drop_late"}:
             self.counters[m.CNT_DISPATCH].add(1, False)
 
@@ -741,6 +804,8 @@ class Block:
     def job_outcomes(self, job, v, a, b):
         """Outcomes of a job dispatched somewhere between states a and b."""
         view = job_view(job, v)
+        if job.hold is not None:
+            return self.held_outcomes(job, v, a, job.hold)
         state_a = self.state(a)
         state_b = self.state(b)
         alts = []
@@ -757,7 +822,31 @@ class Block:
         alts.append(self.result_alt(job, v, state_a, state_b))
         return alts
 
-    def result_alt(self, job, v, state_a, state_b):
+    def held_outcomes(self, job, v, a, hold):
+        """A job whose held reads the testbench saw issued: it was dispatched
+        by hold.seen, and its held bursts return after hold.released."""
+        if hold.released is None:
+            raise ScenarioError("the reads of tag %d are never released" % job.cand.tag)
+        beam = job.cand.beam
+        seen = self.state(hold.seen)
+        released = self.state(hold.released)
+        end = self.state(self.index())
+        if seen.beams[beam].gen != v.gen:
+            raise ScenarioError("the generation of tag %d changes before its reads are held"
+                                % job.cand.tag)
+        if released.beams[beam].gen != v.gen:
+            # a held burst returns under a later generation, however many came between
+            alt = queue_drop(job, drop_variant(v, m.DROP_GENERATION))
+            alt["dispatched"] = True
+            return [alt]
+        alts = [self.result_alt(job, v, self.state(a), seen, hold=(hold.subbands, released, end))]
+        if end.beams[beam].gen != v.gen:
+            alt = queue_drop(job, drop_variant(v, m.DROP_GENERATION))
+            alt["dispatched"] = True
+            alts.append(alt)
+        return alts
+
+    def result_alt(self, job, v, state_a, state_b, hold=None):
         bank = v.tables
         cand = job.cand
         window = bank.window[cand.wcode]
@@ -794,7 +883,19 @@ class Block:
             elif rderr == "possible":
                 sb.free_flags |= m.FLAG_RDERR
                 sb.values_free = True
-            if gap_b or race_b or gen_b != v.gen:
+            if hold is not None and j in hold[0]:
+                # held bursts return between the release and the end of the test
+                _, released, end = hold
+                if raced(released.beams[beam], rows[0], layout.depth):
+                    sb.flags |= m.FLAG_RACE
+                    sb.values_free = True
+                elif any(raced(end.beams[beam], r, layout.depth) for r in rows):
+                    sb.free_flags |= m.FLAG_RACE
+                    sb.values_free = True
+                if gap_b or end.beams[beam].gen != v.gen:
+                    sb.free_flags |= m.FLAG_GAP | m.FLAG_RACE
+                    sb.values_free = True
+            elif gap_b or race_b or gen_b != v.gen:
                 sb.free_flags |= m.FLAG_GAP | m.FLAG_RACE
                 sb.values_free = True
             sb.settle_neg()
@@ -869,6 +970,11 @@ class Block:
 
 def seq_next(seq):
     return m.seq_add(seq, 1)
+
+
+def raced(ring, row, depth):
+    """The return check of a burst whose oldest row is row."""
+    return m.seq_diff(ring.issued, row) > depth or m.older(row, ring.oldest)
 
 
 class JobView:

@@ -168,6 +168,23 @@ class Session:
         slot = m.seq_diff(seq, start) % layout.depth
         self.script.append("wrhold %x %d" % (layout.address(beam, subband, slot), cycles))
 
+    def read_hold(self, beam, subbands):
+        """Memory keeps back the read data of these subbands until read_release."""
+        layout = self.block.layout
+        for j in subbands:
+            self.script.append("rdhold %x %x" % (layout.address(beam, j, 0),
+                                                 layout.address(beam, j, layout.depth)))
+        self.block.hold_reads(beam, subbands)
+
+    def wait_reads_held(self, limit=200000):
+        beats = self.block.reads_held()
+        self.script.append("rdwait %d %d" % (beats, limit))
+        return beats
+
+    def read_release(self):
+        self.script.append("rdrelease")
+        self.block.release_reads()
+
     def switch_with_candidate(self, cand, delay=0):
         """A candidate taken in the cycle of a switch latches the old bank."""
         self.block.candidate(cand)
