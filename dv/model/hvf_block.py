@@ -435,7 +435,7 @@ class Block:
         self.geometry_written = False
         self.counters[m.CNT_GEN_BUMP].add()
         for ring in self.ring.beams:
-            ring.gen = (ring.gen + 1) & 0xFF
+            ring.gen += 1
             ring.restart_point = None
             if ring.started:
                 ring.gen_start = ring.expected
@@ -503,7 +503,7 @@ class Block:
 
     def restart(self, beam, seq):
         ring = self.ring.beams[beam]
-        ring.gen = (ring.gen + 1) & 0xFF
+        ring.gen += 1
         ring.expected = seq
         ring.issued = seq
         ring.committed = seq

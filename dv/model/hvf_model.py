@@ -350,6 +350,7 @@ class BeamRing:
         self.committed = 0
         self.oldest = 0
         self.gen_start = 0
+        # counted without the 8-bit wrap, so a job stays stale after 256 changes
         self.gen = 0
         self.restart_point = None
 
