@@ -367,6 +367,44 @@ def wrap_dm_edge(s, p):
     s.wait_records()
 
 
+# held reads
+
+def lap_race(s, p):
+    """Ingest laps a job while memory keeps back the reads of its upper
+    subbands: RACE on the held subbands whose first row was overwritten."""
+    t = tables_for(s)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 64
+    dm = p.get("dm", 20)
+    held = list(range(p.get("held_from", 8), t.subbands))
+    raced = p.get("raced", 4)
+    s.memory(20, 60, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=True)
+    seq = START + 20
+    cand = inject(s, sky, t, 0, seq, dm, 4, index=1.0, snr=20.0)
+    _, last = span(t, seq, dm, 4)
+    fill(s, sky, [0], START, last - START + 1)
+    s.wait_ingest()
+
+    # the lap overwrites the first two rows of the last raced subband
+    delays, _ = t.delays(dm)
+    _, pre, _, guard = t.windows[4]
+    width = t.sb_channels
+    firsts = [seq + int(delays[j * width:(j + 1) * width].min()) - pre - guard for j in held]
+    lap_end = firsts[raced - 1] + depth + 1
+    if firsts[raced] + depth <= lap_end or lap_end <= last:
+        raise ValueError("the lap does not split the held subbands")
+
+    s.read_hold(0, held)
+    s.candidates([cand])
+    s.wait_reads_held()
+    fill(s, sky, [0], last + 1, lap_end - last)
+    s.wait_ingest()
+    s.read_release()
+    s.wait_records()
+    s.counters([m.CNT_RACE, m.CNT_GAP])
+
+
 EDGE_SCENARIOS = {
     "slot-reuse": slot_reuse,
     "restart-fence": restart_fence,
@@ -378,4 +416,5 @@ EDGE_SCENARIOS = {
     "rpl-offset": rpl_offset,
     "onebeat-b2b": onebeat_b2b,
     "wrap-dm-edge": wrap_dm_edge,
+    "lap-race": lap_race,
 }
