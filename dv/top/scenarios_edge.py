@@ -405,6 +405,46 @@ def lap_race(s, p):
     s.counters([m.CNT_RACE, m.CNT_GAP])
 
 
+def gen_wrap(s, p):
+    """A job in flight, its reads held and the sink stalled, while its beam
+    restarts 256 times and comes back to the job's rows: the 8-bit
+    generation compares equal again, and the job must still be dropped."""
+    t = tables_for(s)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 64
+    dm = p.get("dm", 20)
+    restarts = p.get("restarts", 256)
+    s.memory(20, 60, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=True)
+    seq = START + 20
+    stale = inject(s, sky, t, 0, seq, dm, 4, index=-1.0, snr=20.0)
+    _, last = span(t, seq, dm, 4)
+    fill(s, sky, [0], START, last - START + 1)
+    s.wait_ingest()
+
+    s.sink(100)
+    s.read_hold(0, range(t.subbands))
+    s.candidates([stale])
+    s.wait_reads_held()
+
+    # each restart is a jump of 2^24 confirmed by the next sequence, and the
+    # last one lands on START, so every sequence check passes the job's rows
+    packets = []
+    for k in range(restarts):
+        point = m.seq_add(START, (k + 1 - restarts) << 24)
+        packets.append(row(sky, 0, m.seq_add(point, -1)))
+        packets.append(row(sky, 0, point))
+    s.packets(packets)
+    fill(s, sky, [0], START + 1, last - START)
+    s.wait_ingest()
+
+    s.read_release()
+    s.sink(0)
+    s.wait_records()
+    s.counters([m.CNT_PKT_SEQ, m.CNT_RESTART, m.CNT_RACE, m.CNT_GAP,
+                m.CNT_DROP_REASON0 + m.DROP_GENERATION])
+
+
 EDGE_SCENARIOS = {
     "slot-reuse": slot_reuse,
     "restart-fence": restart_fence,
@@ -417,4 +457,5 @@ EDGE_SCENARIOS = {
     "onebeat-b2b": onebeat_b2b,
     "wrap-dm-edge": wrap_dm_edge,
     "lap-race": lap_race,
+    "gen-wrap": gen_wrap,
 }
