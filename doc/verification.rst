@@ -95,6 +95,15 @@ DRAM. Where the testbench cannot time an event exactly (a candidate in
 flight at a switch, a reset), the model gives the set of outcomes the
 specification allows.
 
+Where a test needs one outcome, the memory model holds back the read data
+of chosen address ranges until the script releases them. The testbench
+waits until the held bursts carry exactly the beats the model computed
+for the job and no other read is open, so the job is known to be
+dispatched and its other subbands read. Anything the script does before
+the release (ingest lapping the ring in ``top-lap-race``, 256 restarts of
+the beam in ``top-gen-wrap``) is then seen by every held burst at its
+return.
+
 ``make top`` runs the set that ``make test`` includes. ``make top-long``
 runs the long ones: the full-rate throughput case and the accuracy run of
 2,000 injected bursts. ``TOP_SIM=verilator`` runs a test in Verilator
