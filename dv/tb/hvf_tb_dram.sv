@@ -73,6 +73,11 @@ module hvf_tb_dram #(
   // held reads: a burst that starts in one of these ranges returns nothing until release_reads
   longint            read_hold_lo      [       $];
   longint            read_hold_hi      [       $];
+  // read beats returned from one range, and the last cycle of any read handshake
+  longint            count_lo = 0;
+  longint            count_hi = 0;
+  int                counted_beats = 0;
+  longint            last_read = 0;
 
   // queues
   burst_t            reads             [READ_IDS]         [$];
@@ -159,6 +164,12 @@ module hvf_tb_dram #(
       for (int i = 0; i < reads[id].size(); i++) reads[id][i].hold = 0;
   endtask
 
+  task automatic count_reads(input longint lo, input longint hi);
+    count_lo = lo;
+    count_hi = hi;
+    counted_beats = 0;
+  endtask
+
   function automatic bit read_held(logic [ADDR_WIDTH-1:0] addr);
     foreach (read_hold_lo[i])
     if (longint'(addr) >= read_hold_lo[i] && longint'(addr) < read_hold_hi[i]) return 1'b1;
@@ -230,6 +241,7 @@ module hvf_tb_dram #(
       // read address
       if (arvalid && arready) begin
         burst_t b;
+        last_read = cycle;
         b.id = arid;
         b.addr = araddr;
         b.beats = int'(arlen) + 1;
@@ -254,6 +266,9 @@ module hvf_tb_dram #(
       if (rvalid && rready) begin
         int id;
         id = int'(rid);
+        last_read = cycle;
+        if (longint'(reads[id][0].addr) >= count_lo && longint'(reads[id][0].addr) < count_hi)
+          counted_beats++;
         reads[id][0].done++;
         if (measuring) begin
           if (r_first < 0) r_first = cycle;

@@ -197,6 +197,36 @@ module tb_hvf_top;
     dram.release_reads();
   endtask
 
+  // reads stopped behind a stalled sink, part of the counted job returned
+  longint stall_cycle = -1;
+
+  task automatic wait_read_stall(input int least, input int most, input int quiet,
+                                 input longint limit);
+    longint start;
+    longint since;
+    start = cycle;
+    since = dram.cycle;
+    while (dram.reads_open != 0 || m_axi_arvalid ||
+           dram.cycle - ((dram.last_read > since) ? dram.last_read : since) < quiet) begin
+      @(posedge clk);
+      if (cycle - start > limit) $fatal(1, "reads still moving after %0d cycles", limit);
+    end
+    figure("stall_beats", real'(dram.counted_beats));
+    if (dram.counted_beats < least || dram.counted_beats > most)
+      $error(
+          "%0d read beats of the counted job returned before the stall, %0d to %0d needed",
+          dram.counted_beats,
+          least,
+          most
+      );
+    stall_cycle = dram.last_read;
+  endtask
+
+  task automatic check_reads_still();
+    if (dram.last_read != stall_cycle)
+      $error("a read moved at cycle %0d while the job was stalled", dram.last_read);
+  endtask
+
   task automatic do_reset(input int cycles);
     @(negedge clk);
     #(CLOCK_HALF_PS / 3 * 1ps);
@@ -376,6 +406,15 @@ module tb_hvf_top;
           wait_reads_held(a, longint'(b));
         end
         "rdrelease": release_reads();
+        "rdcount": begin
+          items = $fscanf(script_fd, "%h %h", addr, addr_end);
+          dram.count_reads(longint'(addr), longint'(addr_end));
+        end
+        "rdstall": begin
+          items = $fscanf(script_fd, "%d %d %d %d", a, b, c, d);
+          wait_read_stall(a, b, c, longint'(d));
+        end
+        "rdstill": check_reads_still();
         "swcand": begin
           items = $fscanf(script_fd, "%d", a);
           switch_with_candidate(a);
