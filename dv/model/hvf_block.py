@@ -62,6 +62,7 @@ class Job:
         self.vector_free = False
         self.timeout_drop = False
         self.hold = None
+        self.stall = None
 
 
 class Pending:
@@ -83,6 +84,14 @@ class ReadHold:
         self.subbands = set(subbands)
         self.seen = None  # every held burst issued, no other read open
         self.released = None
+
+
+class ReadStall:
+    """A job whose reads stopped part way behind a stalled sink."""
+
+    def __init__(self, seen):
+        self.seen = seen
+        self.resumed = None
 
 
 class Block:
@@ -133,6 +142,7 @@ class Block:
         # IRQ_STATUS.ERROR: False, True, or None once an error response may set it
         self.irq_error = False
         self.read_hold = None
+        self.read_count = None
 
     def reset(self):
         """A reset in mid-traffic: every outstanding candidate may or may
@@ -523,47 +533,72 @@ class Block:
             raise ScenarioError("a read hold is already set")
         self.read_hold = ReadHold(beam, subbands)
 
-    def reads_held(self):
-        """The testbench waits until the one job of the held beam has issued
-        every burst of the held subbands; return the beats it waits for."""
-        hold = self.read_hold
+    def only_job(self, beam):
         self.resolve_pending()
-        now = self.index()
-        jobs = [q for q in self.queue if not q.done and q.cand.beam == hold.beam]
+        jobs = [q for q in self.queue if not q.done and q.cand.beam == beam]
         if len(jobs) != 1:
-            raise ScenarioError("a read hold needs exactly one job on beam %d" % hold.beam)
-        job = jobs[0]
+            raise ScenarioError("a read hold or count needs exactly one job on beam %d" % beam)
+        return jobs[0]
+
+    def job_beats(self, job, subbands):
+        """Read beats of these subbands of a job that is certain to be dispatched."""
+        now = self.index()
         counts = set()
         for v in job.variants:
             if v.reason != m.DROP_NONE:
                 raise ScenarioError("tag %d may be dropped before its reads" % job.cand.tag)
             a = self.ready_index(job, v)
             if a is None:
-                raise ScenarioError("tag %d is not ready when its reads are held" % job.cand.tag)
+                raise ScenarioError("tag %d is not ready" % job.cand.tag)
             if m.dispatch_check(job_view(job, v), self.state(now), self.margin):
                 raise ScenarioError("tag %d may be dropped at dispatch" % job.cand.tag)
             bank = v.tables
             delays, _ = m.channel_delays(bank, job.cand.dm, v.big_d)
             spans = m.subband_spans(bank, job.cand, bank.window[job.cand.wcode], delays)
             beats = 0
-            for j in sorted(hold.subbands):
+            for j in sorted(subbands):
                 lo, hi = spans[j]
                 rows = [m.seq_add(job.cand.seq, off) for off in range(lo, hi + 1)]
                 for state in (self.state(a), self.state(now)):
-                    if any(not state.readable(hold.beam, r) for r in rows):
-                        raise ScenarioError("held subband %d of tag %d may not be read"
+                    if any(not state.readable(job.cand.beam, r) for r in rows):
+                        raise ScenarioError("subband %d of tag %d may not be read"
                                             % (j, job.cand.tag))
                 beats += len(rows) * (bank.sb_channels // m.BEAT_BYTES)
             counts.add(beats)
         if len(counts) != 1:
-            raise ScenarioError("the held beats of tag %d depend on its bank" % job.cand.tag)
-        hold.seen = now
-        job.hold = hold
+            raise ScenarioError("the beats of tag %d depend on its bank" % job.cand.tag)
         return counts.pop()
+
+    def reads_held(self):
+        """The testbench waits until the one job of the held beam has issued
+        every burst of the held subbands; return the beats it waits for."""
+        hold = self.read_hold
+        job = self.only_job(hold.beam)
+        beats = self.job_beats(job, hold.subbands)
+        hold.seen = self.index()
+        job.hold = hold
+        return beats
 
     def release_reads(self):
         # pointers not yet settled may reach the block after the release
         self.read_hold.released = self.settled
+
+    def count_reads(self, beam):
+        self.read_count = beam
+
+    def read_stall(self):
+        """The testbench waits until reads stop with part of the counted job
+        returned; return the job's beats."""
+        job = self.only_job(self.read_count)
+        beats = self.job_beats(job, range(job.variants[0].tables.subbands))
+        job.stall = ReadStall(self.index())
+        return beats
+
+    def reads_still(self):
+        """No read has moved since the stall, so the rest of the job comes
+        after the pointers settled so far."""
+        job = self.only_job(self.read_count)
+        job.stall.resumed = self.settled
 
     # candidates
 
@@ -806,6 +841,11 @@ class Block:
         view = job_view(job, v)
         if job.hold is not None:
             return self.held_outcomes(job, v, a, job.hold)
+        if job.stall is not None:
+            if job.stall.resumed is None:
+                raise ScenarioError("tag %d is never seen to stay stalled" % job.cand.tag)
+            if self.state(job.stall.resumed).beams[job.cand.beam].gen != v.gen:
+                return [late_drop(job, v)]
         state_a = self.state(a)
         state_b = self.state(b)
         alts = []
@@ -836,14 +876,10 @@ class Block:
                                 % job.cand.tag)
         if released.beams[beam].gen != v.gen:
             # a held burst returns under a later generation, however many came between
-            alt = queue_drop(job, drop_variant(v, m.DROP_GENERATION))
-            alt["dispatched"] = True
-            return [alt]
+            return [late_drop(job, v)]
         alts = [self.result_alt(job, v, self.state(a), seen, hold=(hold.subbands, released, end))]
         if end.beams[beam].gen != v.gen:
-            alt = queue_drop(job, drop_variant(v, m.DROP_GENERATION))
-            alt["dispatched"] = True
-            alts.append(alt)
+            alts.append(late_drop(job, v))
         return alts
 
     def result_alt(self, job, v, state_a, state_b, hold=None):
@@ -997,6 +1033,13 @@ def queue_drop(job, v):
     alt = drop_alt(job, v, free_flags=False)
     alt["queue"] = True
     alt["reason"] = v.reason
+    return alt
+
+
+def late_drop(job, v):
+    """GENERATION found at a burst issue or return of a dispatched job."""
+    alt = queue_drop(job, drop_variant(v, m.DROP_GENERATION))
+    alt["dispatched"] = True
     return alt
 
 

@@ -185,6 +185,22 @@ class Session:
         self.script.append("rdrelease")
         self.block.release_reads()
 
+    def count_reads(self, beam):
+        """Count the read beats returned from a beam's ring."""
+        layout = self.block.layout
+        self.script.append("rdcount %x %x" % (layout.address(beam, 0, 0),
+                                              layout.address(beam, layout.subbands, 0)))
+        self.block.count_reads(beam)
+
+    def wait_read_stall(self, quiet=5000, limit=2000000):
+        """Wait until reads stop with the counted job part read."""
+        beats = self.block.read_stall()
+        self.script.append("rdstall 1 %d %d %d" % (beats - 1, quiet, limit))
+
+    def reads_still(self):
+        self.script.append("rdstill")
+        self.block.reads_still()
+
     def switch_with_candidate(self, cand, delay=0):
         """A candidate taken in the cycle of a switch latches the old bank."""
         self.block.candidate(cand)
