@@ -445,6 +445,48 @@ def gen_wrap(s, p):
                 m.CNT_DROP_REASON0 + m.DROP_GENERATION])
 
 
+def gen_wrap_sink(s, p):
+    """A long job stopped part way through its reads by the jobs ahead of it,
+    whose records the stalled sink does not take, while its beam restarts
+    256 times and comes back to the job's rows."""
+    t = tables_for(s, subbands=4, sb_channels=256)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 256
+    dm = p.get("dm", 10)
+    restarts = p.get("restarts", 256)
+    s.memory(20, 60, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=False)
+    ahead = [inject(s, sky, t, 1, START + 20 + i, 0, 4, index=1.0, snr=20.0)
+             for i in range(p.get("ahead", 10))]
+    seq = START + 60
+    stale = inject(s, sky, t, 0, seq, dm, 3, index=-1.0, snr=20.0)
+    _, last = span(t, seq, dm, 3)
+    fill(s, sky, [0, 1], START, last - START + 1)
+    s.wait_ingest()
+
+    # the jobs ahead fill the record path, so the long job's reads stop part way
+    s.sink(100)
+    s.candidates(ahead)
+    s.wait_cands()
+    s.count_reads(0)
+    s.candidates([stale])
+    s.wait_read_stall()
+
+    packets = []
+    for k in range(restarts):
+        point = m.seq_add(START, (k + 1 - restarts) << 24)
+        packets.append(row(sky, 0, m.seq_add(point, -1)))
+        packets.append(row(sky, 0, point))
+    s.packets(packets)
+    fill(s, sky, [0], START + 1, last - START)
+    s.wait_ingest()
+    s.reads_still()
+
+    s.sink(0)
+    s.wait_records()
+    s.counters([m.CNT_RESTART, m.CNT_DROP_REASON0 + m.DROP_GENERATION])
+
+
 EDGE_SCENARIOS = {
     "slot-reuse": slot_reuse,
     "restart-fence": restart_fence,
@@ -458,4 +500,6 @@ EDGE_SCENARIOS = {
     "wrap-dm-edge": wrap_dm_edge,
     "lap-race": lap_race,
     "gen-wrap": gen_wrap,
+    "gen-wrap-sink": gen_wrap_sink,
 }
+
