@@ -104,6 +104,16 @@ the release (ingest lapping the ring in ``top-lap-race``, 256 restarts of
 the beam in ``top-gen-wrap``) is then seen by every held burst at its
 return.
 
+A job can also be stopped part way by the record sink alone. The memory
+model counts the read beats returned from the job's ring, and the
+testbench waits until no read has moved for 5,000 cycles. The test fails
+unless at least one beat and fewer than all of the job's beats have
+returned, and again if any read moves before the sink is released. In
+``top-gen-wrap-sink`` ten jobs ahead stop the long job after 1,048 of its
+3,224 beats. That number of jobs suits the present buffering of the record
+path. A change of buffering shows as a failure of this condition, and the
+case parameter ``ahead`` must then be set again.
+
 ``make top`` runs the set that ``make test`` includes. ``make top-long``
 runs the long ones: the full-rate throughput case and the accuracy run of
 2,000 injected bursts. ``TOP_SIM=verilator`` runs a test in Verilator
