@@ -62,7 +62,9 @@ class Job:
         self.vector_free = False
         self.timeout_drop = False
         self.hold = None
-        self.stall = None
+        # reads seen stopped part way, and the state after which they may move
+        self.stalled = False
+        self.resumed = None
 
 
 class Pending:
@@ -84,14 +86,6 @@ class ReadHold:
         self.subbands = set(subbands)
         self.seen = None  # every held burst issued, no other read open
         self.released = None
-
-
-class ReadStall:
-    """A job whose reads stopped part way behind a stalled sink."""
-
-    def __init__(self, seen):
-        self.seen = seen
-        self.resumed = None
 
 
 class Block:
@@ -591,14 +585,14 @@ class Block:
         returned; return the job's beats."""
         job = self.only_job(self.read_count)
         beats = self.job_beats(job, range(job.variants[0].tables.subbands))
-        job.stall = ReadStall(self.index())
+        job.stalled = True
         return beats
 
     def reads_still(self):
         """No read has moved since the stall, so the rest of the job comes
         after the pointers settled so far."""
         job = self.only_job(self.read_count)
-        job.stall.resumed = self.settled
+        job.resumed = self.settled
 
     # candidates
 
@@ -841,10 +835,10 @@ class Block:
         view = job_view(job, v)
         if job.hold is not None:
             return self.held_outcomes(job, v, a, job.hold)
-        if job.stall is not None:
-            if job.stall.resumed is None:
+        if job.stalled:
+            if job.resumed is None:
                 raise ScenarioError("tag %d is never seen to stay stalled" % job.cand.tag)
-            if self.state(job.stall.resumed).beams[job.cand.beam].gen != v.gen:
+            if self.state(job.resumed).beams[job.cand.beam].gen != v.gen:
                 return [late_drop(job, v)]
         state_a = self.state(a)
         state_b = self.state(b)

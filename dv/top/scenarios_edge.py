@@ -367,7 +367,17 @@ def wrap_dm_edge(s, p):
     s.wait_records()
 
 
-# held reads
+# jobs held in flight
+
+def restarts_back_to(sky, beam, seq, count):
+    """Restarts of a beam, each a jump of 2^24 confirmed by the next
+    sequence, the last one landing on seq."""
+    packets = []
+    for k in range(count):
+        point = m.seq_add(seq, (k + 1 - count) << 24)
+        packets += [row(sky, beam, m.seq_add(point, -1)), row(sky, beam, point)]
+    return packets
+
 
 def lap_race(s, p):
     """Ingest laps a job while memory keeps back the reads of its upper
@@ -427,14 +437,8 @@ def gen_wrap(s, p):
     s.candidates([stale])
     s.wait_reads_held()
 
-    # each restart is a jump of 2^24 confirmed by the next sequence, and the
-    # last one lands on START, so every sequence check passes the job's rows
-    packets = []
-    for k in range(restarts):
-        point = m.seq_add(START, (k + 1 - restarts) << 24)
-        packets.append(row(sky, 0, m.seq_add(point, -1)))
-        packets.append(row(sky, 0, point))
-    s.packets(packets)
+    # landing on START leaves the job's rows readable under the new generation
+    s.packets(restarts_back_to(sky, 0, START, restarts))
     fill(s, sky, [0], START + 1, last - START)
     s.wait_ingest()
 
@@ -472,12 +476,7 @@ def gen_wrap_sink(s, p):
     s.candidates([stale])
     s.wait_read_stall()
 
-    packets = []
-    for k in range(restarts):
-        point = m.seq_add(START, (k + 1 - restarts) << 24)
-        packets.append(row(sky, 0, m.seq_add(point, -1)))
-        packets.append(row(sky, 0, point))
-    s.packets(packets)
+    s.packets(restarts_back_to(sky, 0, START, restarts))
     fill(s, sky, [0], START + 1, last - START)
     s.wait_ingest()
     s.reads_still()
