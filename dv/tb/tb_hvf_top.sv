@@ -171,6 +171,62 @@ module tb_hvf_top;
     repeat (200) @(posedge clk);
   endtask
 
+  // held reads
+  int held_expected = 0;
+
+  task automatic wait_reads_held(input int beats, input longint limit);
+    longint start;
+    start = cycle;
+    while (dram.held_read_beats() < beats || dram.reads_open != dram.held_read_bursts()) begin
+      @(posedge clk);
+      if (cycle - start > limit)
+        $fatal(
+            1,
+            "%0d read beats held after %0d cycles, %0d expected",
+            dram.held_read_beats(),
+            limit,
+            beats
+        );
+    end
+    held_expected = beats;
+  endtask
+
+  task automatic release_reads();
+    if (dram.held_read_beats() != held_expected)
+      $error("%0d read beats held at release, %0d expected", dram.held_read_beats(), held_expected);
+    dram.release_reads();
+  endtask
+
+  // reads stopped behind a stalled sink, part of the counted job returned
+  longint stall_cycle = -1;
+
+  task automatic wait_read_stall(input int least, input int most, input int quiet,
+                                 input longint limit);
+    longint start;
+    longint since;
+    start = cycle;
+    since = dram.cycle;
+    while (dram.reads_open != 0 || m_axi_arvalid ||
+           dram.cycle - ((dram.last_read > since) ? dram.last_read : since) < quiet) begin
+      @(posedge clk);
+      if (cycle - start > limit) $fatal(1, "reads still moving after %0d cycles", limit);
+    end
+    figure("stall_beats", real'(dram.counted_beats));
+    if (dram.counted_beats < least || dram.counted_beats > most)
+      $error(
+          "%0d read beats of the counted job returned before the stall, %0d to %0d needed",
+          dram.counted_beats,
+          least,
+          most
+      );
+    stall_cycle = dram.last_read;
+  endtask
+
+  task automatic check_reads_still();
+    if (dram.last_read != stall_cycle)
+      $error("a read moved at cycle %0d while the job was stalled", dram.last_read);
+  endtask
+
   task automatic do_reset(input int cycles);
     @(negedge clk);
     #(CLOCK_HALF_PS / 3 * 1ps);
@@ -259,6 +315,7 @@ module tb_hvf_top;
     int g;
     int items;
     logic [63:0] addr;
+    logic [63:0] addr_end;
     logic [31:0] data;
     int line;
 
@@ -340,6 +397,24 @@ module tb_hvf_top;
           items = $fscanf(script_fd, "%h %d", addr, a);
           dram.write_hold[longint'(addr>>5)] = a;
         end
+        "rdhold": begin
+          items = $fscanf(script_fd, "%h %h", addr, addr_end);
+          dram.hold_reads(longint'(addr), longint'(addr_end));
+        end
+        "rdwait": begin
+          items = $fscanf(script_fd, "%d %d", a, b);
+          wait_reads_held(a, longint'(b));
+        end
+        "rdrelease": release_reads();
+        "rdcount": begin
+          items = $fscanf(script_fd, "%h %h", addr, addr_end);
+          dram.count_reads(longint'(addr), longint'(addr_end));
+        end
+        "rdstall": begin
+          items = $fscanf(script_fd, "%d %d %d %d", a, b, c, d);
+          wait_read_stall(a, b, c, longint'(d));
+        end
+        "rdstill": check_reads_still();
         "swcand": begin
           items = $fscanf(script_fd, "%d", a);
           switch_with_candidate(a);
