@@ -137,5 +137,20 @@ The findings below came up while the units, the protocol models and the tests we
      - low
      - The announcement of the last beam retires every range of the table and of the ring views in one event, and rows waiting at the end of the hold go ahead of write completions.
      - ``test-tb_hvf_ingest`` (short-flood phase, bump hold measured against 80 cycles)
+   * - L8
+     - A job was stopped part way through its reads, by held read data or by a stalled record sink, while its beam restarted 256 times by jumps of 2^24 back to the job's rows, and the rows were then sent again. The 8-bit generation compared equal at burst return, and the job gave a result from the new rows without a flag.
+     - high
+     - Every dispatched job carries a mark, set by any change of its beam's generation from the dispatch check until its delay slot takes the next job, and the fetch drops a marked job with GENERATION at its next burst issue or return check. Queued entries need no mark, because 256 changes of one beam take more than 1,300 cycles and a queue drop is decided within 80.
+     - ``top-gen-wrap``, ``top-gen-wrap-sink``; ``test-tb_hvf_cand`` (restart swept across a dispatch), ``test-tb_hvf_delay`` and ``test-tb_hvf_fetch`` (256 changes around a job)
+   * - L9
+     - With y rounded to 16 fraction bits, the log2 error and the rounding could move the index of a running power law referenced at 2 GHz (index -10, curvature +20, L-band subbands) by up to 0.017, against the 0.005 tolerance.
+     - medium
+     - The logarithms that form y are rounded to 20 fraction bits, and y carries them into the fit. The bound derived in the fixed-point chapter is now 0.0040.
+     - ``test-tb_hvf_fit`` (bound case), ``test-tb_hvf_log2`` (20-bit output within 2^-19), ``test-tb_hvf_log``
+   * - L10
+     - A build whose window needed a fifth 8-bit piece in ``hvf_mask_mul`` failed with unrelated select and replication errors rather than a message naming the cause.
+     - low
+     - A generate branch instantiates a missing module named for the fault when more than four pieces are needed.
+     - ``make lint`` and ``make elab`` on the shipped builds; a trial build with a 65,536-sample window stops on the named module
 
 Fixed-point sizing is derived in the fixed-point chapter.
