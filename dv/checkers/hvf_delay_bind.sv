@@ -15,6 +15,7 @@ bind hvf_delay hvf_delay_chk #(
     .ing_bc_valid    (ing_bc_valid),
     .ing_bc_beam     (ing_bc_beam),
     .ing_bc_gen      (ing_bc_gen),
+    .cfg_gen_bump    (cfg_gen_bump),
     .dly_slot_job    (dly_slot_job),
     .dly_slot_stale  (dly_slot_stale),
     .dly_span_valid  (dly_span_valid),

@@ -15,6 +15,7 @@ module hvf_delay_chk #(
     input logic               ing_bc_valid,
     input logic [ BEAM_W-1:0] ing_bc_beam,
     input logic [  GEN_W-1:0] ing_bc_gen,
+    input logic               cfg_gen_bump,
     input logic [2*JOB_W-1:0] dly_slot_job,
     input logic [        1:0] dly_slot_stale,
     input logic               dly_span_valid,
@@ -80,17 +81,19 @@ module hvf_delay_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dly_span_valid |-> slot_busy[dly_span_slot])
   else $error("%m: span of slot %0d, which holds no job", dly_span_slot);
 
-  // stale marks: a broadcast of another generation of the job's beam, from its offer on
+  // stale marks: a broadcast of another generation of the job's beam, or a bump, from its
+  // offer on
   logic [1:0] slot_moved;
   logic offer_moved;
   logic offered_moved;
   wire take = cnd_job_valid && cnd_job_ready;
 
   always_comb begin
-    offer_moved = cnd_job_valid && ing_bc_valid && ing_bc_beam == cnd_job[BEAM_LSB+:BEAM_W] &&
-        ing_bc_gen != cnd_job[GEN_LSB+:GEN_W];
+    offer_moved = cnd_job_valid && (cfg_gen_bump || ing_bc_valid &&
+        ing_bc_beam == cnd_job[BEAM_LSB+:BEAM_W] && ing_bc_gen != cnd_job[GEN_LSB+:GEN_W]);
     for (int s = 0; s < 2; s++) begin
-      slot_moved[s] = ing_bc_valid && ing_bc_beam == dly_slot_job[s*JOB_W+BEAM_LSB+:BEAM_W] &&
+      slot_moved[s] = cfg_gen_bump || ing_bc_valid &&
+          ing_bc_beam == dly_slot_job[s*JOB_W+BEAM_LSB+:BEAM_W] &&
           ing_bc_gen != dly_slot_job[s*JOB_W+GEN_LSB+:GEN_W];
     end
   end

@@ -8,6 +8,7 @@ module hvf_delay (
     ing_bc_valid,
     ing_bc_beam,
     ing_bc_gen,
+    cfg_gen_bump,
     cfg_bank_param,
     dly_const_rd_en,
     dly_const_rd_bank,
@@ -49,6 +50,9 @@ module hvf_delay (
   input wire ing_bc_valid;
   input wire [HVF_BEAM_W-1:0] ing_bc_beam;
   input wire [HVF_GEN_W-1:0] ing_bc_gen;
+
+  // a bump changes every beam's generation at once, ahead of its announcement
+  input wire cfg_gen_bump;
 
   // delay constants, four channels per read
   output wire dly_const_rd_en;
@@ -212,7 +216,7 @@ module hvf_delay (
     end else if (job_take) begin
       wait_stale_q <= 1'b0;
     end else if (cnd_job_valid) begin
-      wait_stale_q <= wait_stale_q | job_moved;
+      wait_stale_q <= wait_stale_q | job_moved | cfg_gen_bump;
     end
   end
 
@@ -227,9 +231,9 @@ module hvf_delay (
         if (!rst_n) begin
           slot_stale_q[slot] <= 1'b0;
         end else if (job_take && (slot_next_q == slot[0])) begin
-          slot_stale_q[slot] <= cnd_job_stale | wait_stale_q | job_moved;
+          slot_stale_q[slot] <= cnd_job_stale | wait_stale_q | job_moved | cfg_gen_bump;
         end else if (slot_busy_q[slot]) begin
-          slot_stale_q[slot] <= slot_stale_q[slot] | slot_moved;
+          slot_stale_q[slot] <= slot_stale_q[slot] | slot_moved | cfg_gen_bump;
         end
       end
     end

@@ -409,6 +409,7 @@ module hvf_top (
       .ing_bc_valid     (ing_bc_valid),
       .ing_bc_beam      (ing_bc_beam),
       .ing_bc_gen       (ing_bc_gen),
+      .cfg_gen_bump     (cfg_gen_bump),
       .cfg_bank_param   (cfg_bank_param),
       .dly_const_rd_en  (dly_const_rd_en),
       .dly_const_rd_bank(dly_const_rd_bank),

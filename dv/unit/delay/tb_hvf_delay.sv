@@ -16,6 +16,7 @@ module tb_hvf_delay;
   logic                     ing_bc_valid = 1'b0;
   logic [   HVF_BEAM_W-1:0] ing_bc_beam = '0;
   logic [    HVF_GEN_W-1:0] ing_bc_gen = '0;
+  logic                     cfg_gen_bump = 1'b0;
   logic [   2*HVF_BP_W-1:0] cfg_bank_param;
   logic                     dly_const_rd_en;
   logic                     dly_const_rd_bank;
@@ -53,6 +54,7 @@ module tb_hvf_delay;
       .ing_bc_valid     (ing_bc_valid),
       .ing_bc_beam      (ing_bc_beam),
       .ing_bc_gen       (ing_bc_gen),
+      .cfg_gen_bump     (cfg_gen_bump),
       .cfg_bank_param   (cfg_bank_param),
       .dly_const_rd_en  (dly_const_rd_en),
       .dly_const_rd_bank(dly_const_rd_bank),
@@ -177,6 +179,8 @@ module tb_hvf_delay;
   broadcast_t bc_log[$];
   broadcast_t bc_pending[$];
   int bc_percent = 0;
+  int bump_permille = 0;
+  int bump_pending = 0;
   int stale_in_percent = 0;
 
   function automatic job_t make_job(input int bank, input int m, input logic [31:0] seq,
@@ -449,6 +453,20 @@ module tb_hvf_delay;
     end
   end
 
+  // bumps, logged as a broadcast of every beam (beam -1)
+  always @(posedge clk) begin
+    broadcast_t b;
+    cfg_gen_bump <= 1'b0;
+    if (rst_n && (bump_pending > 0 || ($urandom % 1000) < bump_permille)) begin
+      if (bump_pending > 0) bump_pending--;
+      b.t = $time;
+      b.beam = -1;
+      b.gen = 0;
+      bc_log.push_back(b);
+      cfg_gen_bump <= 1'b1;
+    end
+  end
+
   task automatic broadcast(input int beam, input int gen);
     broadcast_t b;
     b.beam = beam;
@@ -466,7 +484,8 @@ module tb_hvf_delay;
     gen  = int'(job.desc[HVF_JOB_GEN_LSB+:HVF_GEN_W]);
     if (job.stale_in) return 1'b1;
     for (int i = bc_log.size() - 1; i >= 0 && bc_log[i].t >= job.offered; i--) begin
-      if (bc_log[i].t <= t - 2 * CLOCK_PERIOD && bc_log[i].beam == beam && bc_log[i].gen != gen)
+      if (bc_log[i].t <= t - 2 * CLOCK_PERIOD &&
+          (bc_log[i].beam == -1 || bc_log[i].beam == beam && bc_log[i].gen != gen))
         return 1'b1;
     end
     return 1'b0;
@@ -669,9 +688,35 @@ module tb_hvf_delay;
       drain(20000);
     end
 
-    // random layouts on both banks with backpressure everywhere, with broadcasts and stale
-    // jobs from the candidate unit
+    // a bump marks the jobs of every beam, in a slot or waiting to be taken
+    begin
+      int first;
+      first = accepted.size();
+      valid_percent = 100;
+      ready_percent = 0;
+      set_bank(0, 4, HVF_LANES, 1 << 18, 0);
+      to_send.push_back(make_job(0, 100, 32'd8000, 4, 4, 4, 0, 7));
+      to_send.push_back(make_job(0, 100, 32'd9000, 4, 4, 4, 0, 8));
+      to_send.push_back(make_job(0, 100, 32'd9500, 4, 4, 4, 0, 9));
+      while (accepted.size() < first + 2 || !cnd_job_valid) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (dly_slot_stale !== 2'b00) fail("jobs marked before the bump");
+      bump_pending = 1;
+      while (bump_pending > 0) @(posedge clk);
+      repeat (3) @(posedge clk);
+      if (dly_slot_stale !== 2'b11) fail("jobs in both slots not marked by a bump");
+      ready_percent = 100;
+      while (accepted.size() < first + 3 || accepted[first+2].slot < 0) @(posedge clk);
+      @(posedge clk);
+      if (dly_slot_stale[accepted[first+2].slot] !== 1'b1)
+        fail("job waiting during a bump not marked when taken");
+      drain(20000);
+    end
+
+    // random layouts on both banks with backpressure everywhere, with broadcasts, bumps and
+    // stale jobs from the candidate unit
     bc_percent = 40;
+    bump_permille = 2;
     stale_in_percent = 10;
     for (int phase = 0; phase < 4; phase++) begin
       random_layout(0, $urandom_range(1, 1 << 20), $urandom_range(0, 5));
