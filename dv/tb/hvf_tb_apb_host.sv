@@ -32,6 +32,12 @@ module hvf_tb_apb_host (
 
   always @(posedge clk) cycle++;
 
+  // a reset ends the access in progress
+  task automatic idle_bus();
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic open_log(input string path);
     log_fd = $fopen(path, "w");
   endtask

@@ -21,6 +21,7 @@ module hvf_tb_cand_src (
   int           idle_left = 0;
   logic [127:0] beat;
   bit           hold = 1'b0;  // keep a loaded beat back
+  bit           keep_on_reset = 1'b0;
 
   task automatic open_files(input string dir);
     fd = $fopen({dir, "/cand.txt"}, "r");
@@ -47,9 +48,13 @@ module hvf_tb_cand_src (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       // a candidate not yet taken is given up with the rest of the reset era
-      if (busy) flushed++;
-      busy = 1'b0;
-      while (started < released) begin
+      if (busy && !keep_on_reset) flushed++;
+      if (!keep_on_reset) busy = 1'b0;
+      if (keep_on_reset) begin
+        if (!busy && started < released) load();
+        idle_left = 0;
+      end
+      while (!keep_on_reset && started < released) begin
         load();
         busy = 1'b0;
         flushed++;

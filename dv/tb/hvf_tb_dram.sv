@@ -51,6 +51,8 @@ module hvf_tb_dram #(
     longint     due;
     longint     held_key;
     int         held_beats;
+    longint     failed_key;
+    int         failed_beats;
   } response_t;
 
   // settings
@@ -62,6 +64,16 @@ module hvf_tb_dram #(
   int                aw_stall = 0;
   int                w_stall = 0;
 
+  // random traffic settings, all off unless set
+  int                tail_pct = 0;
+  int                tail_max = 0;
+  int                b_gap = 0;
+  int                r_gap = 0;
+  int                read_faults = 0;
+  int                write_faults = 0;
+  bit                drop_failed = 1'b0;
+  bit                fresh_reads = 1'b0;
+
   // storage and error injection
   logic      [255:0] mem               [longint unsigned];
   bit                read_error        [longint unsigned];
@@ -70,6 +82,8 @@ module hvf_tb_dram #(
   int                write_hold        [longint unsigned];
   logic      [255:0] held_mem          [longint unsigned];
   bit                held_open         [longint unsigned];
+  // beats of bursts that will be answered with SLVERR
+  logic      [255:0] failed_mem        [longint unsigned];
 
   // queues
   burst_t            reads             [READ_IDS]         [$];
@@ -83,6 +97,8 @@ module hvf_tb_dram #(
   int                writes_open = 0;
   int                current = -1;
   longint            last_due = 0;
+  bit                presented = 1'b0;
+  longint            presented_key = 0;
 
   // measurement
   bit                measuring = 1'b0;
@@ -94,6 +110,8 @@ module hvf_tb_dram #(
   longint            idle_pending = 0;
 
   function automatic int latency();
+    if (tail_pct > 0 && tail_max > lat_max && int'($urandom % 100) < tail_pct)
+      return lat_max + 1 + int'($urandom % (tail_max - lat_max));
     if (lat_max <= lat_min) return lat_min;
     return lat_min + int'($urandom % (lat_max - lat_min + 1));
   endfunction
@@ -124,6 +142,23 @@ module hvf_tb_dram #(
     aw_stall = aw_pct;
     w_stall = w_pct;
   endtask
+
+  task automatic configure_traffic(input int tail_percent, input int tail_latency,
+                                   input int b_gap_pct, input int r_gap_pct, input int read_errors,
+                                   input int write_errors);
+    tail_pct = tail_percent;
+    tail_max = tail_latency;
+    b_gap = b_gap_pct;
+    r_gap = r_gap_pct;
+    read_faults = read_errors;
+    write_faults = write_errors;
+    drop_failed = 1'b1;
+    fresh_reads = 1'b1;
+  endtask
+
+  function automatic bit draw(input int percent);
+    return percent > 0 && int'($urandom % 100) < percent;
+  endfunction
 
   task automatic measure(input bit on);
     measuring = on;
@@ -171,6 +206,10 @@ module hvf_tb_dram #(
       responses.delete();
       held_mem.delete();
       held_open.delete();
+      // a burst cut by the reset gets no response, so its beats stay stored
+      foreach (failed_mem[key]) mem[key] = failed_mem[key];
+      failed_mem.delete();
+      presented = 1'b0;
       reads_open = 0;
       writes_open = 0;
       current = -1;
@@ -196,7 +235,7 @@ module hvf_tb_dram #(
         b.beats = int'(arlen) + 1;
         b.done = 0;
         b.due = cycle + longint'(latency());
-        b.error = 1'b0;
+        b.error = read_faults > 0 && int'($urandom % 1000) < read_faults;
         // without reordering, bursts complete in the order they were taken
         if (!reorder && b.due < last_due) b.due = last_due;
         last_due = b.due;
@@ -228,16 +267,20 @@ module hvf_tb_dram #(
           current = id;
         end
       end
+      presented = 1'b0;
       if (!rvalid || rready) begin
         int id;
         id = choose_id();
+        if (draw(r_gap)) id = -1;
         if (id >= 0) begin
           longint unsigned key;
           key = address_key(reads[id][0].addr, reads[id][0].done);
           rvalid <= 1'b1;
           rid <= id[1:0];
           rdata <= mem.exists(key) ? mem[key] : fill_pattern(key);
-          rresp <= read_error.exists(key) ? RESP_SLVERR : RESP_OKAY;
+          rresp <= (read_error.exists(key) || reads[id][0].error) ? RESP_SLVERR : RESP_OKAY;
+          presented = 1'b1;
+          presented_key = key;
           rlast <= (reads[id][0].done + 1 == reads[id][0].beats);
           current = id;
         end else begin
@@ -272,6 +315,7 @@ module hvf_tb_dram #(
             write_error.delete(key);
           end
         end
+        if (write_faults > 0 && int'($urandom % 1000) < write_faults) b.error = 1'b1;
         writes.push_back(b);
         writes_open++;
       end
@@ -284,6 +328,7 @@ module hvf_tb_dram #(
         logic last;
         key = address_key(writes[0].addr, writes[0].done);
         if (writes[0].hold > 0) held_mem[key] = wbeats.pop_front();
+        else if (drop_failed && writes[0].error) failed_mem[key] = wbeats.pop_front();
         else mem[key] = wbeats.pop_front();
         last = wlasts.pop_front();
         writes[0].done++;
@@ -302,6 +347,8 @@ module hvf_tb_dram #(
           r.due  = cycle + longint'(latency()) + longint'(writes[0].hold);
           r.held_key = address_key(writes[0].addr, 0);
           r.held_beats = (writes[0].hold > 0) ? writes[0].beats : 0;
+          r.failed_key = address_key(writes[0].addr, 0);
+          r.failed_beats = (drop_failed && writes[0].error) ? writes[0].beats : 0;
           responses.push_back(r);
           void'(writes.pop_front());
         end
@@ -312,9 +359,11 @@ module hvf_tb_dram #(
         bvalid <= 1'b0;
         writes_open--;
       end
-      if ((!bvalid || bready) && responses.size() > 0 && responses[0].due <= cycle) begin
+      if ((!bvalid || bready) && responses.size() > 0 && responses[0].due <= cycle && !draw(b_gap))
+      begin
         response_t r;
         r = responses.pop_front();
+        for (int i = 0; i < r.failed_beats; i++) failed_mem.delete(r.failed_key + longint'(i));
         // a held burst lands in memory with its response
         if (r.held_beats > 0) held_open.delete(r.held_key);
         for (int i = 0; i < r.held_beats; i++) begin
@@ -325,6 +374,10 @@ module hvf_tb_dram #(
         bid <= r.id;
         bresp <= r.resp;
       end
+
+      // read data as it is after this edge's write beats
+      if (fresh_reads && presented)
+        rdata <= mem.exists(presented_key) ? mem[presented_key] : fill_pattern(presented_key);
 
       // backpressure
       arready <= (int'($urandom % 100) >= ar_stall);

@@ -22,6 +22,13 @@ module hvf_tb_rec_sink (
   logic   [63:0] words                  [$];
   longint        cycle = 0;
 
+  // long stalls and a forced ready, for the random traffic
+  int            long_ppm = 0;
+  int            long_min = 0;
+  int            long_max = 0;
+  int            stall_left = 0;
+  bit            force_ready = 1'b0;
+
   // switch-done watch
   int            watch_epoch = 0;
   longint        watch_last_retire = -1;
@@ -29,6 +36,19 @@ module hvf_tb_rec_sink (
   task automatic open_log(input string path);
     log_fd = $fopen(path, "w");
   endtask
+
+  function automatic bit ready_draw();
+    if (force_ready) return 1'b1;
+    if (stall_left > 0) begin
+      stall_left--;
+      return 1'b0;
+    end
+    if (long_ppm > 0 && int'($urandom % 1_000_000) < long_ppm) begin
+      stall_left = long_min + int'($urandom % (long_max - long_min + 1));
+      return 1'b0;
+    end
+    return int'($urandom % 100) >= stall;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,7 +80,7 @@ module hvf_tb_rec_sink (
           words.delete();
         end
       end
-      tready <= (int'($urandom % 100) >= stall);
+      tready <= ready_draw();
     end
   end
 

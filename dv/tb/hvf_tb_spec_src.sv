@@ -19,6 +19,9 @@ module hvf_tb_spec_src (
   logic [31:0] beat_data     [$];
   logic        beat_last     [$];
 
+  // keep the file going across a reset, with the next beat ready for the first cycle after it
+  bit          keep_on_reset = 1'b0;
+
   task automatic open_file(input string path);
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "spec source: cannot open %s", path);
@@ -57,9 +60,15 @@ module hvf_tb_spec_src (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       // the packet in progress and every packet not yet started are lost
-      if (busy) abandoned++;
-      busy = 1'b0;
-      while (started < released) begin
+      if (busy && !(keep_on_reset && index == 0)) begin
+        abandoned++;
+        busy = 1'b0;
+      end
+      if (keep_on_reset) begin
+        if (!busy && started < released) load();
+        idle_left = 0;
+      end
+      while (!keep_on_reset && started < released) begin
         load();
         busy = 1'b0;
         abandoned++;
