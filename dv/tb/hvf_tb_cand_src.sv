@@ -23,6 +23,11 @@ module hvf_tb_cand_src (
   bit           hold = 1'b0;  // keep a loaded beat back
   bit           keep_on_reset = 1'b0;
 
+  // idle counts as a schedule: a source held back by tready sends its backlog without idles
+  bit           catch_up = 1'b0;
+  longint       ticks = 0;
+  longint       due = -1;
+
   task automatic open_files(input string dir);
     fd = $fopen({dir, "/cand.txt"}, "r");
     if (fd == 0) $fatal(1, "candidate source: cannot open cand.txt");
@@ -41,6 +46,10 @@ module hvf_tb_cand_src (
     int items;
     items = $fscanf(fd, "%d %h", idle_left, beat);
     if (items != 2) $fatal(1, "candidate source: bad line in stimulus");
+    if (catch_up) begin
+      due = (due < 0) ? ticks + longint'(idle_left) : due + longint'(idle_left) + 1;
+      idle_left = (due > ticks) ? int'(due - ticks) : 0;
+    end
     busy = 1'b1;
     started++;
   endtask
@@ -62,6 +71,7 @@ module hvf_tb_cand_src (
       era_accepted = 0;
       tvalid <= 1'b0;
     end else begin
+      ticks++;
       if (tvalid && tready) begin
         busy = 1'b0;
         accepted++;
