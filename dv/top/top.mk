@@ -8,9 +8,9 @@ TOP_CASES := $(sort $(wildcard dv/tests/cases/*.json))
 TOP_ALL_TESTS := $(notdir $(basename $(TOP_CASES)))
 # longer runs, outside make test
 TOP_LONG_TESTS := throughput-full accuracy
-TOP_TESTS := $(filter-out $(TOP_LONG_TESTS),$(TOP_ALL_TESTS))
 TOP_CHECKER_FILES := $(sort $(wildcard dv/checkers/*.sv))
 TOP_TB_LIST := dv/tb/hvf_tb.f
+TRAFFIC_TB_LIST := dv/tb/hvf_traffic.f
 TOP_SOURCES := $(TOP_CHECKER_FILES) $(filter-out +%,$(shell cat $(TOP_TB_LIST))) $(wildcard dv/tb/*.svh) $(wildcard rtl/*/*.v rtl/include/*.vh)
 
 top_case = dv/tests/cases/$(1).json
@@ -20,6 +20,12 @@ top_random = $(if $(filter true,$(call top_field,$(1),random_init)),1,$(RANDOM_I
 top_tag = $(if $(filter 1,$(call top_random,$(1))),-random-init)
 top_dir = $(TOP_DIR)/$(1)/$(or $(2),$(TOP_SIM))$(call top_tag,$(1))
 top_obj = $(TOP_DIR)/verilator-$(call top_build,$(1))$(call top_tag,$(1))
+
+# random full-traffic cases ("kind": "traffic"), with the long ones ("long": true) in make top-long
+TOP_TRAFFIC_ALL := $(foreach t,$(TOP_ALL_TESTS),$(if $(filter traffic,$(call top_field,$(t),kind)),$(t)))
+TOP_TRAFFIC_LONG := $(foreach t,$(TOP_TRAFFIC_ALL),$(if $(filter true,$(call top_field,$(t),long)),$(t)))
+TOP_TRAFFIC_TESTS := $(filter-out $(TOP_TRAFFIC_LONG),$(TOP_TRAFFIC_ALL))
+TOP_TESTS := $(filter-out $(TOP_LONG_TESTS) $(TOP_TRAFFIC_ALL),$(TOP_ALL_TESTS))
 
 # $(call top_files,BUILD,FILE): the file list of one build
 top_files = printf "%s\n" "-f rtl/$(1).f" $(TOP_CHECKER_FILES) "-f $(TOP_TB_LIST)" >$(2)
@@ -42,14 +48,32 @@ $(call top_dir,$(1),$(2))/status: $(if $(filter verilator,$(2)),$(call top_obj,$
 	  $(if $(filter verilator,$(2)),$$(call top_verilator_run,$(1),$$(@D)),$$(call top_sim_run,$(1),$$(@D))); \
 	  run=$$$$?; $(call top_compare,$(1),$$(@D)) && exit $$$$run; }' test
 endef
-$(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_test,$(t),sim)))
-$(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_test,$(t),verilator)))
+TOP_DIRECTED := $(filter-out $(TOP_TRAFFIC_ALL),$(TOP_ALL_TESTS))
+$(foreach t,$(TOP_DIRECTED),$(eval $(call top_test,$(t),sim)))
+$(foreach t,$(TOP_DIRECTED),$(eval $(call top_test,$(t),verilator)))
+
+# traffic cases: generator, testbench and scoreboard; the case seed is the
+# simulator seed unless SEED is given, and long cases have an hour
+traffic_files = printf "%s\n" "-f rtl/$(1).f" $(TOP_CHECKER_FILES) "-f $(TRAFFIC_TB_LIST)" >$(2)
+traffic_timeout = $(if $(filter true,$(call top_field,$(1),long)),3600,900)
+
+define traffic_test
+$(call top_dir,$(1),sim)/status: SEED := $(call top_field,$(1),seed)
+$(call top_dir,$(1),sim)/status: FORCE
+	@CHECK_TIMEOUT=$(call traffic_timeout,$(1)) $(RUN_CHECK) top-$(1) $$(@D) \
+	  '$(PYTHON) dv/top/traffic_gen.py $(call top_case,$(1)) $$(@D) && \
+	  $(call traffic_files,$(call top_build,$(1)),$$(@D)/files.f) && { \
+	  $$(call sim_command,$$(@D)/files.f,tb_hvf_traffic,hvf_top) $$$$(cat $$(@D)/plusargs.txt); \
+	  run=$$$$?; $(PYTHON) dv/top/traffic_check.py $$(@D) && exit $$$$run; }' test
+endef
+$(foreach t,$(TOP_TRAFFIC_ALL),$(eval $(call traffic_test,$(t))))
 
 define top_target
-top-$(1): $(call top_dir,$(1))/status
-	@$(SUMMARY) $(call top_dir,$(1))/figures.txt $$<
+top-$(1): $(call top_dir,$(1),$(2))/status
+	@$(SUMMARY) $(call top_dir,$(1),$(2))/figures.txt $$<
 endef
-$(foreach t,$(TOP_ALL_TESTS),$(eval $(call top_target,$(t))))
+$(foreach t,$(TOP_DIRECTED),$(eval $(call top_target,$(t))))
+$(foreach t,$(TOP_TRAFFIC_ALL),$(eval $(call top_target,$(t),sim)))
 
 # one Verilator model per build, shared by the tests of that build
 $(TOP_DIR)/verilator-%/sim: $(TOP_SOURCES)
@@ -60,15 +84,17 @@ $(TOP_DIR)/verilator-%/sim: $(TOP_SOURCES)
 	  -f $(@D)/files.f --top-module tb_hvf_top -Mdir $(@D)/obj -o ../sim \
 	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-TOP_STATUS := $(foreach t,$(TOP_TESTS),$(call top_dir,$(t),sim)/status)
+TOP_STATUS := $(foreach t,$(TOP_TESTS) $(TOP_TRAFFIC_TESTS),$(call top_dir,$(t),sim)/status)
 TOP_VERILATOR_STATUS := $(foreach t,$(TOP_TESTS),$(call top_dir,$(t),verilator)/status)
 
 .PHONY: top top-long top-refmodel $(addprefix top-,$(TOP_ALL_TESTS))
 
-top: $(foreach t,$(TOP_TESTS),$(call top_dir,$(t))/status)
+top: $(foreach t,$(TOP_TESTS),$(call top_dir,$(t))/status) \
+  $(foreach t,$(TOP_TRAFFIC_TESTS),$(call top_dir,$(t),sim)/status)
 	@$(SUMMARY) $(TOP_DIR)/figures.txt $^
 
-top-long: $(foreach t,$(TOP_LONG_TESTS),$(call top_dir,$(t))/status)
+top-long: $(foreach t,$(TOP_LONG_TESTS),$(call top_dir,$(t))/status) \
+  $(foreach t,$(TOP_TRAFFIC_LONG),$(call top_dir,$(t),sim)/status)
 	@$(SUMMARY) $(TOP_DIR)/figures-long.txt $^
 
 # checks of the reference model itself

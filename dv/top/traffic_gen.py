@@ -1,0 +1,501 @@
+"""Stimulus of one random full-traffic test: spectra, candidates, the host
+program, bank tables and the settings of the device models."""
+
+import bisect
+import json
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+import hvf_model as m  # noqa: E402
+from hvf_stim import Burst, Packet, Sky, Tables, power_law, snr_level  # noqa: E402
+
+SIGMA = 4.0
+HEADER_BEATS = 2
+# rows are taken as committed this many cycles after their packet ends
+COMMIT_DELAY = 600
+# a layout switch is expected this long after its planned start, which covers loading the bank
+BUMP_DELAY = 8000
+WINDOWS = [(4, 8, 8, 2), (2, 4, 4, 1), (1, 1, 1, 0), (8, 8, 8, 2), (2, 2, 2, 0)]
+INVALID_WINDOW = 5
+TAG_LIMIT = 0xFFFF
+
+DEFAULTS = {
+    "channels": 512,
+    "layouts": [[16, 32], [8, 64], [4, 128]],
+    "depth": 64,
+    "margin": 16,
+    "rows": 600,
+    "dm_unit": 0.25,
+    "full_rate_share": 0.5,
+    "idle_max": 40,
+    "gap_rate": 0.003,
+    "short_rate": 0.002,
+    "long_rate": 0.002,
+    "corrupt_rate": 0.002,
+    "discard_rate": 0.002,
+    "restarts": 2,
+    "quiet_beams": 1,
+    "quiet_rows": 40,
+    "noisy_beams": 4,
+    "cand_gap": 600,
+    "floods": 3,
+    "flood_size": 90,
+    "timeout": 50000,
+    "age_tick": 0,
+    "vector": True,
+    "irq_count": 16,
+    "irq_time": 3000,
+    "switch_gap": [20000, 60000],
+    "layout_share": 0.3,
+    "counter_reads": 40,
+    "refused_writes": 12,
+    "lat": [120, 200],
+    "tail": [5, 420],
+    "reorder": 1,
+    "interleave": 1,
+    "stall": [20, 20, 20],
+    "gaps": [15, 15],
+    "errors": [2, 1],
+    "sink_stall": 20,
+    "sink_long": [20, 2000, 9000],
+    "resets": [],
+    "quiet": 600,
+}
+
+
+class Plan:
+    def __init__(self, case):
+        self.case = case
+        self.p = dict(DEFAULTS)
+        self.p.update(case.get("params", {}))
+        self.build = m.Build(case.get("build", "hvf"))
+        self.seed = case["seed"]
+        self.rng = np.random.default_rng(self.seed)
+        self.channels = self.p["channels"]
+        if self.channels > self.build.channels:
+            raise SystemExit("channels %d exceed the build" % self.channels)
+        self.layouts = [tuple(x) for x in self.p["layouts"]
+                        if x[0] * x[1] == self.channels and 4 <= x[0] <= self.build.subbands]
+        if not self.layouts:
+            raise SystemExit("no layout of %d channels fits the build" % self.channels)
+        self.depth = self.p["depth"]
+        self.margin = self.p["margin"]
+        self.tables = self.make_tables()
+        self.sky = Sky(self.channels, self.seed, sigma=SIGMA)
+        self.packets = []
+        self.cands = []
+        self.host = []
+        self.kinds = []
+
+    # bank tables: every layout in both fit modes
+    def make_tables(self):
+        out = []
+        max_window = self.build.max_window
+        for index, (subbands, sb_channels) in enumerate(self.layouts):
+            for mode in (0, 1):
+                t = Tables(self.build, subbands, sb_channels, seed=self.seed + 2 * index + mode,
+                           dm_unit=self.p["dm_unit"], fit_mode=mode, det_thresh=1 if mode else 16,
+                           gain_spread=int(self.rng.integers(0, 40)),
+                           mask_mult=int(self.rng.choice([3, 4, 6])) * 256)
+                for code, (on, pre, post, guard) in enumerate(WINDOWS):
+                    t.set_window(code, min(on, max_window), min(pre, max_window),
+                                 min(post, max_window), guard)
+                t.set_window(INVALID_WINDOW, 0, 4, 4, 0)
+                out.append(t)
+        return out
+
+    def window(self, code):
+        return self.tables[0].windows[code]
+
+    # spectra
+    def spectra(self):
+        p = self.p
+        rng = self.rng
+        beams = m.BEAMS
+        seq = [int(rng.integers(0, 1 << 32)) for _ in range(beams)]
+        seq[int(rng.integers(0, beams))] = (1 << 32) - int(rng.integers(5, p["rows"] // 2 + 6))
+        rows = p["rows"]
+        restart_at = {}
+        for _ in range(p["restarts"]):
+            restart_at[(int(rng.integers(0, beams)), int(rng.integers(rows // 4, rows - 8)))] = True
+        quiet = {}
+        for _ in range(p["quiet_beams"]):
+            beam = int(rng.integers(0, beams))
+            first = int(rng.integers(rows // 4, max(rows // 4 + 1, rows - p["quiet_rows"] - 4)))
+            quiet[beam] = (first, first + p["quiet_rows"])
+        for _ in range(p["noisy_beams"]):
+            beam = int(rng.integers(0, beams))
+            chans = rng.choice(self.channels, size=int(rng.integers(1, 12)), replace=False)
+            self.sky.noisy(beam, chans, factor=float(rng.uniform(6, 20)))
+        self.quiet = quiet
+        self.restarts = restart_at
+        full_rate = True
+        stretch = 0
+        for row in range(rows):
+            if stretch == 0:
+                full_rate = rng.random() < p["full_rate_share"]
+                stretch = int(rng.integers(4, 20))
+            stretch -= 1
+            for beam in range(beams):
+                if beam in quiet and quiet[beam][0] <= row < quiet[beam][1]:
+                    continue
+                idle = 0 if full_rate else int(rng.integers(0, p["idle_max"] + 1))
+                if rng.random() < p["discard_rate"]:
+                    self.discard_packet(beam, seq[beam], idle)
+                    idle = 0
+                if (beam, row) in restart_at:
+                    seq[beam] = int(rng.integers(0, 1 << 32))
+                if rng.random() < p["gap_rate"]:
+                    seq[beam] = (seq[beam] + int(rng.integers(1, 6))) & m.SEQ_MASK
+                if rng.random() < p["corrupt_rate"]:
+                    bad = (seq[beam] + int(rng.integers(self.depth, 1 << 31))) & m.SEQ_MASK
+                    self.add_packet(Packet(beam, bad, None, idle=idle))
+                else:
+                    kind = "good"
+                    draw = rng.random()
+                    if draw < p["short_rate"]:
+                        kind = "short"
+                    elif draw < p["short_rate"] + p["long_rate"]:
+                        kind = "long"
+                    pk = Packet(beam, seq[beam], None, kind=kind, idle=idle,
+                                cut=int(rng.integers(1, self.channels // 4)),
+                                extra=int(rng.integers(1, 9)))
+                    self.add_packet(pk)
+                seq[beam] = (seq[beam] + 1) & m.SEQ_MASK
+
+    def discard_packet(self, beam, seq, idle):
+        choice = int(self.rng.integers(0, 3))
+        if choice == 0:
+            pk = Packet(beam, seq, None, ptype=0x5, idle=idle)
+        elif choice == 1:
+            pk = Packet(32 + int(self.rng.integers(0, 32)), seq, None, idle=idle)
+        else:
+            pk = Packet(beam, seq, None, kind="header_last", idle=idle,
+                        header_last_at=int(self.rng.integers(0, 2)))
+        self.add_packet(pk, taken=False)
+
+    def add_packet(self, pk, taken=True):
+        pk.taken = taken and pk.kind == "good"
+        self.packets.append(pk)
+
+    def beats_of(self, pk):
+        if pk.kind == "header_last":
+            return 1 + pk.header_last_at
+        samples = self.channels // 4
+        if pk.kind == "short":
+            samples -= pk.cut
+        elif pk.kind == "long":
+            samples += pk.extra
+        return HEADER_BEATS + samples
+
+    def timeline(self):
+        """Planned cycle of every packet after the start of traffic; the stream is never stalled."""
+        t = 0
+        self.rows_seen = [[] for _ in range(m.BEAMS)]
+        self.first_packet = [None] * m.BEAMS
+        for pk in self.packets:
+            start = t + pk.idle
+            t = start + self.beats_of(pk)
+            pk.start = start
+            if pk.beam < m.BEAMS and self.first_packet[pk.beam] is None:
+                self.first_packet[pk.beam] = start
+            if pk.taken:
+                self.rows_seen[pk.beam].append((t + COMMIT_DELAY, pk.seq))
+        self.span = t
+        self.row_ends = [[c for c, _ in rows] for rows in self.rows_seen]
+
+    def newest(self, beam, cycle):
+        """Newest row of a beam taken as committed by this cycle, or None."""
+        i = bisect.bisect_right(self.row_ends[beam], cycle)
+        return self.rows_seen[beam][i - 1][1] if i else None
+
+    def usable(self, beam, cycle):
+        """Rows of the beam committed by this cycle since the last planned generation bump."""
+        i = bisect.bisect_right(self.row_ends[beam], cycle)
+        bumps = [b for b in self.bumps if b <= cycle]
+        if not bumps:
+            return i
+        return i - bisect.bisect_right(self.row_ends[beam], bumps[-1] + BUMP_DELAY)
+
+    # candidates
+    def fixed_rows(self, code):
+        on, pre, post, guard = self.window(code)
+        return on + pre + post + 2 * guard
+
+    def dm_for_delay(self, delay):
+        c_max = self.tables[0].c_max
+        return max(0, min(0xFFFF, (delay << m.CONST_FRAC) // c_max))
+
+    def readable_dm(self, code):
+        room = self.depth - self.margin - self.fixed_rows(code) - 4
+        return self.dm_for_delay(int(self.rng.integers(0, max(1, room // 2))))
+
+    def candidate(self, beam, seq, dm, code, snr):
+        tag = len(self.kinds) + 1
+        if tag > TAG_LIMIT:
+            raise SystemExit("more candidates than host tags")
+        value = m.Candidate(seq, dm, code, beam, snr, tag).tdata()
+        if self.rng.random() < 0.2:
+            value |= int(self.rng.integers(0, 64)) << 58
+            value |= int(self.rng.integers(0, 1 << 32)) << 96
+        return value
+
+    def place(self, beam, code, dm, last_row):
+        """Arrival sequence whose last row is last_row."""
+        on, pre, post, guard = self.window(code)
+        big_d = m.largest_delay(dm, self.tables[0].c_max)
+        return m.seq_add(last_row, -(big_d + on + guard + post - 1))
+
+    def burst_candidate(self, beam, newest, code):
+        dm = self.readable_dm(code)
+        seq = self.place(beam, code, dm, m.seq_add(newest, -int(self.rng.integers(0, 12))))
+        t = self.tables[0]
+        on, pre, post, guard = t.windows[code]
+        delays, _ = t.delays(dm)
+        index = float(self.rng.uniform(-6.0, 6.0))
+        curvature = float(self.rng.uniform(-12.0, 12.0)) if self.rng.random() < 0.5 else 0.0
+        snr = float(self.rng.uniform(8.0, 40.0))
+        level = snr_level(t, (on, pre, post, guard), SIGMA, index, curvature, snr, t.sb_channels)
+        amplitude = power_law(t, level, index, curvature)
+        self.sky.add_burst(Burst(beam, seq, dm, code, amplitude, delays, on))
+        return seq, dm, int(snr * 10)
+
+    def pick(self, cycle, kind):
+        rng = self.rng
+        beam = int(rng.integers(0, m.BEAMS))
+        code = int(rng.integers(0, len(WINDOWS)))
+        snr = int(rng.integers(0, 1 << 16)) if rng.random() < 0.3 else int(rng.integers(50, 2000))
+        newest = self.newest(beam, cycle)
+        if newest is None:
+            kind = "generation"
+            newest = int(rng.integers(0, 1 << 32))
+        dm = self.readable_dm(code)
+        if kind in ("burst", "noise", "edge"):
+            need = self.fixed_rows(code) + m.largest_delay(dm, self.tables[0].c_max) + 14
+            if self.usable(beam, cycle) < need:
+                kind = "waiting"
+        if kind == "burst":
+            seq, dm, snr = self.burst_candidate(beam, newest, code)
+        elif kind == "noise":
+            seq = self.place(beam, code, dm, m.seq_add(newest, -int(rng.integers(0, self.depth // 2))))
+        elif kind == "edge":
+            # the oldest rows it may read, so that ingest can lap the read
+            on, pre, post, guard = self.window(code)
+            first = m.seq_add(newest, -(self.depth - self.margin - 1 - int(rng.integers(0, 3))))
+            seq = m.seq_add(first, pre + guard)
+        elif kind == "waiting":
+            seq = self.place(beam, code, dm, m.seq_add(newest, int(rng.integers(1, 9))))
+        elif kind == "future":
+            seq = self.place(beam, code, dm, m.seq_add(newest, self.depth + int(rng.integers(0, 200))))
+        elif kind == "expired":
+            seq = m.seq_add(newest, -(self.depth + int(rng.integers(0, 3 * self.depth))))
+        elif kind == "too_long":
+            fixed = self.fixed_rows(code)
+            delay = int(rng.integers(max(0, self.depth - self.margin - fixed + 1), self.depth))
+            dm = self.dm_for_delay(delay)
+            while m.largest_delay(dm, self.tables[0].c_max) < delay:
+                dm += 1
+            seq = m.seq_add(newest, -int(rng.integers(0, 8)))
+        elif kind == "bad_dm":
+            dm = 0xFFFF if rng.random() < 0.3 else int(rng.integers(self.dm_for_delay(self.depth) + 1, 1 << 16))
+            seq = m.seq_add(newest, -int(rng.integers(0, 8)))
+        elif kind == "bad_param":
+            if rng.random() < 0.5:
+                beam = 32 + int(rng.integers(0, 32))
+            else:
+                code = INVALID_WINDOW
+            seq = m.seq_add(newest, -int(rng.integers(0, 8)))
+        elif kind == "quiet":
+            beam = int(rng.choice(list(self.quiet)))
+            newest = self.newest(beam, cycle)
+            if newest is None:
+                newest = 0
+            seq = self.place(beam, code, dm, m.seq_add(newest, int(rng.integers(1, 4))))
+        else:
+            seq = newest
+        value = self.candidate(beam, seq, dm, code, snr)
+        self.kinds.append(kind)
+        return value
+
+    def candidates(self):
+        p = self.p
+        rng = self.rng
+        kinds = ["burst", "noise", "edge", "waiting", "future", "expired", "too_long", "bad_dm",
+                 "bad_param", "quiet"]
+        weights = np.array([30, 18, 6, 14, 5, 5, 5, 5, 3, 6 if self.quiet else 0], dtype=float)
+        weights /= weights.sum()
+        floods = sorted(int(x) for x in rng.integers(self.span // 10, self.span * 9 // 10, p["floods"]))
+        lines = []
+        t = int(rng.integers(0, 200))
+        while t < self.span:
+            if floods and t >= floods[0]:
+                floods.pop(0)
+                for _ in range(p["flood_size"]):
+                    idle = int(rng.integers(0, 4))
+                    t += idle + 1
+                    lines.append((idle, self.pick(t, "waiting")))
+            idle = int(rng.exponential(p["cand_gap"]))
+            t += idle + 1
+            lines.append((idle, self.pick(t, str(rng.choice(kinds, p=weights)))))
+        self.cands = lines
+
+    # host program and settings
+    def program(self):
+        p = self.p
+        rng = self.rng
+        tables = len(self.tables)
+        current = 0
+        t = 0
+        out = []
+        self.bumps = []
+        counters = list(rng.integers(0, 31, p["counter_reads"]))
+        refused = p["refused_writes"]
+        while True:
+            t += int(rng.integers(*p["switch_gap"]))
+            if t >= self.span:
+                break
+            out.append(("until", t))
+            if counters:
+                out.append(("counter", int(counters.pop())))
+            out.append(("status", 0))
+            same = [i for i in range(tables) if i != current and i // 2 == current // 2]
+            other = [i for i in range(tables) if i // 2 != current // 2]
+            if other and rng.random() < p["layout_share"]:
+                target = int(rng.choice(other))
+            else:
+                target = int(rng.choice(same or other))
+            if target // 2 != current // 2:
+                self.bumps.append(t)
+            out.append(("load", target))
+            out.append(("switch", 0))
+            current = target
+            out.append(("wait", int(rng.integers(20, 400))))
+            out.append(("both", 20))
+            if refused:
+                out.append(("refused", 0))
+                refused -= 1
+            for _ in range(int(rng.integers(0, 3))):
+                if counters:
+                    out.append(("wait", int(rng.integers(50, 2000))))
+                    out.append(("counter", int(counters.pop())))
+        out.append(("until", self.span))
+        self.host = out
+
+    def setup_writes(self):
+        base = int(self.rng.integers(1 << 8, 1 << (min(self.build.addr_width, 40) - 20))) << 16
+        stride = ((self.depth * self.build.channels + 0xFFFF) // 0x10000) * 0x10000
+        top = base + stride * m.BEAMS
+        if top >= 1 << self.build.addr_width:
+            base = 0x1000000
+        return [
+            (m.REG_RING_BASE_LO, base & 0xFFFFFFFF),
+            (m.REG_RING_BASE_HI, base >> 32),
+            (m.REG_BEAM_STRIDE_LO, stride & 0xFFFFFFFF),
+            (m.REG_BEAM_STRIDE_HI, stride >> 32),
+            (m.REG_RING_DEPTH, self.depth),
+            (m.REG_MARGIN, self.margin),
+            (m.REG_TIMEOUT, self.p["timeout"]),
+            (m.REG_AGE_TICK, self.p["age_tick"]),
+            (m.REG_IRQ_COUNT, self.p["irq_count"]),
+            (m.REG_IRQ_TIME, self.p["irq_time"]),
+            (m.REG_IRQ_ENABLE, m.IRQ_RECORDS | m.IRQ_ERROR | m.IRQ_SWITCH_DONE),
+        ]
+
+    def settings(self):
+        p = self.p
+        ctrl = m.CTRL_ENABLE | m.CTRL_INGEST_EN | (m.CTRL_VECTOR_EN if p["vector"] else 0)
+        out = {
+            "watchdog": self.case["watchdog"],
+            "packets": len(self.packets),
+            "candidates": len(self.cands),
+            "tables": len(self.tables),
+            "ctrl": ctrl,
+            "quiet": p["quiet"],
+            "lat_min": p["lat"][0],
+            "lat_max": p["lat"][1],
+            "tail_pct": p["tail"][0],
+            "tail_max": p["tail"][1],
+            "reorder": p["reorder"],
+            "interleave": p["interleave"],
+            "ar_stall": p["stall"][0],
+            "aw_stall": p["stall"][1],
+            "w_stall": p["stall"][2],
+            "b_gap": p["gaps"][0],
+            "r_gap": p["gaps"][1],
+            "read_errors": p["errors"][0],
+            "write_errors": p["errors"][1],
+            "sink_stall": p["sink_stall"],
+            "sink_long_ppm": p["sink_long"][0],
+            "sink_long_min": p["sink_long"][1],
+            "sink_long_max": p["sink_long"][2],
+            "resets": len(p["resets"]),
+        }
+        for i, (share, cycles) in enumerate(p["resets"]):
+            out["reset_at_%d" % i] = int(share * self.span)
+            out["reset_cycles_%d" % i] = cycles
+        return out
+
+    # files
+    def write(self, outdir):
+        os.makedirs(outdir, exist_ok=True)
+        with open(os.path.join(outdir, "spec.txt"), "w") as f:
+            for pk in self.packets:
+                if pk.kind != "header_last":
+                    pk.samples = self.sky.row(pk.beam % m.BEAMS, pk.seq)
+                beats = pk.beats()
+                f.write("p %d %d\n" % (pk.idle, len(beats)))
+                f.write("".join("%08x %d\n" % (d, int(last)) for d, last in beats))
+        with open(os.path.join(outdir, "cand.txt"), "w") as f:
+            f.write("".join("%d %032x\n" % (idle, value) for idle, value in self.cands))
+        with open(os.path.join(outdir, "host.txt"), "w") as f:
+            f.write("".join("%s %d\n" % item for item in self.host))
+        for i, t in enumerate(self.tables):
+            with open(os.path.join(outdir, "table_%d.txt" % i), "w") as f:
+                base = m.BANK_BASE[0]
+                f.write("".join("%05x %08x\n" % (addr - base, data & 0xFFFFFFFF)
+                                for addr, data in t.apb_writes(0)))
+        with open(os.path.join(outdir, "setup.txt"), "w") as f:
+            f.write("".join("%05x %08x\n" % item for item in self.setup))
+        with open(os.path.join(outdir, "settings.txt"), "w") as f:
+            f.write("".join("%s %d\n" % item for item in self.settings().items()))
+        with open(os.path.join(outdir, "plusargs.txt"), "w") as f:
+            f.write("+case_dir=%s\n" % outdir)
+        stim = {
+            "build": self.build.name,
+            "seed": self.seed,
+            "params": self.p,
+            "span_cycles": self.span,
+            "packets": len(self.packets),
+            "candidates": len(self.cands),
+            "tables": [{"subbands": t.subbands, "sb_channels": t.sb_channels,
+                        "fit_mode": t.fit_mode} for t in self.tables],
+            "quiet_beams": {str(b): list(r) for b, r in self.quiet.items()},
+            "restarts": [list(k) for k in self.restarts],
+            "intent": self.kinds,
+        }
+        with open(os.path.join(outdir, "stim.json"), "w") as f:
+            json.dump(stim, f, indent=1)
+
+
+def main():
+    case_path, outdir = sys.argv[1], sys.argv[2]
+    with open(case_path) as f:
+        case = json.load(f)
+    plan = Plan(case)
+    plan.spectra()
+    plan.timeline()
+    plan.program()
+    plan.candidates()
+    plan.setup = plan.setup_writes()
+    plan.write(outdir)
+    print("generated traffic: %d packets over %d cycles, %d candidates, %d host commands"
+          % (len(plan.packets), plan.span, len(plan.cands), len(plan.host)))
+
+
+if __name__ == "__main__":
+    main()
