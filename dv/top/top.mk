@@ -80,3 +80,14 @@ top-refmodel: $(TOP_DIR)/refmodel/status
 
 TOP_STATUS += $(TOP_DIR)/refmodel/status
 TOP_VERILATOR_STATUS += $(TOP_DIR)/refmodel/status
+
+# self-test of the traffic scoreboard on a run of its own, with faults planted
+$(TOP_DIR)/traffic-scoreboard/status: FORCE
+	@$(RUN_CHECK) top-traffic-scoreboard $(@D) '$(PYTHON) dv/top/test_traffic_check.py' test
+
+top-traffic-scoreboard: $(TOP_DIR)/traffic-scoreboard/status
+	@$(SUMMARY) $(TOP_DIR)/traffic-scoreboard/figures.txt $<
+
+.PHONY: top-traffic-scoreboard
+TOP_STATUS += $(TOP_DIR)/traffic-scoreboard/status
+TOP_VERILATOR_STATUS += $(TOP_DIR)/traffic-scoreboard/status

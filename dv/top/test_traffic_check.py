@@ -1,0 +1,515 @@
+"""Self-test of the traffic scoreboard.
+
+A small run is made by an ideal block written here from the specification
+and must pass. Each fault is then planted on its own in a copy of the logs,
+and the scoreboard must report it."""
+
+import os
+import shutil
+import subprocess
+import sys
+import tempfile
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+import hvf_model as m  # noqa: E402
+
+CHANNELS = 128
+SUBBANDS = 4
+SB_CHANNELS = 32
+DEPTH = 64
+MARGIN = 4
+RING_BASE = 0x100000
+BEAM_STRIDE = 0x10000
+FIRST_SEQ = 5000
+GAP_SEQ = FIRST_SEQ + 30
+SHORT_SEQ = FIRST_SEQ + 40
+WINDOW = m.Window(on=4, pre=8, post=8, guard=1)
+PHASE_A_ROWS = 60
+PHASE_B_ROWS = 20
+FILL = int("5a" * 32, 16)
+
+
+def beat_hex(data):
+    return "%064x" % data
+
+
+class Emulator:
+    def __init__(self, out):
+        self.out = out
+        self.rng = np.random.default_rng(7)
+        self.files = {name: [] for name in ("spec", "spec_log", "cand", "cand_log", "apb",
+                                            "rec", "dram", "irq", "reset", "start")}
+        self.t = 10
+        self.memory = {}
+        self.bank = m.Bank(m.Build("hvf"))
+        self.layout = m.Layout(RING_BASE, BEAM_STRIDE, DEPTH, CHANNELS, SUBBANDS, SB_CHANNELS)
+        self.rows = {}
+        self.issue = {}
+        self.invalid = {(0, GAP_SEQ), (1, SHORT_SEQ)}
+        self.counters = {}
+        self.read_id = 0
+        self.packets = 0
+
+    def count(self, index, n=1):
+        self.counters[index] = self.counters.get(index, 0) + n
+
+    # APB
+
+    def write(self, addr, data, err=0):
+        self.files["apb"].append("W %d %05x %08x f %d" % (self.t, addr, data, err))
+        self.t += 3
+
+    def read(self, addr, data):
+        self.files["apb"].append("R %d %05x %08x 0" % (self.t, addr, data))
+        self.t += 3
+
+    def load_bank(self, index, det_thresh):
+        base = m.BANK_BASE[index]
+        bank = self.bank
+        for k in range(CHANNELS):
+            bank.delay[k] = k << 14
+            self.write(base + m.TBL_DELAY + 4 * k, k << 14)
+        for i in range(CHANNELS // 2):
+            lo = (2 * i - 64) * 40
+            hi = (2 * i + 1 - 64) * 40
+            bank.logfreq[2 * i] = lo
+            bank.logfreq[2 * i + 1] = hi
+            self.write(base + m.TBL_LOGFREQ + 4 * i, (lo & 0xFFFF) | ((hi & 0xFFFF) << 16))
+        for beam in (0, 1):
+            i = beam * 32
+            bank.gain[2 * i] = 256
+            bank.gain[2 * i + 1] = 300
+            self.write(base + m.TBL_GAIN + 4 * i, 256 | (300 << 16))
+        params = {m.TBL_CHANNELS: CHANNELS, m.TBL_SUBBANDS: SUBBANDS,
+                  m.TBL_SB_CHANNELS: SB_CHANNELS, m.TBL_C_MAX: 127 << 14, m.TBL_FIT_MODE: 0,
+                  m.TBL_MASK_MULT: 16 * 256, m.TBL_DET_THRESH: det_thresh}
+        for offset, value in params.items():
+            self.write(base + offset, value)
+        self.write(base + m.TBL_WINDOW, WINDOW.on | (WINDOW.pre << 16))
+        self.write(base + m.TBL_WINDOW + 4, WINDOW.post | (WINDOW.guard << 16))
+        bank.channels, bank.subbands, bank.sb_channels = CHANNELS, SUBBANDS, SB_CHANNELS
+        bank.c_max, bank.mask_mult, bank.det_thresh = 127 << 14, 16 * 256, det_thresh
+        bank.window[0] = m.Window(WINDOW.on, WINDOW.pre, WINDOW.post, WINDOW.guard)
+
+    def status(self, active, epoch, draining, written):
+        value = 1 | (active << 1) | (draining << 2) | (epoch << 8) | (written << 16)
+        self.read(m.REG_STATUS, value)
+
+    # spectra and writes
+
+    def packet(self, beam, seq, pulses):
+        samples = self.rng.integers(0, 20, CHANNELS)
+        for cand_seq, dm in pulses.get(beam, []):
+            big_d = m.largest_delay(dm, 127 << 14)
+            for k in range(CHANNELS):
+                d = min(big_d, ((dm * (k << 14)) + (1 << 19)) >> 20)
+                if 0 <= m.seq_diff(seq, cand_seq) - d < WINDOW.on:
+                    samples[k] += int(60 * (1.0 + k / CHANNELS) ** -2)
+        samples = samples.astype(np.uint8)
+        short = beam == 1 and seq == SHORT_SEQ
+        beats = [0xA0000000 | beam, seq]
+        count = 10 if short else CHANNELS // 4
+        beats += [int.from_bytes(samples[4 * i:4 * i + 4].tobytes(), "little")
+                  for i in range(count)]
+        idle = 6
+        self.files["spec"].append("p %d %d" % (idle, len(beats)))
+        for i, beat in enumerate(beats):
+            self.files["spec"].append("%08x %d" % (beat, i == len(beats) - 1))
+        self.t += idle
+        first = self.t
+        last = first + len(beats) - 1
+        self.files["spec_log"].append("P %d %d %d" % (self.packets, first, last))
+        self.packets += 1
+        self.t = last + 1
+        if short:
+            self.count(m.CNT_SHORT)
+            self.count(m.CNT_INVALID_RANGE)
+            return
+        self.rows[(beam, seq)] = samples
+        slot = (seq - FIRST_SEQ) % DEPTH
+        aw = last + 2
+        self.issue[(beam, seq)] = aw - 1
+        for j in range(SUBBANDS):
+            addr = self.layout.address(beam, j, slot)
+            data = int.from_bytes(samples[j * SB_CHANNELS:(j + 1) * SB_CHANNELS].tobytes(),
+                                  "little")
+            self.files["dram"].append("AW %d %d 0 %x 0" % (aw + j, aw + j, addr))
+            self.files["dram"].append("W %d %x %s" % (aw + j + 1, addr, beat_hex(data)))
+            self.files["dram"].append("B %d 0 0 %x" % (aw + j + 20, addr))
+            self.memory.setdefault(addr, []).append((aw + j + 1, data))
+        self.count(m.CNT_ROW_OK)
+
+    def spectra(self, rows, pulses):
+        for i in rows:
+            for beam in (0, 1):
+                seq = FIRST_SEQ + i
+                if beam == 0 and seq == GAP_SEQ:
+                    continue
+                self.packet(beam, seq, pulses)
+
+    def issued(self, beam, cycle):
+        done = [seq for (b, seq), t in self.issue.items() if b == beam and t <= cycle]
+        return max(done) + 1 if done else FIRST_SEQ
+
+    def content(self, addr, cycle):
+        stored = [d for t, d in self.memory.get(addr, []) if t <= cycle]
+        return stored[-1] if stored else FILL
+
+    # candidates and jobs
+
+    def candidate(self, beam, seq, dm, wcode, snr, tag):
+        cand = m.Candidate(seq, dm, wcode, beam, snr, tag)
+        self.files["cand_log"].append("C %d %032x" % (self.t, cand.tdata()))
+        self.files["cand"].append("3 %032x" % cand.tdata())
+        self.t += 4
+        self.count(m.CNT_CAND_IN)
+        return cand
+
+    def drop(self, cand, epoch, reason, cycle):
+        words = [m.record_word0(m.REC_DROP, epoch, cand.wcode, cand.tag, cand.seq),
+                 m.record_word1(cand.dm, cand.beam, reason, 0, 0, cand.snr)]
+        self.emit(words, cycle)
+        self.count(m.CNT_DROP)
+        self.count(m.CNT_DROP_REASON0 + reason)
+
+    def emit(self, words, cycle):
+        for i, word in enumerate(words):
+            self.files["rec"].append("D %d %016x %d" % (cycle + i, word, i == len(words) - 1))
+        return cycle + len(words)
+
+    def job(self, cand, epoch, start, latency=30):
+        bank = self.bank
+        first, last, big_d = m.row_range(cand, WINDOW, bank.c_max)
+        delays, clipped = m.channel_delays(bank, cand.dm, big_d)
+        spans = m.subband_spans(bank, cand, WINDOW, delays)
+        t = start
+        r_time = t
+        subbands = []
+        for j, (lo, hi) in enumerate(spans):
+            rows = [m.seq_add(cand.seq, off) for off in range(lo, hi + 1)]
+            if any((cand.beam, r) in self.invalid for r in rows):
+                sb = m.SubbandResult()
+                sb.flags = m.FLAG_GAP
+                subbands.append(sb)
+                continue
+            addrs = [self.layout.address(cand.beam, j, (r - FIRST_SEQ) % DEPTH) for r in rows]
+            bursts = []
+            for addr, r in zip(addrs, rows):
+                if (bursts and addr == bursts[-1][-1][0] + 32 and addr % 256 and
+                        len(bursts[-1]) < 8):
+                    bursts[-1].append((addr, r))
+                else:
+                    bursts.append([(addr, r)])
+            race = False
+            for burst in bursts:
+                rid = self.read_id
+                self.read_id = (rid + 1) % 4
+                self.files["dram"].append("AR %d %d %d %x %d" % (t, t, rid, burst[0][0],
+                                                                 len(burst) - 1))
+                r_time = max(r_time + 1, t + latency)
+                for k, (addr, r) in enumerate(burst):
+                    data = self.content(addr, r_time)
+                    self.files["dram"].append("R %d %d %x 0 %d %s" % (
+                        r_time, rid, addr, k == len(burst) - 1, beat_hex(data)))
+                    if k < len(burst) - 1:
+                        r_time += 1
+                oldest = burst[0][1]
+                if self.issued(cand.beam, r_time) - oldest > DEPTH:
+                    race = True
+                t += 1
+            sb = m.integrate_subband(bank, cand.beam, cand, WINDOW, delays, j,
+                                     lambda r, beam=cand.beam: self.rows[(beam, r)])
+            if clipped[j * SB_CHANNELS:(j + 1) * SB_CHANNELS].any():
+                sb.flags |= m.FLAG_TABLE
+            if race:
+                sb.flags |= m.FLAG_RACE
+            sb.settle_neg()
+            subbands.append(sb)
+        fit = m.fit_subbands(subbands, WINDOW, bank.fit_mode, bank.det_thresh)
+        flags = 0
+        for sb in subbands:
+            flags |= sb.flags
+            if sb.flags & m.FLAG_RACE:
+                self.count(m.CNT_RACE)
+            if sb.flags & m.FLAG_GAP:
+                self.count(m.CNT_GAP)
+        if fit.singular:
+            flags |= m.FLAG_SINGULAR
+            words = [0, 0, 0]
+        else:
+            index = m.fixed_signed(fit.index, 16) & 0xFFFFFFFF
+            error = m.fixed_unsigned(fit.error, 16)
+            amplitude = m.fixed_signed(fit.amplitude, 16) & 0xFFFFFFFF
+            chi2 = m.fixed_unsigned(fit.chi2, 8)
+            words = [(index << 32) | error, amplitude, chi2 << 32]
+        head = [m.record_word0(m.REC_RESULT, epoch, cand.wcode, cand.tag, cand.seq),
+                m.record_word1(cand.dm, cand.beam, 0, flags, fit.count, cand.snr)]
+        vector = [m.record_word0(m.REC_VECTOR, epoch, cand.wcode, cand.tag, cand.seq)]
+        for sb in subbands:
+            vector += [sb.f & ((1 << 64) - 1), sb.q & ((1 << 64) - 1),
+                       ((sb.q >> 64) << 48) | (sb.flags << 40) | (sb.n << 16) | (sb.x & 0xFFFF)]
+        end = self.emit(head + words, r_time + 40)
+        self.count(m.CNT_RESULT)
+        self.count(m.CNT_DISPATCH)
+        return self.emit(vector, end)
+
+    # the run
+
+    def run(self):
+        self.files["irq"].append("I 0 0")
+        # bring-up
+        self.write(m.REG_RING_BASE_LO, RING_BASE)
+        self.write(m.REG_BEAM_STRIDE_LO, BEAM_STRIDE)
+        self.write(m.REG_RING_DEPTH, DEPTH)
+        self.write(m.REG_MARGIN, MARGIN)
+        self.load_bank(0, 1)
+        self.write(m.REG_SWITCH, 1)
+        self.count(m.CNT_GEN_BUMP)
+        self.status(0, 1, 0, 1)
+        self.write(m.REG_CTRL, m.CTRL_ENABLE | m.CTRL_INGEST_EN | m.CTRL_VECTOR_EN)
+        self.t += 50
+        self.files["start"].append("S %d" % self.t)
+
+        pulses = {0: [(FIRST_SEQ + 13, 3)], 1: [(FIRST_SEQ + 15, 2), (FIRST_SEQ + 40, 2)]}
+        self.spectra(range(PHASE_A_ROWS), pulses)
+        self.t += 100
+
+        # candidates on bank 0, epoch 1
+        c1 = self.candidate(0, FIRST_SEQ + 13, 3, 0, 900, 1)
+        c2 = self.candidate(1, FIRST_SEQ + 15, 2, 0, 800, 2)
+        c3 = self.candidate(0, FIRST_SEQ + 33, 1, 0, 700, 3)
+        c4 = self.candidate(1, FIRST_SEQ + 20, 2, 1, 600, 4)
+        self.drop(c4, 1, m.DROP_BAD_PARAM, self.t + 5)
+        apb_start = self.t + 30
+        end = self.job(c1, 1, self.t + 20)
+        end = self.job(c2, 1, end + 5)
+        end = self.job(c3, 1, end + 5)
+        last_old = end - 1
+
+        # bank 1 is loaded and a switch requested while bank 0 may still be referenced
+        self.t = apb_start
+        self.write(m.BANK_BASE[0] + m.TBL_C_MAX, 5, err=1)
+        self.count(m.CNT_APB_REFUSED)
+        self.load_bank(1, 2)
+        self.write(m.REG_SWITCH, 1)
+        cycle = self.t
+        while True:
+            self.t = cycle
+            draining = int(cycle <= last_old + 8)
+            self.status(1, 2, draining, 3)
+            if not draining:
+                break
+            cycle += 100
+
+        # candidates on bank 1, epoch 2; the last one is read while ingest laps its rows
+        self.t = max(self.t, end) + 20
+        c5 = self.candidate(0, FIRST_SEQ + 3000, 1, 0, 500, 5)
+        self.drop(c5, 2, m.DROP_FUTURE, self.t + 5)
+        self.t += 10
+        oldest = max(FIRST_SEQ, self.issued(1, self.t) - DEPTH)
+        c6 = self.candidate(1, oldest + MARGIN + WINDOW.pre + WINDOW.guard, 1, 0, 400, 6)
+        job_start = self.t + 10
+        self.t += 40
+        self.spectra(range(PHASE_A_ROWS, PHASE_A_ROWS + PHASE_B_ROWS), {})
+        end = self.job(c6, 2, job_start, latency=self.t - job_start + 50)
+        self.t = max(self.t, end) + 50
+
+        # counters after the drain
+        checked = (m.CNT_ROW_OK, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF, m.CNT_PKT_SEQ,
+                   m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN, m.CNT_RESULT,
+                   m.CNT_DROP, m.CNT_RD_ERROR, m.CNT_GEN_BUMP) + tuple(
+                       m.CNT_DROP_REASON0 + r for r in range(1, 11))
+        for index in checked:
+            self.read(m.REG_COUNTER0 + 4 * index, self.counters.get(index, 0))
+        self.files["start"].append("E %d" % self.t)
+        self.save()
+
+    def save(self):
+        os.makedirs(self.out, exist_ok=True)
+        names = {"spec": "spec.txt", "spec_log": "spec_log.txt", "cand": "cand.txt",
+                 "cand_log": "cand_log.txt", "apb": "apb_log.txt", "rec": "rec_log.txt",
+                 "dram": "dram_log.txt", "irq": "irq_log.txt", "reset": "reset_log.txt",
+                 "start": "start.txt"}
+        for key, name in names.items():
+            lines = self.files[key]
+            if key in ("dram", "rec", "apb", "cand_log"):
+                lines = sorted(lines, key=lambda line: int(line.split()[1 if key != "dram"
+                                                                       else 2 if line.startswith("A")
+                                                                       else 1]))
+            with open(os.path.join(self.out, name), "w") as f:
+                f.write("".join(line + "\n" for line in lines))
+        with open(os.path.join(self.out, "stim.json"), "w") as f:
+            f.write('{"build": "hvf", "seed": 1, "params": {}}\n')
+        open(os.path.join(self.out, "figures.txt"), "w").close()
+
+
+# faults planted one at a time
+
+def edit(path, change):
+    with open(path) as f:
+        lines = f.read().splitlines()
+    lines = change(lines)
+    with open(path, "w") as f:
+        f.write("".join(line + "\n" for line in lines))
+
+
+def record_lines(lines, tag, kind=None):
+    """Line indices of the record words of one tag."""
+    out = []
+    current = []
+    for i, line in enumerate(lines):
+        current.append(i)
+        if line.split()[3] == "1":
+            head = m.unpack_word0(int(lines[current[0]].split()[2], 16))
+            if head["tag"] == tag and (kind is None or head["type"] == kind):
+                out.append(current)
+            current = []
+    return out
+
+
+def rewrite_word(lines, index, change):
+    fields = lines[index].split()
+    fields[2] = "%016x" % change(int(fields[2], 16))
+    lines[index] = " ".join(fields)
+    return lines
+
+
+def clean_subband(lines, tag):
+    vector = record_lines(lines, tag, m.REC_VECTOR)[0]
+    for j in range(SUBBANDS):
+        flags = (int(lines[vector[3 + 3 * j]].split()[2], 16) >> 40) & 0xFF
+        if flags == 0:
+            return vector, j
+    raise AssertionError("no clean subband for tag %d" % tag)
+
+
+def fault_fluence(lines):
+    vector, j = clean_subband(lines, 1)
+    return rewrite_word(lines, vector[1 + 3 * j], lambda w: w + 1)
+
+
+def fault_race_cleared(lines):
+    vector = record_lines(lines, 6, m.REC_VECTOR)[0]
+    result = record_lines(lines, 6, m.REC_RESULT)[0]
+    for j in range(SUBBANDS):
+        index = vector[3 + 3 * j]
+        if (int(lines[index].split()[2], 16) >> 40) & m.FLAG_RACE:
+            rewrite_word(lines, index, lambda w: w & ~(m.FLAG_RACE << 40))
+            return rewrite_word(lines, result[1], lambda w: w & ~(m.FLAG_RACE << 30))
+    raise AssertionError("the lapped job has no RACE subband")
+
+
+def fault_duplicate(lines):
+    drop = record_lines(lines, 4)[0]
+    last = int(lines[-1].split()[1])
+    copies = []
+    for k, i in enumerate(drop):
+        fields = lines[i].split()
+        fields[1] = str(last + 10 + k)
+        copies.append(" ".join(fields))
+    return lines + copies
+
+
+def fault_missing(lines):
+    gone = set(record_lines(lines, 2, m.REC_RESULT)[0] + record_lines(lines, 2, m.REC_VECTOR)[0])
+    return [line for i, line in enumerate(lines) if i not in gone]
+
+
+def fault_epoch(lines):
+    drop = record_lines(lines, 5)[0]
+    return rewrite_word(lines, drop[0], lambda w: w ^ (3 << 52))
+
+
+def fault_reason(lines):
+    drop = record_lines(lines, 5)[0]
+    mask = 0xF << 38
+    return rewrite_word(lines, drop[1], lambda w: (w & ~mask) | (m.DROP_EXPIRED << 38))
+
+
+def fault_lost_row(lines):
+    # the write bursts of one row of beam 0 in the middle of the run
+    addrs = {"%x" % (RING_BASE + j * DEPTH * SB_CHANNELS + 20 * SB_CHANNELS)
+             for j in range(SUBBANDS)}
+    out = []
+    removed = 0
+    for line in lines:
+        fields = line.split()
+        addr = fields[4] if fields[0] in ("AW", "B") else fields[2] if fields[0] == "W" else None
+        if addr in addrs and removed < 3 * SUBBANDS:
+            removed += 1
+            continue
+        out.append(line)
+    return out
+
+
+def extra_reads(count):
+    def change(lines):
+        last = max(int(line.split()[2 if line.startswith("A") else 1]) for line in lines)
+        start = last + 100
+        added = []
+        for k in range(count):
+            added.append("AR %d %d %d %x 0" % (start + k, start + k, k % 4, 0x800000 + 32 * k))
+        for k in range(count):
+            added.append("R %d %d %x 0 1 %s" % (start + count + 10 + k, k % 4,
+                                                0x800000 + 32 * k, beat_hex(FILL)))
+        return lines + added
+    return change
+
+
+FAULTS = [
+    ("F of a clean subband", "rec_log.txt", fault_fluence),
+    ("RACE cleared on a lapped subband", "rec_log.txt", fault_race_cleared),
+    ("duplicate record", "rec_log.txt", fault_duplicate),
+    ("missing record", "rec_log.txt", fault_missing),
+    ("wrong epoch", "rec_log.txt", fault_epoch),
+    ("impossible drop reason", "rec_log.txt", fault_reason),
+    ("lost row", "dram_log.txt", fault_lost_row),
+    ("33 read bursts outstanding", "dram_log.txt", extra_reads(33)),
+]
+
+
+def scoreboard(case_dir):
+    done = subprocess.run([sys.executable, os.path.join(HERE, "traffic_check.py"), case_dir],
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    return done.returncode, done.stdout
+
+
+def main():
+    failures = 0
+    with tempfile.TemporaryDirectory() as work:
+        base = os.path.join(work, "base")
+        Emulator(base).run()
+        code, text = scoreboard(base)
+        if code or "TEST PASSED" not in text:
+            failures += 1
+            print("Error: the clean run fails the scoreboard:")
+            print("\n".join("    " + line for line in text.splitlines()[:30]))
+        checks = FAULTS + [("32 read bursts outstanding at the end", "dram_log.txt",
+                            extra_reads(32))]
+        for name, path, change in checks:
+            case = os.path.join(work, name.replace(" ", "_"))
+            shutil.copytree(base, case)
+            edit(os.path.join(case, path), change)
+            code, text = scoreboard(case)
+            caught = code != 0 and "Error:" in text
+            want = not name.startswith("32 ")
+            first = next((line for line in text.splitlines() if line.startswith("Error:")), "")
+            if caught != want:
+                failures += 1
+                print("Error: %s: scoreboard %s" % (name, "passed" if not caught else
+                                                   "failed: " + first))
+            else:
+                print("%-40s %s" % (name, first[7:] if caught else "passed as it should"))
+    if failures:
+        print("Error: %d self-test checks failed" % failures)
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,366 @@
+"""Check of one result record: its reads, subband flags, exact sums and fit."""
+
+import itertools
+
+import hvf_model as m
+import compare
+from traffic_ring import NEVER, beat_bytes
+
+READ_FLAGS = m.FLAG_GAP | m.FLAG_RACE | m.FLAG_RDERR
+SKIP_LIMIT = 256
+
+
+class Subband:
+    def __init__(self, index, rows, beats):
+        self.index = index
+        self.rows = rows
+        # expected beat addresses in read order, and the row and offset of each
+        self.beats = beats
+        self.position = {addr: k for k, (addr, _, _) in enumerate(beats)}
+        self.bursts = []
+        self.covered = set()
+
+
+class ResultCheck:
+    def __init__(self, board, job, w1, config, ring):
+        self.board = board
+        self.report = board.report
+        self.job = job
+        self.w1 = w1
+        self.config = config
+        self.ring = ring
+        self.record = job.record
+
+    def fail(self, text):
+        self.report.error("%s: %s" % (self.job.stimulus(), text))
+
+    def run(self):
+        job = self.job
+        cand = job.cand
+        tables = job.tables
+        record = self.record
+        if len(record.words) != compare.RESULT_WORDS:
+            self.fail("result of %d words" % len(record.words))
+            return
+        if self.w1["reason"] or self.w1["reserved"]:
+            self.fail("result with a drop reason or reserved bits (%016x)" % record.words[1])
+        generations = sorted(job.generations, key=lambda g: g.start_cycle)
+        generation = generations[-1]
+        if generation.end_cycle <= job.cycle:
+            self.fail("result for generation %d of beam %d, which had ended at cycle %s"
+                      % (generation.number, cand.beam, generation.end_cycle))
+            return
+        self.generation = generation
+        window = tables.window[cand.wcode]
+        self.window = window
+        delays, clipped = m.channel_delays(tables, cand.dm, job.big_d)
+        self.delays = delays
+        spans = m.subband_spans(tables, cand, window, delays)
+        layout = generation.layout
+        width = tables.sb_channels
+        if (tables.channels, tables.subbands, width) != layout.key():
+            self.fail("job bank layout %s differs from the ring layout %s of its generation"
+                      % ((tables.channels, tables.subbands, width), layout.key()))
+            return
+        end = record.cycle
+        if m.older(generation.committed(end, True), m.seq_add(job.last, 1)):
+            self.fail("result at cycle %d, but row %d was not committed by then (committed %d)"
+                      % (end, job.last, generation.committed(end, True)))
+        subbands = []
+        for j, (lo, hi) in enumerate(spans):
+            rows = [m.seq_add(cand.seq, off) for off in range(lo, hi + 1)]
+            beats = []
+            for r in rows:
+                slot = generation.offset(r) % layout.depth
+                start = layout.address(cand.beam, j, slot)
+                for o in range(0, width, m.BEAT_BYTES):
+                    beats.append((start + o, r, o))
+            subbands.append(Subband(j, rows, beats))
+        self.subbands = subbands
+        self.attach_reads()
+
+        vector = self.vector_rule(record)
+        if vector is True and record.vector is None:
+            self.fail("fluence vector missing (VECTOR_EN set from intake to record)")
+            return
+        if vector is False and record.vector is not None:
+            self.fail("fluence vector present, VECTOR_EN clear from intake to record")
+            return
+        if record.vector is not None:
+            if len(record.vector) != 1 + 3 * len(subbands):
+                self.fail("vector of %d words for %d subbands" % (len(record.vector),
+                                                                  len(subbands)))
+                return
+            head = m.unpack_word0(record.vector[0])
+            res = m.unpack_word0(record.words[0])
+            if any(head[k] != res[k] for k in ("epoch", "wcode", "tag", "seq")):
+                self.fail("vector word 0 %016x does not match its result" % record.vector[0])
+
+        results = []
+        for sb in subbands:
+            sb.need, sb.allow, sb.why = self.read_flags(sb, end)
+            sb.model = None
+            if not sb.need:
+                sb.model = m.integrate_subband(tables, cand.beam, cand, window, delays, sb.index,
+                                               self.row_samples)
+                if clipped[sb.index * width:(sb.index + 1) * width].any():
+                    sb.model.flags |= m.FLAG_TABLE
+                sb.model.settle_neg()
+            if record.vector is not None:
+                got = m.unpack_vector_subband(record.vector[1 + 3 * sb.index:4 + 3 * sb.index])
+                self.check_vector_subband(sb, got)
+                results.append(got)
+        self.check_fit(results, clipped)
+
+    def vector_rule(self, record):
+        values = self.config.ctrl.span(self.job.cycle, record.cycle)
+        bits = {bool(v & m.CTRL_VECTOR_EN) for v in values}
+        return bits.pop() if len(bits) == 1 else None
+
+    def row_samples(self, seq):
+        row = self.generation.rows.get(seq)
+        return row.samples
+
+    # reads
+
+    def attach_reads(self):
+        """Claim this job's read bursts from the era's read stream, in issue order."""
+        reads = self.ring.reads
+        board = self.board
+        cursor = board.read_cursor
+        current = 0
+        started = False
+        skipped = 0
+        k = cursor
+        while k < len(reads):
+            burst = reads[k]
+            found = None
+            for j in range(current, len(self.subbands)):
+                sb = self.subbands[j]
+                start = sb.position.get(burst.addr)
+                if start is None:
+                    continue
+                addrs = burst.addresses()
+                if all(sb.position.get(a) == start + i for i, a in enumerate(addrs)) and not (
+                        sb.covered & set(range(start, start + len(addrs)))):
+                    found = (j, start, len(addrs))
+                    break
+            if found is None:
+                if started:
+                    break
+                skipped += 1
+                if skipped > SKIP_LIMIT:
+                    break
+                k += 1
+                continue
+            started = True
+            j, start, count = found
+            current = j
+            sb = self.subbands[j]
+            sb.bursts.append(burst)
+            burst.used = True
+            sb.covered.update(range(start, start + count))
+            k += 1
+        if started:
+            board.read_cursor = k
+
+    def read_flags(self, sb, end):
+        """(needed, allowed, reason) read flags of a subband."""
+        generation = self.generation
+        depth = generation.layout.depth
+        need = 0
+        why = []
+        allow = 0
+        rows_ok = all(generation.rows.get(r) is not None and generation.rows[r].status == "written"
+                      for r in sb.rows)
+        if not rows_ok:
+            bad = [r for r in sb.rows if generation.rows.get(r) is None
+                   or generation.rows[r].status != "written"]
+            need |= m.FLAG_GAP
+            why.append("row %d is %s" % (bad[0], generation.rows[bad[0]].status
+                                          if bad[0] in generation.rows else "not in the ring"))
+        complete = len(sb.covered) == len(sb.beats)
+        if not complete:
+            need |= m.FLAG_GAP
+            why.append("%d of %d beats read" % (len(sb.covered), len(sb.beats)))
+        wrong = []
+        errors = []
+        for burst in sb.bursts:
+            for cycle, addr, resp, _, data in burst.beats:
+                k = sb.position.get(addr)
+                if k is None:
+                    wrong.append((cycle, addr, None))
+                    continue
+                _, r, o = sb.beats[k]
+                if resp:
+                    errors.append((cycle, addr))
+                    continue
+                row = generation.rows.get(r)
+                lo = sb.index * generation.layout.sb_channels + o
+                truth = row.samples[lo:lo + m.BEAT_BYTES].tobytes() if (
+                    row is not None and row.samples is not None) else None
+                if beat_bytes(data) != truth:
+                    wrong.append((cycle, addr, r))
+        sb.wrong = wrong
+        if wrong:
+            need |= m.FLAG_RACE
+            allow |= m.FLAG_RACE | m.FLAG_GAP
+            why.append("beat %x at cycle %d did not hold row %s" % (wrong[0][1], wrong[0][0],
+                                                                   wrong[0][2]))
+        if errors:
+            need |= m.FLAG_RDERR
+            allow |= m.FLAG_RDERR
+            why.append("error response on beat %x at cycle %d" % (errors[0][1], errors[0][0]))
+        if need & m.FLAG_GAP:
+            allow |= m.FLAG_GAP
+        for r in sb.rows:
+            if generation.in_range(r, end) or m.older(r, generation.oldest(end, True)):
+                allow |= m.FLAG_GAP
+                break
+        ended = generation.end_cycle <= end
+        issued = generation.issued(end, True)
+        oldest = generation.oldest(end, True)
+        for burst in sb.bursts:
+            k = sb.position[burst.addr]
+            r = sb.beats[k][1]
+            if m.seq_diff(issued, r) > depth or m.older(r, oldest) or ended:
+                allow |= m.FLAG_RACE
+        sb.rows_ok = rows_ok
+        return need, allow, "; ".join(why)
+
+    def need_met(self, need, flags):
+        if need & m.FLAG_RACE and not flags & (m.FLAG_RACE | m.FLAG_GAP):
+            return False
+        if need & m.FLAG_GAP and not flags & m.FLAG_GAP:
+            return False
+        if need & m.FLAG_RDERR and not flags & m.FLAG_RDERR:
+            return False
+        return True
+
+    def check_vector_subband(self, sb, got):
+        flags = got["flags"]
+        read = flags & READ_FLAGS
+        if got["reserved"]:
+            self.fail("subband %d: reserved bits set" % sb.index)
+        if not self.need_met(sb.need, flags):
+            self.fail("subband %d flags %02x, expected %s because %s"
+                      % (sb.index, flags, flag_names(sb.need), sb.why))
+            return
+        if read & ~sb.allow:
+            self.fail("subband %d flags %02x: %s not allowed for the observed reads and pointers"
+                      % (sb.index, flags, flag_names(read & ~sb.allow)))
+            return
+        if read:
+            if flags & m.FLAG_GAP and not sb.bursts:
+                if (got["f"], got["q"], got["n"], got["x"]) != (0, 0, 0, 0) or flags & (
+                        m.FLAG_MASKED):
+                    self.fail("subband %d: token with F %d Q %d n %d x %d flags %02x"
+                              % (sb.index, got["f"], got["q"], got["n"], got["x"], flags))
+            return
+        model = sb.model
+        want = (model.f, model.q, model.n, model.x, model.flags)
+        seen = (got["f"], got["q"], got["n"], got["x"], flags)
+        if seen != want:
+            self.fail("subband %d F %d Q %d n %d x %d flags %02x, reference model F %d Q %d n %d "
+                      "x %d flags %02x" % ((sb.index,) + seen + want))
+            return
+        self.board.exact += 1
+
+    # fit
+
+    def check_fit(self, results, clipped):
+        record = self.record
+        res = m.unpack_result(record.words)
+        res["flags"] = self.w1["flags"]
+        if res["reserved"]:
+            self.fail("reserved bits of word 4 set")
+        tables = self.job.tables
+        alt = {"on": self.window.on, "n_off": self.window.n_off, "mode": tables.fit_mode,
+               "det_thresh": tables.det_thresh}
+        if results:
+            union = 0
+            for got in results:
+                union |= got["flags"]
+            if (res["flags"] & ~m.FLAG_SINGULAR) != union:
+                self.fail("result flags %02x, OR of subband flags %02x" % (res["flags"], union))
+            used = [got["flags"] == 0 for got in results]
+            if sum(used) != self.w1["count"]:
+                self.fail("subband count %d, %d subbands without a flag" % (self.w1["count"],
+                                                                             sum(used)))
+                return
+            views = [View(g["f"], g["q"], g["n"], g["x"]) for g in results]
+            self.judge(res, views, used, alt)
+            return
+
+        # without a vector, each subband that may carry a read flag is tried both ways
+        need = 0
+        allow = m.FLAG_SINGULAR
+        choices = []
+        views = []
+        for sb in self.subbands:
+            model = sb.model
+            allow |= sb.allow
+            if sb.need:
+                need |= m.FLAG_GAP if sb.need & m.FLAG_GAP else sb.need & m.FLAG_RDERR
+                choices.append([False])
+                views.append(None)
+                continue
+            need |= model.flags
+            allow |= model.flags
+            views.append(View(model.f, model.q, model.n, model.x))
+            options = [] if model.flags else [True]
+            if sb.allow or model.flags:
+                options.append(False)
+            choices.append(options)
+        flags = res["flags"]
+        if flags & need != need or flags & ~allow:
+            self.fail("flags %02x, expected %s with %s allowed" % (
+                flags, flag_names(need), flag_names(allow & ~need)))
+            return
+        combos = list(itertools.product(*choices))
+        if len(combos) > 4096:
+            self.fail("too many open subband outcomes to check")
+            return
+        problems = None
+        for combo in combos:
+            if sum(combo) != self.w1["count"]:
+                problems = problems or ["subband count %d, expected %d"
+                                        % (self.w1["count"], sum(combo))]
+                continue
+            issues = self.judge(res, views, combo, alt, quiet=True)
+            if not issues:
+                return
+            problems = issues
+        self.fail("; ".join(problems or ["no subband outcome fits"]))
+
+    def judge(self, res, views, used, alt, quiet=False):
+        for view, inc in zip(views, used):
+            if inc and (view.f <= 0 or view.q == 0 or view.n == 0):
+                issue = ["subband without a flag has F %d Q %d n %d" % (view.f, view.q, view.n)]
+                if not quiet:
+                    self.fail(issue[0])
+                return issue
+        fit = compare.fit_of(views, used, alt)
+        issues = compare.check_fit(res, fit, alt["mode"])
+        if issues and not quiet:
+            self.fail("fit: " + "; ".join(issues))
+        if not issues and not fit.singular:
+            relative = abs(res["error"] - fit.error) / fit.error if fit.error > 0 else 0.0
+            self.board.accuracy.append((res["index"] - fit.index, relative))
+        return issues
+
+
+class View:
+    def __init__(self, f, q, n, x):
+        self.f = f
+        self.q = q
+        self.n = n
+        self.x = x
+
+
+def flag_names(flags):
+    names = ["GAP", "RACE", "RDERR", "MASKED", "NEG", "TABLE", "SINGULAR"]
+    out = [name for bit, name in enumerate(names) if flags >> bit & 1]
+    if flags & m.FLAG_RACE and flags & m.FLAG_GAP:
+        return "RACE or GAP"
+    return " ".join(out) if out else "none"

@@ -1,0 +1,554 @@
+"""Ingest, ring pointers and DRAM traffic of one reset era, replayed from the logs."""
+
+import bisect
+
+import numpy as np
+
+import hvf_model as m
+
+# Pointer moves whose exact cycle the logs do not show are allowed this many
+# cycles after their cause. It is the specification's bound on a queue drop
+# decision and on the admission hold, and no pointer latency is stated.
+SETTLE = 80
+NEVER = float("inf")
+ROW_BUFFER = 4
+
+
+class Row:
+    def __init__(self, generation, seq, packet, status, t_seq, t_last):
+        self.generation = generation
+        self.seq = seq
+        self.packet = packet
+        self.status = status
+        self.t_seq = t_seq
+        self.t_last = t_last
+        self.samples = None
+        self.expected_bursts = []
+        self.bursts = []
+        self.issue = (t_seq, t_seq + SETTLE)
+        self.done = (NEVER, NEVER)
+        self.last_w = None
+        self.gap = None
+        self.order_index = None
+
+
+class Generation:
+    def __init__(self, beam, number, gen_start, cycle, layout, cause):
+        self.beam = beam
+        self.number = number
+        self.gen_start = gen_start
+        self.start_cycle = cycle
+        self.end_cycle = NEVER
+        self.layout = layout
+        self.cause = cause
+        self.rows = {}
+        # per row from gen_start: (issue early, issue late, done early, done late)
+        self.order = []
+        self.raises = []
+        self.ranges = []
+
+    def offset(self, seq):
+        return m.seq_diff(seq, self.gen_start)
+
+    def finish(self):
+        self.issue_early = prefix_max([o[0] for o in self.order])
+        self.issue_late = prefix_max([o[1] for o in self.order])
+        self.done_early = prefix_max([o[2] for o in self.order])
+        self.done_late = prefix_max([o[3] for o in self.order])
+
+    def count_by(self, times, cycle):
+        return bisect.bisect_right(times, cycle)
+
+    def issued(self, cycle, early=True):
+        times = self.issue_early if early else self.issue_late
+        return m.seq_add(self.gen_start, self.count_by(times, cycle))
+
+    def committed(self, cycle, early=True):
+        times = self.done_early if early else self.done_late
+        return m.seq_add(self.gen_start, self.count_by(times, cycle))
+
+    def commit_time(self, seq, early=True):
+        """Earliest cycle at which committed is past seq."""
+        k = self.offset(seq)
+        if k < 0:
+            return -1
+        times = self.done_early if early else self.done_late
+        return times[k] if k < len(times) else NEVER
+
+    def oldest(self, cycle, early=True):
+        value = self.gen_start
+        issued = self.issued(cycle, early)
+        lap = m.seq_add(issued, -self.layout.depth)
+        if m.older(value, lap):
+            value = lap
+        for seq, lo, hi in self.raises:
+            if (lo if early else hi) <= cycle and m.older(value, seq):
+                value = seq
+        return value
+
+    def in_range(self, seq, cycle):
+        for first, last, added, _ in self.ranges:
+            if added <= cycle and not m.older(seq, first) and not m.older(last, seq):
+                return True
+        return False
+
+
+def prefix_max(values):
+    out = []
+    top = -1
+    for v in values:
+        top = max(top, v)
+        out.append(top)
+    return out
+
+
+class Beam:
+    def __init__(self):
+        self.started = False
+        self.expected = 0
+        self.restart_point = None
+        self.number = 0
+        self.generations = []
+
+    def current(self):
+        return self.generations[-1] if self.generations else None
+
+    def at(self, cycle):
+        """Generation current at a cycle, or None before the beam started."""
+        for generation in reversed(self.generations):
+            if generation.start_cycle <= cycle:
+                return generation
+        return None
+
+
+def row_bursts(layout, beam, slot):
+    """(address, beats, subband) of every write burst of one row."""
+    out = []
+    for j in range(layout.subbands):
+        out.extend((a, n, j) for a, n in split_blocks(layout.address(beam, j, slot),
+                                                      layout.sb_channels))
+    return out
+
+
+def split_blocks(address, length):
+    out = []
+    end = address + length
+    while address < end:
+        stop = min(end, (address // m.BURST_BYTES + 1) * m.BURST_BYTES)
+        out.append((address, (stop - address) // m.BEAT_BYTES))
+        address = stop
+    return out
+
+
+def beat_bytes(value):
+    return value.to_bytes(32, "little")
+
+
+class WriteBurst:
+    def __init__(self, valid, hs, wid, addr, length):
+        self.valid = valid
+        self.hs = hs
+        self.id = wid
+        self.addr = addr
+        self.beats = length + 1
+        self.data = []
+        self.b = None
+        self.row = None
+
+
+class ReadBurst:
+    def __init__(self, valid, hs, rid, addr, length):
+        self.valid = valid
+        self.hs = hs
+        self.id = rid
+        self.addr = addr
+        self.length = length + 1
+        self.beats = []
+        self.used = False
+
+    @property
+    def last_cycle(self):
+        return self.beats[-1][0] if len(self.beats) == self.length else NEVER
+
+    def addresses(self):
+        return [self.addr + m.BEAT_BYTES * i for i in range(self.length)]
+
+
+class Ring:
+    def __init__(self, config, logs, era, report):
+        self.config = config
+        self.era = era
+        self.report = report
+        self.limit = logs.eras.limit(era)
+        self.config_end = logs.end
+        self.beams = [Beam() for _ in range(m.BEAMS)]
+        self.rows = []
+        self.events = {}
+        self.refusals = []
+        self.lost = []
+        self.decide(logs)
+        self.match_writes(logs)
+        self.time_rows()
+        self.table_replay()
+        for beam in self.beams:
+            for generation in beam.generations:
+                generation.finish()
+        self.check_pacing()
+        self.reads = self.read_bursts(logs)
+
+    def count(self, counter, early, late=None):
+        self.events.setdefault(counter, []).append((early, early + SETTLE if late is None
+                                                    else late))
+
+    def in_era(self, logs, cycle):
+        return logs.eras.of(cycle) == self.era
+
+    # packet decisions
+
+    def decide(self, logs):
+        packets = []
+        for entry in logs.spec:
+            tag, index, first, last = entry
+            if not self.in_era(logs, first) or tag == "A":
+                continue
+            packet = logs.packets[index]
+            nbeats = len(packet.data)
+            t_seq = first + 1
+            packets.append((t_seq, index, first, last, packet, nbeats))
+        packets.sort(key=lambda p: p[0])
+        bumps = list(self.config.bumps)
+        for t_seq, index, first, last, packet, nbeats in packets:
+            while bumps and bumps[0].cycle < t_seq:
+                self.bump(bumps.pop(0))
+            self.packet(t_seq, index, last, packet)
+        while bumps:
+            self.bump(bumps.pop(0))
+        for beam in self.beams:
+            for generation in beam.generations:
+                generation.end_cycle = min(generation.end_cycle,
+                                           self.limit if self.limit is not None else NEVER)
+
+    def bump(self, bump):
+        self.count(m.CNT_GEN_BUMP, bump.cycle)
+        for index, beam in enumerate(self.beams):
+            beam.number = (beam.number + 1) & 0xFF
+            if not beam.started:
+                continue
+            old = beam.current()
+            old.end_cycle = bump.cycle
+            beam.generations.append(Generation(index, beam.number, beam.expected, bump.cycle,
+                                               bump.layout, "bump"))
+
+    def packet(self, t_seq, index, t_last, packet):
+        config = self.config
+        header = packet.data[0]
+        ptype = header >> 28
+        beam_index = header & 0x3F
+        tlast_at = packet.last.index(True) if True in packet.last else len(packet.data)
+        layout = config.layout_at(t_seq)
+        ctrl = config.ctrl.at(t_seq)
+        if (not ctrl & m.CTRL_INGEST_EN or layout is None or ptype != 0xA
+                or beam_index >= m.BEAMS or tlast_at < 2):
+            self.count(m.CNT_DISCARD, t_seq - 1, t_last + SETTLE)
+            return
+        seq = packet.data[1]
+        beam = self.beams[beam_index]
+        if not beam.started:
+            beam.started = True
+            beam.expected = seq
+            beam.generations.append(Generation(beam_index, beam.number, seq, t_seq, layout,
+                                               "start"))
+        generation = beam.current()
+        depth = generation.layout.depth
+        d = m.seq_diff(seq, beam.expected)
+        gap = None
+        if 0 <= d < depth:
+            if d > 0:
+                gap = (beam.expected, m.seq_add(seq, -1))
+            beam.restart_point = None
+        elif beam.restart_point is not None and seq == beam.restart_point:
+            beam.number = (beam.number + 1) & 0xFF
+            generation.end_cycle = t_seq
+            generation = Generation(beam_index, beam.number, seq, t_seq, generation.layout,
+                                    "restart")
+            beam.generations.append(generation)
+            beam.expected = seq
+            beam.restart_point = None
+            self.count(m.CNT_RESTART, t_seq)
+        else:
+            self.count(m.CNT_PKT_SEQ, t_seq)
+            beam.restart_point = m.seq_add(seq, 1) if beam.restart_point is None else None
+            return
+
+        samples_expected = generation.layout.channels // 4
+        samples = tlast_at - 1
+        status = "good" if samples == samples_expected else "short" if samples < samples_expected \
+            else "long"
+        if gap:
+            for offset in range(m.seq_diff(gap[1], gap[0]) + 1):
+                gap_seq = m.seq_add(gap[0], offset)
+                generation.order.append((t_seq, t_seq + SETTLE, t_seq, t_seq + SETTLE))
+                generation.rows[gap_seq] = Row(generation, gap_seq, None, "gap", t_seq, t_seq)
+        row = Row(generation, seq, packet.index, status, t_seq, t_last)
+        row.gap = gap
+        generation.rows[seq] = row
+        generation.order.append(None)
+        row.order_index = len(generation.order) - 1
+        beam.expected = m.seq_add(seq, 1)
+        if status == "good":
+            raw = b"".join(d.to_bytes(4, "little") for d in packet.data[2:2 + samples_expected])
+            row.samples = np.frombuffer(raw, dtype=np.uint8)
+            slot = generation.offset(seq) % depth
+            row.expected_bursts = row_bursts(generation.layout, beam_index, slot)
+            self.rows.append(row)
+        else:
+            self.count(m.CNT_SHORT if status == "short" else m.CNT_LONG, t_last)
+            row.issue = (t_seq, t_last + SETTLE)
+            row.done = (t_last, t_last + SETTLE)
+
+    # writes
+
+    def match_writes(self, logs):
+        bursts = []
+        for entry in logs.dram:
+            tag, cycle = entry[0], entry[2] if entry[0] == "AW" else entry[1]
+            if not self.in_era(logs, cycle):
+                continue
+            if tag == "AW":
+                bursts.append(WriteBurst(*entry[1:]))
+        beats = [e for e in logs.dram if e[0] == "W" and self.in_era(logs, e[1])]
+        responses = [e for e in logs.dram if e[0] == "B" and self.in_era(logs, e[1])]
+        position = 0
+        for burst in bursts:
+            burst.data = beats[position:position + burst.beats]
+            position += burst.beats
+        for burst, response in zip(bursts, responses):
+            burst.b = response
+        self.write_bursts = bursts
+        for burst, response in zip(bursts, responses):
+            if response[4] != burst.addr:
+                self.report.error("write response at cycle %d names address %x, burst in order "
+                                  "is at %x" % (response[1], response[4], burst.addr))
+                break
+
+        pending = list(self.rows)
+        front = 0
+        for burst in bursts:
+            row = pending[front] if front < len(pending) else None
+            if row is not None and row.expected_bursts[len(row.bursts)][0] == burst.addr:
+                self.attach(row, burst)
+            else:
+                ahead = None
+                if row is None or not row.bursts:
+                    for j in range(front + 1, min(front + 16, len(pending))):
+                        if pending[j].expected_bursts[0][0] == burst.addr:
+                            ahead = j
+                            break
+                if ahead is None:
+                    self.report.error("write burst at cycle %d to %x belongs to no accepted row"
+                                      "%s" % (burst.hs, burst.addr, "" if row is None else
+                                              " (beam %d row %d expected its burst at %x next)"
+                                              % (row.generation.beam, row.seq,
+                                                 row.expected_bursts[len(row.bursts)][0])))
+                    continue
+                for skipped in pending[front:ahead]:
+                    self.refuse(skipped, burst)
+                front = ahead
+                row = pending[front]
+                self.attach(row, burst)
+            if len(row.bursts) == len(row.expected_bursts):
+                front += 1
+        for row in pending[front:]:
+            if not row.bursts:
+                self.refuse(row, None)
+
+    def attach(self, row, burst):
+        expect = row.expected_bursts[len(row.bursts)]
+        if burst.beats != expect[1]:
+            self.report.error("write burst at %x for beam %d row %d has %d beats, expected %d"
+                              % (burst.addr, row.generation.beam, row.seq, burst.beats,
+                                 expect[1]))
+        row.bursts.append(burst)
+        burst.row = row
+
+    def refuse(self, row, next_burst):
+        """A row that was never written: legal only as a refusal for lack of row buffer space."""
+        busy = 0
+        for other in self.rows:
+            if other is row or other.t_seq >= row.t_seq:
+                continue
+            if other.status in ("nobuf", "lost"):
+                continue
+            if other.bursts:
+                last_w = max((d[1] for b in other.bursts for d in b.data), default=NEVER)
+                if len(other.bursts) < len(other.expected_bursts):
+                    last_w = NEVER
+            else:
+                last_w = NEVER
+            if last_w >= row.t_seq:
+                busy += 1
+        if self.limit is not None and row.t_seq + SETTLE >= self.limit:
+            row.status = "cut"
+            return
+        if next_burst is None and row.t_last + 4 * SETTLE >= self.config_end:
+            row.status = "cut"
+            return
+        if busy >= ROW_BUFFER:
+            row.status = "nobuf"
+            row.issue = (row.t_seq, row.t_seq + SETTLE)
+            row.done = (row.t_seq, row.t_seq + SETTLE)
+            self.refusals.append(row)
+            self.count(m.CNT_NOBUF, row.t_seq)
+            return
+        row.status = "lost"
+        self.lost.append(row)
+        self.report.error("spectrum lost: packet %d (beam %d, sequence %d, sequence beat at cycle "
+                          "%d) expected write bursts from %x, seen none, with %d rows in the row "
+                          "buffer" % (row.packet, row.generation.beam, row.seq, row.t_seq,
+                                      row.expected_bursts[0][0], busy))
+
+    def time_rows(self):
+        for row in self.rows:
+            if row.status != "good":
+                continue
+            bursts = row.bursts
+            if len(bursts) < len(row.expected_bursts) or any(b.b is None for b in bursts):
+                row.status = "cut"
+                continue
+            first_valid = min(b.valid for b in bursts)
+            row.issue = (row.t_seq, first_valid - 1)
+            done = max(b.b[1] for b in bursts)
+            row.done = (done, done + SETTLE)
+            row.last_w = max(d[1] for b in bursts for d in b.data)
+            errors = sum(1 for b in bursts if b.b[3] != 0)
+            for b in bursts:
+                if b.b[3] != 0:
+                    self.count(m.CNT_WR_ERROR, b.b[1])
+            if errors:
+                row.status = "werr"
+            else:
+                row.status = "written"
+                self.count(m.CNT_ROW_OK, done)
+            self.check_write_data(row)
+        for beam in self.beams:
+            for generation in beam.generations:
+                for seq, row in generation.rows.items():
+                    if row.order_index is not None:
+                        generation.order[row.order_index] = row.issue + row.done
+
+    def check_write_data(self, row):
+        layout = row.generation.layout
+        width = layout.sb_channels
+        for burst, (_, _, subband) in zip(row.bursts, row.expected_bursts):
+            region = layout.address(row.generation.beam, subband, 0)
+            for beat in burst.data:
+                offset = (beat[2] - region) % width
+                lo = subband * width + offset
+                want = row.samples[lo:lo + m.BEAT_BYTES].tobytes()
+                if beat_bytes(beat[3]) != want:
+                    self.report.error("write beat at cycle %d to %x: data of beam %d row %d "
+                                      "(packet %d) differs from the packet"
+                                      % (beat[1], beat[2], row.generation.beam, row.seq,
+                                         row.packet))
+                    return
+
+    # invalid ranges
+
+    def table_replay(self):
+        adds = []
+        for beam in self.beams:
+            for generation in beam.generations:
+                for seq, row in sorted(generation.rows.items(),
+                                       key=lambda item: generation.offset(item[0])):
+                    if row.status == "gap":
+                        continue
+                    if row.gap:
+                        merged = row.status in ("short", "long", "nobuf")
+                        last = row.seq if merged else row.gap[1]
+                        adds.append((row.t_seq, generation, row.gap[0], last))
+                        if merged:
+                            continue
+                    if row.status in ("short", "long"):
+                        adds.append((row.t_last, generation, row.seq, row.seq))
+                    elif row.status == "nobuf":
+                        adds.append((row.t_seq, generation, row.seq, row.seq))
+                    elif row.status == "werr":
+                        adds.append((row.done[0], generation, row.seq, row.seq))
+        adds.sort(key=lambda a: a[0])
+        for beam in self.beams:
+            for generation in beam.generations:
+                generation.finish()
+        table = []
+        for cycle, generation, first, last in adds:
+            self.count(m.CNT_INVALID_RANGE, cycle)
+            generation.ranges.append((first, last, cycle, cycle + SETTLE))
+
+            def dead(entry, early):
+                g, _, entry_last = entry
+                if g.end_cycle <= cycle:
+                    return True
+                return m.older(entry_last, g.oldest(cycle, early))
+
+            table = [e for e in table if not dead(e, False)]
+            if len(table) >= m.INVALID_RANGES:
+                maybe = [e for e in table if dead(e, True)]
+                victim = table[0]
+                if maybe:
+                    table.remove(maybe[0])
+                    victim[0].raises.append((m.seq_add(victim[2], 1), cycle, NEVER))
+                else:
+                    table.pop(0)
+                    victim[0].raises.append((m.seq_add(victim[2], 1), cycle, cycle + SETTLE))
+                victim[0].finish()
+            table.append((generation, first, last))
+
+    def check_pacing(self):
+        for row in self.rows:
+            if not row.bursts:
+                continue
+            generation = row.generation
+            depth = generation.layout.depth
+            earlier = m.seq_add(row.seq, -depth)
+            if generation.offset(earlier) < 0:
+                continue
+            first_valid = min(b.valid for b in row.bursts)
+            if generation.commit_time(earlier, early=True) > first_valid:
+                self.report.error("beam %d row %d: first write burst presented at cycle %d before "
+                                  "row %d of its slot was committed (earliest cycle %s)"
+                                  % (generation.beam, row.seq, first_valid, earlier,
+                                     generation.commit_time(earlier, early=True)))
+
+    # reads
+
+    def read_bursts(self, logs):
+        bursts = [ReadBurst(*e[1:]) for e in logs.dram if e[0] == "AR" and self.in_era(logs, e[2])]
+        queues = {}
+        for burst in bursts:
+            queues.setdefault(burst.id, []).append(burst)
+        for entry in logs.dram:
+            if entry[0] != "R" or not self.in_era(logs, entry[1]):
+                continue
+            _, cycle, rid, addr, resp, last, data = entry
+            queue = queues.get(rid)
+            if not queue:
+                self.report.error("read beat at cycle %d on ID %d with no burst outstanding"
+                                  % (cycle, rid))
+                continue
+            burst = queue[0]
+            burst.beats.append((cycle, addr, resp, last, data))
+            if len(burst.beats) == burst.length:
+                if not last:
+                    self.report.error("read burst at %x: beat %d lacks rlast" % (burst.addr,
+                                                                                 burst.length))
+                queue.pop(0)
+            elif last:
+                self.report.error("read burst at %x: rlast on beat %d of %d"
+                                  % (burst.addr, len(burst.beats), burst.length))
+                queue.pop(0)
+        return bursts
+
+    def row_at(self, beam, seq, cycle):
+        generation = self.beams[beam].at(cycle)
+        if generation is None:
+            return None
+        return generation.rows.get(seq)
