@@ -187,7 +187,8 @@ class Config:
                 self.switches.append(switch)
                 self.epochs[next_epoch] = {"bank": target, "tables": bank.tables(),
                                            "switch": switch}
-                self.active.set(switch.effect, (target, next_epoch))
+                # a candidate accepted at the switch edge still latches the old bank
+                self.active.set(switch.cycle, (target, next_epoch))
                 active = target
                 next_epoch = 1 if next_epoch == 255 else next_epoch + 1
                 new_layout = m.Layout(base, stride, depth, bank.channels, bank.subbands,

@@ -4,7 +4,7 @@ import itertools
 
 import hvf_model as m
 import compare
-from traffic_ring import NEVER, beat_bytes
+from traffic_ring import SETTLE, beat_bytes
 
 READ_FLAGS = m.FLAG_GAP | m.FLAG_RACE | m.FLAG_RDERR
 SKIP_LIMIT = 256
@@ -96,6 +96,15 @@ class ResultCheck:
             if any(head[k] != res[k] for k in ("epoch", "wcode", "tag", "seq")):
                 self.fail("vector word 0 %016x does not match its result" % record.vector[0])
 
+        returns = [b.last_cycle for sb in subbands for b in sb.bursts]
+        late = SETTLE if generation.cause in ("restart", "start") else 0
+        if returns and generation.end_cycle + late < max(returns):
+            self.fail("result, but generation %d of beam %d ended at cycle %d (%s) before its "
+                      "last read returned at cycle %d; expected a GENERATION drop"
+                      % (generation.number, cand.beam, generation.end_cycle,
+                         self.ended_by(generation), max(returns)))
+            return
+
         results = []
         for sb in subbands:
             sb.need, sb.allow, sb.why = self.read_flags(sb, end)
@@ -111,6 +120,11 @@ class ResultCheck:
                 self.check_vector_subband(sb, got)
                 results.append(got)
         self.check_fit(results, clipped)
+
+    def ended_by(self, generation):
+        beam = self.ring.beams[generation.beam]
+        later = [g for g in beam.generations if g.start_cycle >= generation.end_cycle]
+        return later[0].cause if later else "reset"
 
     def vector_rule(self, record):
         values = self.config.ctrl.span(self.job.cycle, record.cycle)
@@ -213,13 +227,13 @@ class ResultCheck:
             why.append("error response on beat %x at cycle %d" % (errors[0][1], errors[0][0]))
         if need & m.FLAG_GAP:
             allow |= m.FLAG_GAP
+        oldest = generation.oldest(end, True)
         for r in sb.rows:
-            if generation.in_range(r, end) or m.older(r, generation.oldest(end, True)):
+            if m.older(r, oldest) or generation.in_range(r, end):
                 allow |= m.FLAG_GAP
                 break
         ended = generation.end_cycle <= end
         issued = generation.issued(end, True)
-        oldest = generation.oldest(end, True)
         for burst in sb.bursts:
             k = sb.position[burst.addr]
             r = sb.beats[k][1]

@@ -10,6 +10,8 @@ import hvf_model as m
 # cycles after their cause. It is the specification's bound on a queue drop
 # decision and on the admission hold, and no pointer latency is stated.
 SETTLE = 80
+# packets this close to a bump may fall on either side of it; their writes decide
+BUMP_NEAR = 16
 NEVER = float("inf")
 ROW_BUFFER = 4
 
@@ -217,8 +219,16 @@ class Ring:
             packets.append((t_seq, index, first, last, packet, nbeats))
         packets.sort(key=lambda p: p[0])
         bumps = list(self.config.bumps)
+        self.aw_index = {}
+        for entry in logs.dram:
+            if entry[0] == "AW" and self.in_era(logs, entry[2]):
+                self.aw_index.setdefault(entry[4], []).append(entry[1])
         for t_seq, index, first, last, packet, nbeats in packets:
-            while bumps and bumps[0].cycle < t_seq:
+            while bumps and bumps[0].cycle < t_seq and not (
+                    t_seq - bumps[0].cycle <= BUMP_NEAR and self.written_as_old(packet, last)):
+                self.bump(bumps.pop(0))
+            if bumps and 0 <= bumps[0].cycle - t_seq <= BUMP_NEAR and not self.written_as_old(
+                    packet, last) and self.written_as_new(packet, last, bumps[0]):
                 self.bump(bumps.pop(0))
             self.packet(t_seq, index, last, packet)
         while bumps:
@@ -227,6 +237,28 @@ class Ring:
             for generation in beam.generations:
                 generation.end_cycle = min(generation.end_cycle,
                                            self.limit if self.limit is not None else NEVER)
+
+    def written_at(self, layout, beam, slot, t_last):
+        address = layout.address(beam, 0, slot)
+        return any(t_last <= valid <= t_last + 100 * SETTLE for valid in self.aw_index.get(address,
+                                                                                            []))
+
+    def written_as_old(self, packet, t_last):
+        beam_index = packet.data[0] & 0x3F
+        if beam_index >= m.BEAMS or len(packet.data) < 2 or not self.beams[beam_index].started:
+            return False
+        generation = self.beams[beam_index].current()
+        slot = generation.offset(packet.data[1]) % generation.layout.depth
+        return self.written_at(generation.layout, beam_index, slot, t_last)
+
+    def written_as_new(self, packet, t_last, bump):
+        beam_index = packet.data[0] & 0x3F
+        if beam_index >= m.BEAMS or len(packet.data) < 2:
+            return False
+        beam = self.beams[beam_index]
+        start = beam.expected if beam.started else packet.data[1]
+        slot = m.seq_diff(packet.data[1], start) % bump.layout.depth
+        return self.written_at(bump.layout, beam_index, slot, t_last)
 
     def bump(self, bump):
         self.count(m.CNT_GEN_BUMP, bump.cycle)
@@ -401,6 +433,9 @@ class Ring:
             self.count(m.CNT_NOBUF, row.t_seq)
             return
         row.status = "lost"
+        # the replay goes on as if the row had been recorded invalid at once
+        row.issue = (row.t_seq, NEVER)
+        row.done = (row.t_seq, NEVER)
         self.lost.append(row)
         self.report.error("spectrum lost: packet %d (beam %d, sequence %d, sequence beat at cycle "
                           "%d) expected write bursts from %x, seen none, with %d rows in the row "
