@@ -336,27 +336,21 @@ class Scoreboard:
 
     # configuration
 
-    def references(self, bank, cycle, jobs):
-        """(surely, possibly) referenced at a cycle."""
-        surely = possibly = False
-        for job in jobs:
-            if job.bank != bank or job.cycle > cycle:
-                continue
-            end = job.record.cycle if job.record else NEVER
-            if end > cycle + 1:
-                surely = surely or job.cycle < cycle
-                possibly = True
-            elif end >= cycle - 1:
-                possibly = True
-        return surely, possibly
-
     def check_bank_access(self, config, jobs):
+        spans = {}
+        for bank in (0, 1):
+            held = [(j.cycle, j.record.cycle if j.record else NEVER) for j in jobs if j.bank == bank]
+            spans[bank] = (sorted(s for s, _ in held), sorted(e for _, e in held))
         for access in config.accesses:
             bank, epoch = config.active_at(access.cycle)
             active = bank == access.bank
-            surely, possibly = self.references(access.bank, access.cycle, jobs)
+            starts, ends = spans[access.bank]
+            cycle = access.cycle
+            # a reference retires in the cycle its record's last word is accepted
+            surely = bisect.bisect_left(starts, cycle) > bisect.bisect_right(ends, cycle + 1)
+            possibly = bisect.bisect_right(starts, cycle) > bisect.bisect_left(ends, cycle - 1)
             what = "%s of bank %d at %05x, cycle %d" % ("write" if access.write else "read",
-                                                       access.bank, access.addr, access.cycle)
+                                                       access.bank, access.addr, cycle)
             decoded = config.banks[access.bank].decode(access.addr - m.BANK_BASE[access.bank])
             if not access.err and (active or surely):
                 self.report.error("%s accepted while the bank is %s; expected pslverr"

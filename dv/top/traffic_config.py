@@ -8,6 +8,7 @@ STATUS_ACTIVE_VALID = 1 << 0
 STATUS_ACTIVE_BANK = 1 << 1
 STATUS_DRAINING = 1 << 2
 STATUS_BUMP_BUSY = 1 << 3
+NEVER = float("inf")
 GEOMETRY = (m.REG_RING_BASE_LO, m.REG_RING_BASE_HI, m.REG_BEAM_STRIDE_LO, m.REG_BEAM_STRIDE_HI,
             m.REG_RING_DEPTH)
 
@@ -227,5 +228,9 @@ class Config:
         return value
 
     def bank_written_by(self, bank_index, cycle):
-        return any(a.cycle <= cycle and a.bank == bank_index and a.write and not a.err
-                   and a.strobe == 0xF for a in self.accesses)
+        if not hasattr(self, "first_write"):
+            self.first_write = {}
+            for a in self.accesses:
+                if a.write and not a.err and a.strobe == 0xF:
+                    self.first_write.setdefault(a.bank, a.cycle)
+        return self.first_write.get(bank_index, NEVER) <= cycle
