@@ -25,6 +25,7 @@ MARGIN = 4
 RING_BASE = 0x100000
 BEAM_STRIDE = 0x10000
 FIRST_SEQ = 5000
+SECOND_SEQ = 7000
 GAP_SEQ = FIRST_SEQ + 30
 SHORT_SEQ = FIRST_SEQ + 40
 WINDOW = m.Window(on=4, pre=8, post=8, guard=1)
@@ -53,6 +54,7 @@ class Emulator:
         self.counters = {}
         self.read_id = 0
         self.packets = 0
+        self.gen_start = FIRST_SEQ
 
     def count(self, index, n=1):
         self.counters[index] = self.counters.get(index, 0) + n
@@ -130,7 +132,7 @@ class Emulator:
             self.count(m.CNT_INVALID_RANGE)
             return
         self.rows[(beam, seq)] = samples
-        slot = (seq - FIRST_SEQ) % DEPTH
+        slot = (seq - self.gen_start) % DEPTH
         aw = last + 2
         self.issue[(beam, seq)] = aw - 1
         for j in range(SUBBANDS):
@@ -146,14 +148,14 @@ class Emulator:
     def spectra(self, rows, pulses):
         for i in rows:
             for beam in (0, 1):
-                seq = FIRST_SEQ + i
+                seq = self.gen_start + i
                 if beam == 0 and seq == GAP_SEQ:
                     continue
                 self.packet(beam, seq, pulses)
 
     def issued(self, beam, cycle):
         done = [seq for (b, seq), t in self.issue.items() if b == beam and t <= cycle]
-        return max(done) + 1 if done else FIRST_SEQ
+        return max(done) + 1 if done else self.gen_start
 
     def content(self, addr, cycle):
         stored = [d for t, d in self.memory.get(addr, []) if t <= cycle]
@@ -196,7 +198,7 @@ class Emulator:
                 sb.flags = m.FLAG_GAP
                 subbands.append(sb)
                 continue
-            addrs = [self.layout.address(cand.beam, j, (r - FIRST_SEQ) % DEPTH) for r in rows]
+            addrs = [self.layout.address(cand.beam, j, (r - self.gen_start) % DEPTH) for r in rows]
             bursts = []
             for addr, r in zip(addrs, rows):
                 if (bursts and addr == bursts[-1][-1][0] + 32 and addr % 256 and
@@ -259,9 +261,7 @@ class Emulator:
 
     # the run
 
-    def run(self):
-        self.files["irq"].append("I 0 0")
-        # bring-up
+    def bring_up(self):
         self.write(m.REG_RING_BASE_LO, RING_BASE)
         self.write(m.REG_BEAM_STRIDE_LO, BEAM_STRIDE)
         self.write(m.REG_RING_DEPTH, DEPTH)
@@ -271,6 +271,18 @@ class Emulator:
         self.count(m.CNT_GEN_BUMP)
         self.status(0, 1, 0, 1)
         self.write(m.REG_CTRL, m.CTRL_ENABLE | m.CTRL_INGEST_EN | m.CTRL_VECTOR_EN)
+
+    def read_counters(self):
+        checked = (m.CNT_ROW_OK, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF, m.CNT_PKT_SEQ,
+                   m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN, m.CNT_RESULT,
+                   m.CNT_DROP, m.CNT_RD_ERROR, m.CNT_GEN_BUMP) + tuple(
+                       m.CNT_DROP_REASON0 + r for r in range(1, 11))
+        for index in checked:
+            self.read(m.REG_COUNTER0 + 4 * index, self.counters.get(index, 0))
+
+    def run(self):
+        self.files["irq"].append("I 0 0")
+        self.bring_up()
         self.t += 50
         self.files["start"].append("S %d" % self.t)
 
@@ -318,13 +330,23 @@ class Emulator:
         end = self.job(c6, 2, job_start, latency=self.t - job_start + 50)
         self.t = max(self.t, end) + 50
 
-        # counters after the drain
-        checked = (m.CNT_ROW_OK, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF, m.CNT_PKT_SEQ,
-                   m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN, m.CNT_RESULT,
-                   m.CNT_DROP, m.CNT_RD_ERROR, m.CNT_GEN_BUMP) + tuple(
-                       m.CNT_DROP_REASON0 + r for r in range(1, 11))
-        for index in checked:
-            self.read(m.REG_COUNTER0 + 4 * index, self.counters.get(index, 0))
+        self.read_counters()
+
+        # a reset, a second bring-up and one job on rows written after it
+        self.t += 20
+        self.files["reset"].append("X %d %d" % (self.t, self.t + 5))
+        self.reset_cycle = self.t
+        self.t += 10
+        self.counters = {}
+        self.gen_start = SECOND_SEQ
+        self.bring_up()
+        self.t += 50
+        self.spectra(range(30), {0: [(SECOND_SEQ + 13, 2)]})
+        self.t += 100
+        c7 = self.candidate(0, SECOND_SEQ + 13, 2, 0, 300, 7)
+        end = self.job(c7, 1, self.t + 10)
+        self.t = end + 50
+        self.read_counters()
         self.files["start"].append("E %d" % self.t)
         self.save()
 
@@ -405,17 +427,17 @@ def fault_race_cleared(lines):
 
 def fault_duplicate(lines):
     drop = record_lines(lines, 4)[0]
-    last = int(lines[-1].split()[1])
+    start = int(lines[drop[-1]].split()[1]) + 1
     copies = []
     for k, i in enumerate(drop):
         fields = lines[i].split()
-        fields[1] = str(last + 10 + k)
+        fields[1] = str(start + k)
         copies.append(" ".join(fields))
-    return lines + copies
+    return lines[:drop[-1] + 1] + copies + lines[drop[-1] + 1:]
 
 
 def fault_missing(lines):
-    gone = set(record_lines(lines, 2, m.REC_RESULT)[0] + record_lines(lines, 2, m.REC_VECTOR)[0])
+    gone = set(record_lines(lines, 7, m.REC_RESULT)[0] + record_lines(lines, 7, m.REC_VECTOR)[0])
     return [line for i, line in enumerate(lines) if i not in gone]
 
 
@@ -460,6 +482,17 @@ def extra_reads(count):
     return change
 
 
+def fault_after_reset(lines):
+    # the drop of tag 5 is delivered after the reset instead of before it
+    drop = record_lines(lines, 5)[0]
+    moved = []
+    for k, i in enumerate(drop):
+        fields = lines[i].split()
+        fields[1] = str(int(lines[-1].split()[1]) + 10 + k)
+        moved.append(" ".join(fields))
+    return [line for i, line in enumerate(lines) if i not in drop] + moved
+
+
 FAULTS = [
     ("F of a clean subband", "rec_log.txt", fault_fluence),
     ("RACE cleared on a lapped subband", "rec_log.txt", fault_race_cleared),
@@ -469,6 +502,7 @@ FAULTS = [
     ("impossible drop reason", "rec_log.txt", fault_reason),
     ("lost row", "dram_log.txt", fault_lost_row),
     ("33 read bursts outstanding", "dram_log.txt", extra_reads(33)),
+    ("record of a job abandoned by a reset", "rec_log.txt", fault_after_reset),
 ]
 
 
