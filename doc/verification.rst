@@ -105,6 +105,75 @@ Assertions that a unit is idle in reset skip the first clock edge of a
 run, because a reset that is low from time zero clears the flops only at
 that edge.
 
+Full-traffic scoreboard
+-----------------------
+
+The full-traffic tests run every device model at once on its own seeded
+schedule, so no record is predicted before the run. ``dv/top/traffic_check.py``
+instead replays the logs of the run in cycle order and decides, record by
+record, whether the block did something the interface specification allows
+for the times the testbench observed. It rebuilds the registers and both
+banks from the accepted APB writes, the switches from the STATUS reads and
+the epochs in records, each beam's rows from the packets sent, each row's
+writes and responses from the memory log, and from these the ring pointers
+of every generation. Each reset starts a new era, and a record must belong
+to a candidate accepted in its own era.
+
+Where the logs fix a pointer move only to within a few cycles, the check is
+made at both ends of that interval and either outcome is accepted. A move
+with no latency stated in the specification (a write response reaching
+``committed``, a packet reaching ``expected``) is allowed up to 80 cycles
+after its cause, the bound the specification gives for a queue drop and the
+admission hold. A row whose packet is never written is a refusal for lack of
+row-buffer space only while four earlier rows still held their places in
+the buffer, and every such refusal must appear in counter 4.
+
+A result is checked against the reference model as follows. The read bursts
+of the job are found in issue order and every beat is compared with the
+samples of the row it should hold. A subband that read a wrong beat must
+carry RACE or GAP, and one with an error response must carry RDERR. A
+subband without GAP, RACE or RDERR must equal the model exactly in F, Q, n,
+x and its flags, computed from the packets as sent. RACE on a subband whose
+beats were all right is accepted only when, by the record, ``issued`` had
+passed the burst's oldest row by more than ``RING_DEPTH``, ``oldest valid``
+had passed it or the generation had ended. The fit is compared with a
+float64 fit of the block's own fluences within the tolerances of the Fit
+section of the specification. Drop reasons are checked against the admission
+order at intake and, for queue drops, against the pointers, ``MARGIN``,
+``TIMEOUT`` and the possible queue occupancy up to the record.
+
+The scoreboard prints one ``Error:`` line per fault (the first 50) and the
+figures below, which it also appends to ``figures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - meaning
+   * - ``records_checked``, ``result_records``
+     - records seen, and how many were results
+   * - ``drop_records_REASON``
+     - drop records per reason
+   * - ``subbands_exact``
+     - subbands compared exactly with the reference model
+   * - ``epochs_matched``
+     - records whose epoch is that of the bank active at intake
+   * - ``rows_lost``, ``rows_refused``
+     - rows neither written nor legally refused, and rows refused for lack of row-buffer space
+   * - ``switch_completion_worst``
+     - cycles from the last record of the old epoch to the first STATUS read with DRAINING clear (an upper bound)
+   * - ``read_bursts_outstanding_worst``
+     - largest number of read bursts outstanding
+   * - ``index_worst``, ``error_worst_rel``
+     - largest index difference and relative index-error difference against the float64 fit
+
+``make top-traffic-scoreboard`` runs ``dv/top/test_traffic_check.py``, which
+builds a small run of its own that must pass and then plants one fault at a
+time (a changed F, RACE cleared on a lapped subband, a duplicate, missing or
+misplaced record, a wrong epoch, an impossible drop reason, a row never
+written, 33 read bursts outstanding). The scoreboard must report each of
+them, and must accept 32 read bursts outstanding.
+
 Figures
 -------
 
