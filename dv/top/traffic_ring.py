@@ -48,6 +48,8 @@ class Generation:
         self.order = []
         self.raises = []
         self.ranges = []
+        self.range_rows = {}
+        self.range_count = 0
 
     def offset(self, seq):
         return m.seq_diff(seq, self.gen_start)
@@ -89,10 +91,15 @@ class Generation:
         return value
 
     def in_range(self, seq, cycle):
-        for first, last, added, _ in self.ranges:
-            if added <= cycle and not m.older(seq, first) and not m.older(last, seq):
-                return True
-        return False
+        if self.range_count != len(self.ranges):
+            rows = {}
+            for first, last, added, _ in self.ranges:
+                for k in range(m.seq_diff(last, first) + 1):
+                    key = m.seq_add(first, k)
+                    rows[key] = min(rows.get(key, added), added)
+            self.range_rows = rows
+            self.range_count = len(self.ranges)
+        return self.range_rows.get(seq, cycle + 1) <= cycle
 
 
 def prefix_max(values):
@@ -411,13 +418,12 @@ class Ring:
                 continue
             if other.status in ("nobuf", "lost"):
                 continue
-            if other.bursts:
-                last_w = max((d[1] for b in other.bursts for d in b.data), default=NEVER)
-                if len(other.bursts) < len(other.expected_bursts):
-                    last_w = NEVER
-            else:
-                last_w = NEVER
-            if last_w >= row.t_seq:
+            if other.last_w is None:
+                other.last_w = NEVER
+                if other.bursts and len(other.bursts) == len(other.expected_bursts):
+                    other.last_w = max((d[1] for b in other.bursts for d in b.data),
+                                       default=NEVER)
+            if other.last_w >= row.t_seq:
                 busy += 1
         if self.limit is not None and row.t_seq + SETTLE >= self.limit:
             row.status = "cut"
