@@ -148,7 +148,16 @@ class ResultCheck:
         k = cursor
         while k < len(reads):
             burst = reads[k]
+            # a job's bursts are issued after its intake and return before its record
+            if burst.hs >= self.record.first:
+                break
             found = None
+            if burst.hs <= self.job.cycle or burst.last_cycle > self.record.first:
+                if started:
+                    break
+                skipped += 1
+                k += 1
+                continue
             for j in range(current, len(self.subbands)):
                 sb = self.subbands[j]
                 start = sb.position.get(burst.addr)
