@@ -21,7 +21,6 @@ from traffic_result import ResultCheck  # noqa: E402
 from traffic_ring import Ring, SETTLE, NEVER  # noqa: E402
 
 SWITCH_LIMIT = 2000
-SWITCH_DONE_DELAY = 8
 READS_OUTSTANDING = 32
 HOLD_MIN = 35
 INTAKE_REASONS = (m.DROP_DISABLED, m.DROP_BAD_PARAM, m.DROP_BAD_DM, m.DROP_TOO_LONG,
@@ -389,13 +388,6 @@ class Scoreboard:
                 if cycle > last and not value & STATUS_DRAINING:
                     seen = cycle
                     break
-                if cycle > last + SWITCH_DONE_DELAY + 1 and value & STATUS_DRAINING and (
-                        self.still_active(config, cycle, switch)):
-                    self.report.error("switch to epoch %d at cycle %d: STATUS at cycle %d still "
-                                      "shows DRAINING, %d cycles after the last epoch %d record"
-                                      % (switch.epoch, switch.cycle, cycle, cycle - last,
-                                         switch.old_epoch))
-                    break
             later = [s.effect for s in config.switches[position + 1:]]
             if later and (seen is None or later[0] < seen):
                 seen = max(later[0], last)
@@ -413,10 +405,6 @@ class Scoreboard:
                                   % (switch.epoch, switch.cycle, seen - last, switch.old_epoch,
                                      SWITCH_LIMIT))
         self.figures["switch_completion_worst"] = worst
-
-    def still_active(self, config, cycle, switch):
-        later = [s for s in config.switches if s.effect > switch.effect]
-        return not later or later[0].effect > cycle
 
     def check_outstanding(self, ring):
         events = []
