@@ -174,7 +174,6 @@ class Scoreboard:
         config = self.configs[era]
         ring = self.rings[era]
         jobs = [j for j in self.jobs if j.era == era]
-        self.read_cursor = 0
         for job in jobs:
             self.intake(job, config, ring)
         self.era_jobs = jobs

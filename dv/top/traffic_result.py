@@ -1,5 +1,6 @@
 """Check of one result record: its reads, subband flags, exact sums and fit."""
 
+import bisect
 import itertools
 
 import hvf_model as m
@@ -7,7 +8,6 @@ import compare
 from traffic_ring import SETTLE, beat_bytes
 
 READ_FLAGS = m.FLAG_GAP | m.FLAG_RACE | m.FLAG_RDERR
-SKIP_LIMIT = 256
 
 
 class Subband:
@@ -138,54 +138,31 @@ class ResultCheck:
     # reads
 
     def attach_reads(self):
-        """Claim this job's read bursts from the era's read stream, in issue order."""
+        """Claim this job's read bursts: unclaimed bursts issued after its intake that
+        return before its record and read its subbands in order."""
         reads = self.ring.reads
-        board = self.board
-        cursor = board.read_cursor
+        k = bisect.bisect_right([burst.hs for burst in reads], self.job.cycle)
         current = 0
-        started = False
-        skipped = 0
-        k = cursor
         while k < len(reads):
             burst = reads[k]
-            # a job's bursts are issued after its intake and return before its record
+            k += 1
             if burst.hs >= self.record.first:
                 break
-            found = None
-            if burst.hs <= self.job.cycle or burst.last_cycle > self.record.first:
-                if started:
-                    break
-                skipped += 1
-                k += 1
+            if burst.used or burst.last_cycle > self.record.first:
                 continue
+            addrs = burst.addresses()
             for j in range(current, len(self.subbands)):
                 sb = self.subbands[j]
                 start = sb.position.get(burst.addr)
                 if start is None:
                     continue
-                addrs = burst.addresses()
                 if all(sb.position.get(a) == start + i for i, a in enumerate(addrs)) and not (
                         sb.covered & set(range(start, start + len(addrs)))):
-                    found = (j, start, len(addrs))
+                    current = j
+                    sb.bursts.append(burst)
+                    burst.used = True
+                    sb.covered.update(range(start, start + len(addrs)))
                     break
-            if found is None:
-                if started:
-                    break
-                skipped += 1
-                if skipped > SKIP_LIMIT:
-                    break
-                k += 1
-                continue
-            started = True
-            j, start, count = found
-            current = j
-            sb = self.subbands[j]
-            sb.bursts.append(burst)
-            burst.used = True
-            sb.covered.update(range(start, start + count))
-            k += 1
-        if started:
-            board.read_cursor = k
 
     def read_flags(self, sb, end):
         """(needed, allowed, reason) read flags of a subband."""
