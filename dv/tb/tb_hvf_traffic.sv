@@ -448,16 +448,15 @@ module tb_hvf_traffic;
   endfunction
 
   // a channel is judged only while both of its ends are out of reset
-  function automatic bit in_reset(input int index);
-    if (!rst_n) return 1'b1;
-    return !blk_running;
+  function automatic bit port_in_reset();
+    return !rst_n || !blk_running;
   endfunction
 
   always @(posedge clk) begin
     for (int i = 0; i < 9; i++) begin
       channel_t now;
       now = sample (i);
-      if (in_reset(i)) begin
+      if (port_in_reset()) begin
         if (now.valid === 1'b1 && now.ready === 1'b1)
           $error(
               "tb: %s transfer at cycle %0d while the block is in reset", channel_name[i], cycle
@@ -471,6 +470,20 @@ module tb_hvf_traffic;
       end
       previous[i] = now;
     end
+  end
+
+  // every port transfers in the first cycle after a reset in mid-traffic
+  logic was_running = 1'b0;
+  always @(posedge clk) begin
+    if (era > 0 && blk_running && !was_running) begin
+      if (!spec.idle() && !(s_axis_spec_tvalid && s_axis_spec_tready))
+        $error("tb: no spectrum beat in the first cycle after reset");
+      if (!cand.idle() && !(s_axis_cand_tvalid && s_axis_cand_tready))
+        $error("tb: no candidate in the first cycle after reset");
+      if (!(psel && penable)) $error("tb: no APB access phase in the first cycle after reset");
+      if (!m_axis_rec_tready) $error("tb: sink not ready in the first cycle after reset");
+    end
+    was_running = blk_running;
   end
 
   // APB host program
@@ -753,7 +766,8 @@ module tb_hvf_traffic;
     #(CLOCK_HALF_PS / 3 * 1ps);
     rst_n = 1'b0;
     era++;
-    $fwrite(reset_fd, "X %0d", cycle);
+    // rst_n moves between edges, so it is stamped with the first edge that samples the new level
+    $fwrite(reset_fd, "X %0d", cycle + 1);
     if (host_thread != null) host_thread.kill();
     apb.idle_bus();
     sink.force_ready = 1'b1;
@@ -762,7 +776,7 @@ module tb_hvf_traffic;
     repeat (cycles) @(posedge clk);
     #(CLOCK_HALF_PS / 2 * 1ps);
     rst_n = 1'b1;
-    $fwrite(reset_fd, " %0d\n", cycle);
+    $fwrite(reset_fd, " %0d\n", cycle + 1);
     while (!blk_running) @(posedge clk);
     repeat (2) @(posedge clk);
     sink.force_ready = 1'b0;
@@ -840,7 +854,7 @@ module tb_hvf_traffic;
     repeat (4) @(posedge clk);
     #(CLOCK_HALF_PS / 2 * 1ps);
     rst_n = 1'b1;
-    $fwrite(reset_fd, "X 0 %0d\n", cycle);
+    $fwrite(reset_fd, "X 1 %0d\n", cycle + 1);
 
     for (int i = 0; i < get("resets"); i++) begin
       while (start_cycle < 0 || cycle < start_cycle + get(
