@@ -105,6 +105,252 @@ Assertions that a unit is idle in reset skip the first clock edge of a
 run, because a reset that is low from time zero clears the flops only at
 that edge.
 
+Full-traffic tests
+------------------
+
+A full-traffic test runs the spectrometer, the candidate source, the memory,
+the APB host and the record sink at once, from bring-up to the end of the
+run, each on its own seeded schedule. It is described by a case file
+``dv/tests/cases/traffic-NAME.json`` with ``"kind": "traffic"``, the build,
+the seed, a watchdog in cycles and the generator parameters, and runs as
+``make top-traffic-NAME``. ``dv/top/traffic_gen.py`` writes the stimulus to
+the run folder, ``dv/tb/tb_hvf_traffic.sv`` plays it against ``hvf_top`` and
+logs every transfer, and ``dv/top/traffic_check.py`` judges the logs. The
+case seed is also the simulator seed unless ``SEED`` is given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - build
+     - channels, layouts
+     - ring depth
+     - emphasis
+   * - ``traffic-mixed``
+     - default
+     - 256, 8 x 32 and 4 x 64
+     - 64
+     - default settings
+   * - ``traffic-reset``
+     - default
+     - 256, 8 x 32 and 4 x 64
+     - 64
+     - reset at 45% of the run
+   * - ``traffic-stall``
+     - default
+     - 512, 16 x 32, 8 x 64 and 4 x 128
+     - 128
+     - heavy backpressure, memory errors and sink stalls, aging, margin 4
+   * - ``traffic-narrow``
+     - narrow
+     - 256, 8 x 32 and 4 x 64
+     - 64
+     - default settings
+   * - ``traffic-wide``
+     - wide
+     - 256, 8 x 32 and 4 x 64
+     - 96
+     - reset at 60% of the run
+   * - ``traffic-long-a``
+     - default
+     - 512, 16 x 32, 8 x 64 and 4 x 128
+     - 256
+     - 2,500 rows per beam, two resets (``make top-long``)
+   * - ``traffic-long-b``
+     - wide
+     - 1,024, 8 x 128 and 4 x 256
+     - 128
+     - 1,200 rows per beam, one reset (``make top-long``)
+
+The short cases take about two minutes each in the simulator and belong to
+``make test`` and ``make top``. The traffic cases are not built in Verilator
+and so add nothing to ``make coverage``.
+
+Stimulus
+~~~~~~~~
+
+The spectrometer sends every beam in turn, in stretches of back-to-back
+packets and stretches with random idle cycles. Its stream is never stalled,
+so the generator knows when each packet is sent. Each beam starts at a random
+sequence number (one of them close to the 32-bit wrap) and has sequence gaps,
+short and long packets, corrupt sequence numbers, packets that must be
+discarded (wrong type, beam 32 or more, ``tlast`` on a header) and counter
+restarts. One beam goes quiet for a stretch of rows, and a few beams have
+noisy channels.
+
+Candidates are placed against the rows that the generator expects to be
+committed at their planned time. Most point at readable rows, half of these
+at injected bursts with a power-law or curved spectrum. The rest aim at the
+drop reasons: rows just past the oldest that may be read, rows not yet
+written, rows far in the future or long expired, spans too long for the
+ring, DM codes up to 65,535, a beam number of 32 or more, an invalid window,
+and the quiet beam, whose candidates wait until ``TIMEOUT``. Floods of
+candidates on rows not yet written fill the queue for QUEUE_FULL and
+EVICTED. Host tags are unique in a run, and a fifth of the candidates carry
+random reserved bits. The source treats its idle counts as a schedule, so a
+backlog left by ``s_axis_cand_tready`` low is sent without idles.
+
+Every bank keeps the channel count of the run and changes the subband
+count, in both fit modes, so a switch to another layout bumps the generation
+under traffic. The memory has a latency of 120 to 200 cycles with 5% of
+bursts up to 420, reorders between IDs, interleaves beats, and stalls every
+channel at random (as gaps in valid on R and B, whose ready the block holds
+high). It answers 2 in 1,000 read bursts and 1 in 1,000 write bursts with
+SLVERR. The sink stalls at random and, about every 50,000 cycles, for 2,000
+to 9,000 cycles, long enough to fill the drop record buffer.
+
+Host program
+~~~~~~~~~~~~
+
+After bring-up the host runs the program in ``host.txt`` in a thread of its
+own. Between any two accesses it services the interrupt (reads
+``IRQ_STATUS`` and writes back what it read) and, while the last ``STATUS``
+it read showed ``DRAINING``, reads ``STATUS`` again once 60 cycles have
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - action
+   * - ``wait N``, ``until N``
+     - wait N cycles, or until N cycles after the start of traffic
+   * - ``status``
+     - read ``STATUS`` and ``BANK_REFS``
+   * - ``counter I``
+     - read counter I
+   * - ``load T``
+     - poll ``STATUS`` and ``BANK_REFS`` until the inactive bank is neither
+       draining nor referenced, then load table set T into it
+   * - ``switch``
+     - request a switch to the loaded bank, and retry after the bump in
+       progress if ``STATUS`` shows it refused (at most 8 tries)
+   * - ``refused``
+     - write ``DET_THRESH`` of the bank just seen referenced, or else of the
+       active bank (the access must be refused)
+   * - ``both N``
+     - read ``BANK_REFS`` up to N times and request a switch once both banks
+       hold references (the switch must be refused)
+
+When the sources are exhausted, every accepted candidate has its record and
+the memory port has been quiet for ``quiet`` cycles, the host reads every
+counter and the run ends. The testbench stops with an error when its own
+watchdog (the case's ``watchdog`` in cycles) expires first.
+
+A reset in mid-traffic (parameter ``resets``, as fractions of the run)
+holds ``rst_n`` low for a few cycles, with the memory model. The host is
+stopped, skips the command it was running, and brings the block up again on
+the table set of the last switch. In the first cycle after the block leaves
+reset the spectrometer and the candidate source present a beat, the host's
+first access is in its access phase and the sink is ready.
+
+Own checks
+~~~~~~~~~~
+
+Besides the bound checkers, the testbench reports an error when a valid is
+dropped or its payload changes before its transfer on any of the nine
+channels, when more than 32 read bursts are outstanding, when a transfer
+happens while the block or the memory port is in reset, when a port does
+not transfer in the first cycle after a reset in mid-traffic, and when
+``wlast`` or ``rlast`` is misplaced.
+
+Run files
+~~~~~~~~~
+
+Every cycle in the logs counts the rising edges of ``clk`` since time 0,
+and an event is stamped with the edge at which it is sampled. A change of
+``irq`` is stamped with the edge that caused it, and a change of ``rst_n``,
+which falls and rises between edges, with the first edge that samples the
+new level, so the block leaves reset at the edge after RELEASE and
+transfers from RELEASE + 2 on. Numbers are decimal, and hex fields carry
+no prefix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - written by
+     - lines
+   * - ``spec.txt``
+     - generator
+     - ``p IDLE NBEATS`` and then ``DATA LAST`` per beat; the packet index
+       is its position in the file
+   * - ``cand.txt``
+     - generator
+     - ``IDLE TDATA``
+   * - ``stim.json``
+     - generator
+     - build, seed, parameters, the planned restarts and quiet beams, and
+       the intent of every candidate by host tag
+   * - ``host.txt``, ``setup.txt``, ``table_T.txt``, ``settings.txt``
+     - generator
+     - the host program, the registers of every bring-up, the table sets
+       (bank offset and data) and the model settings
+   * - ``spec_log.txt``
+     - testbench
+     - ``P INDEX FIRST LAST`` per packet sent whole, ``A INDEX FIRST CUT``
+       per packet cut by a reset
+   * - ``cand_log.txt``
+     - testbench
+     - ``C CYCLE TDATA``
+   * - ``apb_log.txt``
+     - testbench
+     - ``W CYCLE ADDR DATA STRB ERR`` and ``R CYCLE ADDR RDATA ERR``
+   * - ``rec_log.txt``
+     - testbench
+     - ``D CYCLE TDATA TLAST``
+   * - ``dram_log.txt``
+     - testbench
+     - ``AW VALID HS ID ADDR LEN``, ``W CYCLE ADDR DATA``,
+       ``B CYCLE ID RESP ADDR``, ``AR VALID HS ID ADDR LEN`` and
+       ``R CYCLE ID ADDR RESP LAST DATA``
+   * - ``irq_log.txt``
+     - testbench
+     - ``I CYCLE LEVEL``, with the level at cycle 0 first
+   * - ``reset_log.txt``
+     - testbench
+     - ``X ASSERT RELEASE``, the power-on reset first
+   * - ``start.txt``
+     - testbench
+     - ``S CYCLE`` at the start of traffic, ``E CYCLE`` at the end
+   * - ``figures.txt``
+     - testbench, then scoreboard
+     - ``NAME VALUE``
+
+A write beat is stored at its transfer, except that the beats of a burst
+answered with SLVERR are not stored at all. A read beat returns the memory
+as it is after every write beat of an earlier cycle, and a beat never
+written returns the fill pattern ``{8{(address >> 5)[31:0] ^ DEADBEEF}}``.
+A reset of the memory port drops every transaction in flight and keeps the
+memory. The beats of a write burst cut by the reset stay stored.
+
+The testbench reports these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - meaning
+   * - ``traffic_cycles``
+     - cycles from the start of traffic to the end
+   * - ``spec_packets``, ``spec_packets_cut``
+     - packets sent, and packets cut by a reset
+   * - ``cand_accepted``, ``records``
+     - candidates accepted and records (results and drops) received
+   * - ``write_bursts``, ``read_bursts``, ``write_slverr``, ``read_slverr``
+     - bursts, and bursts answered with SLVERR
+   * - ``reads_open_max``
+     - most read bursts outstanding
+   * - ``w_before_aw``
+     - write beats that arrived before their address
+   * - ``switches_requested``, ``switches_taken``,
+       ``both_referenced_switches``, ``refused_writes_tried``
+     - what the host program did
+   * - ``irq_services``
+     - interrupts serviced
+   * - ``rec_stall_longest``, ``cand_wait_longest``
+     - the longest wait of a record word and of a candidate
+
 Full-traffic scoreboard
 -----------------------
 
