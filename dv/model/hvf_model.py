@@ -493,6 +493,26 @@ def subband_spans(bank, cand, window, delays):
     return spans
 
 
+def read_bursts(layout, beam, subband, slot, rows):
+    """(address, beats) of the read bursts of rows consecutive slots from slot."""
+    width = layout.sb_channels
+    region = layout.address(beam, subband, 0)
+    size = layout.depth * width
+    offset = slot * width
+    remaining = rows * width
+    out = []
+    while remaining > 0:
+        end = min(offset + remaining, size)
+        address = region + offset
+        while address < region + end:
+            stop = min(region + end, (address // BURST_BYTES + 1) * BURST_BYTES)
+            out.append((address, (stop - address) // BEAT_BYTES))
+            address = stop
+        remaining -= end - offset
+        offset = 0
+    return out
+
+
 def median_value(v_values):
     """Median estimate M of the histogram rule; v_values are Python ints."""
     counts = [0] * HIST_BINS

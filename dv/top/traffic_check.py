@@ -17,6 +17,7 @@ import hvf_model as m  # noqa: E402
 import compare  # noqa: E402
 from traffic_config import Config, STATUS_DRAINING, STATUS_BUMP_BUSY  # noqa: E402
 from traffic_logs import Logs, LogError  # noqa: E402
+from traffic_order import ReadOrder  # noqa: E402
 from traffic_result import ResultCheck  # noqa: E402
 from traffic_ring import Ring, SETTLE, NEVER  # noqa: E402
 
@@ -177,6 +178,7 @@ class Scoreboard:
         for job in jobs:
             self.intake(job, config, ring)
         self.era_jobs = jobs
+        ReadOrder(self, era, ring, jobs).run()
         for job in sorted([j for j in jobs if j.record], key=lambda j: j.record.cycle):
             self.check_record(job, config, ring)
         self.check_bank_access(config, jobs)

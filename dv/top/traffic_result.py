@@ -1,6 +1,5 @@
 """Check of one result record: its reads, subband flags, exact sums and fit."""
 
-import bisect
 import itertools
 
 import hvf_model as m
@@ -97,6 +96,10 @@ class ResultCheck:
                 self.fail("vector word 0 %016x does not match its result" % record.vector[0])
 
         returns = [b.last_cycle for sb in subbands for b in sb.bursts]
+        if returns and max(returns) >= record.first:
+            self.fail("result leaves at cycle %d, before its last read burst returned (cycle %s)"
+                      % (record.first, max(returns)))
+            return
         late = SETTLE if generation.cause in ("restart", "start") else 0
         if returns and generation.end_cycle + late < max(returns):
             self.fail("result, but generation %d of beam %d ended at cycle %d (%s) before its "
@@ -138,31 +141,12 @@ class ResultCheck:
     # reads
 
     def attach_reads(self):
-        """Claim this job's read bursts: unclaimed bursts issued after its intake that
-        return before its record and read its subbands in order."""
-        reads = self.ring.reads
-        k = bisect.bisect_right([burst.hs for burst in reads], self.job.cycle)
-        current = 0
-        while k < len(reads):
-            burst = reads[k]
-            k += 1
-            if burst.hs >= self.record.first:
-                break
-            if burst.used or burst.last_cycle > self.record.first:
-                continue
-            addrs = burst.addresses()
-            for j in range(current, len(self.subbands)):
-                sb = self.subbands[j]
-                start = sb.position.get(burst.addr)
-                if start is None:
-                    continue
-                if all(sb.position.get(a) == start + i for i, a in enumerate(addrs)) and not (
-                        sb.covered & set(range(start, start + len(addrs)))):
-                    current = j
-                    sb.bursts.append(burst)
-                    burst.used = True
-                    sb.covered.update(range(start, start + len(addrs)))
-                    break
+        claimed = self.job.claimed or [[] for _ in self.subbands]
+        for sb, bursts in zip(self.subbands, claimed):
+            for burst in bursts:
+                start = sb.position[burst.addr]
+                sb.bursts.append(burst)
+                sb.covered.update(range(start, start + burst.length))
 
     def read_flags(self, sb, end):
         """(needed, allowed, reason) read flags of a subband."""

@@ -173,7 +173,6 @@ class ReadBurst:
         self.addr = addr
         self.length = length + 1
         self.beats = []
-        self.used = False
 
     @property
     def last_cycle(self):

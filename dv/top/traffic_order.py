@@ -1,0 +1,123 @@
+"""Attribution of read bursts to jobs from the dispatch order."""
+
+import bisect
+from collections import Counter
+
+import hvf_model as m
+from traffic_ring import SETTLE
+
+
+def job_plan(job):
+    """Per subband, the (address, beats) of every read burst of the job, or None."""
+    if m.DROP_NONE not in job.intake or not getattr(job, "generations", None):
+        return None
+    tables = job.tables
+    generation = max(job.generations, key=lambda g: g.start_cycle)
+    layout = generation.layout
+    if (tables.channels, tables.subbands, tables.sb_channels) != layout.key():
+        return None
+    cand = job.cand
+    window = tables.window[cand.wcode]
+    delays, _ = m.channel_delays(tables, cand.dm, job.big_d)
+    plan = []
+    for j, (lo, hi) in enumerate(m.subband_spans(tables, cand, window, delays)):
+        slot = generation.offset(m.seq_add(cand.seq, lo)) % layout.depth
+        plan.append(m.read_bursts(layout, cand.beam, j, slot, hi - lo + 1))
+    return plan
+
+
+def reads_possible(job):
+    """A record whose job may have been dispatched and read the ring."""
+    record = job.record
+    if record.kind == m.REC_RESULT:
+        return True
+    return m.unpack_word1(record.words[1])["reason"] == m.DROP_GENERATION
+
+
+class ReadOrder:
+    def __init__(self, board, era, ring, jobs):
+        self.board = board
+        self.report = board.report
+        self.ring = ring
+        self.limit = board.logs.eras.limit(era)
+        self.reads = sorted(ring.reads, key=lambda b: b.hs)
+        recorded = sorted([j for j in jobs if j.record is not None], key=lambda j: j.record.first)
+        self.dispatched = [j for j in recorded if reads_possible(j)]
+        self.abandoned = [j for j in jobs if j.record is None]
+        self.plans = {}
+        for job in self.dispatched + self.abandoned:
+            job.claimed = None
+            plan = job_plan(job)
+            if plan is not None:
+                self.plans[id(job)] = plan
+
+        # positions of the jobs that may issue each burst, abandoned jobs last
+        self.index = {}
+        tail = len(self.dispatched)
+        for position, job in enumerate(self.dispatched + self.abandoned):
+            for expected in self.plans.get(id(job), []):
+                for key in expected:
+                    self.index.setdefault(key, []).append(min(position, tail))
+
+    def fits_from(self, burst, position):
+        positions = self.index.get((burst.addr, burst.length), [])
+        return bisect.bisect_left(positions, position) < len(positions)
+
+    def stray(self, burst, after):
+        where = "after the reads of tag %d" % after.cand.tag if after else "before any job"
+        self.report.error("read burst to %x of %d beats issued at cycle %d (ID %d) is not the "
+                          "next burst of any job in dispatch order, seen %s"
+                          % (burst.addr, burst.length, burst.hs, burst.id, where))
+
+    def run(self):
+        reads = self.reads
+        cursor = 0
+        previous = None
+        for position, job in enumerate(self.dispatched):
+            plan = self.plans.get(id(job))
+            if plan is None:
+                continue
+            job.claimed = [[] for _ in plan]
+            remaining = Counter(key for expected in plan for key in expected)
+            for j, expected in enumerate(plan):
+                for addr, beats in expected:
+                    while cursor < len(reads) and not remaining[
+                            (reads[cursor].addr, reads[cursor].length)] and not self.fits_from(
+                                reads[cursor], position + 1):
+                        self.stray(reads[cursor], previous)
+                        cursor += 1
+                    remaining[(addr, beats)] -= 1
+                    if cursor == len(reads):
+                        break
+                    burst = reads[cursor]
+                    if (burst.addr, burst.length) == (addr, beats) and (
+                            job.cycle < burst.hs < job.record.first):
+                        job.claimed[j].append(burst)
+                        cursor += 1
+            if any(job.claimed):
+                previous = job
+            self.check_drop_reads(job)
+
+        # jobs abandoned by a reset read last, in an order no record shows
+        for burst in reads[cursor:]:
+            owners = [j for j in self.abandoned if id(j) in self.plans and j.cycle < burst.hs
+                      and any((burst.addr, burst.length) in expected
+                              for expected in self.plans[id(j)])]
+            if self.limit is None or not owners:
+                self.stray(burst, previous)
+        self.board.figures["read_bursts_attributed"] = self.board.figures.get(
+            "read_bursts_attributed", 0) + sum(
+                len(c) for j in self.dispatched if j.claimed for c in j.claimed)
+
+    def check_drop_reads(self, job):
+        if job.record.kind == m.REC_RESULT:
+            return
+        generation = max(job.generations, key=lambda g: g.start_cycle)
+        for burst in [b for claimed in job.claimed for b in claimed]:
+            if burst.hs > generation.end_cycle + SETTLE:
+                self.report.error("%s: read burst to %x issued at cycle %d, %d cycles after "
+                                  "generation %d of beam %d ended, but no burst may follow the "
+                                  "GENERATION drop" % (job.stimulus(), burst.addr, burst.hs,
+                                                        burst.hs - generation.end_cycle,
+                                                        generation.number, job.cand.beam))
+                return
