@@ -381,8 +381,18 @@ class Scoreboard:
         for position, switch in enumerate(config.switches):
             if switch.old_bank is None:
                 continue
-            old = [j.record.cycle for j in jobs if j.record and j.epoch == switch.old_epoch
-                   and j.bank == switch.old_bank]
+            held = [j for j in jobs if j.epoch == switch.old_epoch and j.bank == switch.old_bank]
+            if any(j.record is None for j in held):
+                # a job abandoned by the reset keeps the old bank referenced to the end of the era
+                for cycle, value in config.status_reads:
+                    if cycle > switch.effect + 1 and not value & STATUS_DRAINING:
+                        self.report.error("switch to epoch %d at cycle %d: STATUS read at cycle %d "
+                                          "shows DRAINING clear while a job of epoch %d holds the "
+                                          "old bank" % (switch.epoch, switch.cycle, cycle,
+                                                        switch.old_epoch))
+                        break
+                continue
+            old = [j.record.cycle for j in held]
             last = max([c for c in old] + [switch.effect])
             seen = None
             for cycle, value in config.status_reads:
