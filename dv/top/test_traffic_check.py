@@ -53,6 +53,8 @@ class Emulator:
         self.invalid = {(0, GAP_SEQ), (1, SHORT_SEQ)}
         self.counters = {}
         self.read_id = 0
+        self.reads = 0
+        self.reads_of = {}
         self.packets = 0
         self.gen_start = FIRST_SEQ
 
@@ -191,6 +193,7 @@ class Emulator:
         t = start
         r_time = t
         subbands = []
+        first_read = self.reads
         for j, (lo, hi) in enumerate(spans):
             rows = [m.seq_add(cand.seq, off) for off in range(lo, hi + 1)]
             if any((cand.beam, r) in self.invalid for r in rows):
@@ -210,6 +213,7 @@ class Emulator:
             for burst in bursts:
                 rid = self.read_id
                 self.read_id = (rid + 1) % 4
+                self.reads += 1
                 self.files["dram"].append("AR %d %d %d %x %d" % (t, t, rid, burst[0][0],
                                                                  len(burst) - 1))
                 r_time = max(r_time + 1, t + latency)
@@ -231,6 +235,7 @@ class Emulator:
                 sb.flags |= m.FLAG_RACE
             sb.settle_neg()
             subbands.append(sb)
+        self.reads_of[cand.tag] = (first_read, self.reads)
         fit = m.fit_subbands(subbands, WINDOW, bank.fit_mode, bank.det_thresh)
         flags = 0
         for sb in subbands:
@@ -258,6 +263,15 @@ class Emulator:
         self.count(m.CNT_RESULT)
         self.count(m.CNT_DISPATCH)
         return self.emit(vector, end)
+
+    def plan(self, cand):
+        first, last, big_d = m.row_range(cand, WINDOW, self.bank.c_max)
+        delays, _ = m.channel_delays(self.bank, cand.dm, big_d)
+        bursts = []
+        for j, (lo, hi) in enumerate(m.subband_spans(self.bank, cand, WINDOW, delays)):
+            slot = (cand.seq + lo - self.gen_start) % DEPTH
+            bursts += m.read_bursts(self.layout, cand.beam, j, slot, hi - lo + 1)
+        return bursts
 
     # the run
 
@@ -332,8 +346,14 @@ class Emulator:
 
         self.read_counters()
 
-        # a reset, a second bring-up and one job on rows written after it
+        # jobs still queued when the reset comes
         self.t += 20
+        abandoned = [self.candidate(0, FIRST_SEQ + 50, 1, 0, 200, 8),
+                     self.candidate(1, FIRST_SEQ + 50, 1, 0, 190, 9),
+                     self.candidate(0, FIRST_SEQ + 52, 2, 0, 180, 10)]
+        self.abandoned_reads = (self.t, [burst for cand in abandoned
+                                         for burst in self.plan(cand)])
+        self.t += 60
         self.files["reset"].append("X %d %d" % (self.t, self.t + 5))
         self.reset_cycle = self.t
         self.t += 10
@@ -468,17 +488,37 @@ def fault_lost_row(lines):
     return out
 
 
-def extra_reads(count):
+def extra_reads(count, plan):
+    # bursts of the jobs abandoned by the reset, issued before it and never answered
+    start, bursts = plan
+    assert len(bursts) > count
+
     def change(lines):
-        last = max(int(line.split()[2 if line.startswith("A") else 1]) for line in lines)
-        start = last + 100
-        added = []
-        for k in range(count):
-            added.append("AR %d %d %d %x 0" % (start + k, start + k, k % 4, 0x800000 + 32 * k))
-        for k in range(count):
-            added.append("R %d %d %x 0 1 %s" % (start + count + 10 + k, k % 4,
-                                                0x800000 + 32 * k, beat_hex(FILL)))
-        return lines + added
+        added = ["AR %d %d %d %x %d" % (start + k, start + k, k % 4, addr, beats - 1)
+                 for k, (addr, beats) in enumerate(bursts[:count])]
+        return sort_dram(lines + added)
+    return change
+
+
+def sort_dram(lines):
+    return sorted(lines, key=lambda line: int(line.split()[2 if line.startswith("A") else 1]))
+
+
+def read_lines(lines, tag_bursts):
+    return [i for i, line in enumerate(lines) if line.startswith("AR ")][tag_bursts]
+
+
+def swap_issue(first, second):
+    """Swap the issue cycles of two read bursts, so they are issued in the other order."""
+    def change(lines):
+        a = read_lines(lines, first)
+        b = read_lines(lines, second)
+        fa = lines[a].split()
+        fb = lines[b].split()
+        fa[1:3], fb[1:3] = fb[1:3], fa[1:3]
+        lines[a] = " ".join(fa)
+        lines[b] = " ".join(fb)
+        return sort_dram(lines)
     return change
 
 
@@ -493,17 +533,23 @@ def fault_after_reset(lines):
     return [line for i, line in enumerate(lines) if i not in drop] + moved
 
 
-FAULTS = [
-    ("F of a clean subband", "rec_log.txt", fault_fluence),
-    ("RACE cleared on a lapped subband", "rec_log.txt", fault_race_cleared),
-    ("duplicate record", "rec_log.txt", fault_duplicate),
-    ("missing record", "rec_log.txt", fault_missing),
-    ("wrong epoch", "rec_log.txt", fault_epoch),
-    ("impossible drop reason", "rec_log.txt", fault_reason),
-    ("lost row", "dram_log.txt", fault_lost_row),
-    ("33 read bursts outstanding", "dram_log.txt", extra_reads(33)),
-    ("record of a job abandoned by a reset", "rec_log.txt", fault_after_reset),
-]
+def faults(run):
+    first = run.reads_of[1]
+    second = run.reads_of[2]
+    return [
+        ("F of a clean subband", "rec_log.txt", fault_fluence),
+        ("RACE cleared on a lapped subband", "rec_log.txt", fault_race_cleared),
+        ("duplicate record", "rec_log.txt", fault_duplicate),
+        ("missing record", "rec_log.txt", fault_missing),
+        ("wrong epoch", "rec_log.txt", fault_epoch),
+        ("impossible drop reason", "rec_log.txt", fault_reason),
+        ("lost row", "dram_log.txt", fault_lost_row),
+        ("33 read bursts outstanding", "dram_log.txt", extra_reads(33, run.abandoned_reads)),
+        ("record of a job abandoned by a reset", "rec_log.txt", fault_after_reset),
+        ("read bursts of a job swapped", "dram_log.txt", swap_issue(first[0], first[0] + 1)),
+        ("read burst issued for the next job", "dram_log.txt",
+         swap_issue(first[1] - 1, second[0])),
+    ]
 
 
 def scoreboard(case_dir):
@@ -516,14 +562,15 @@ def main():
     failures = 0
     with tempfile.TemporaryDirectory() as work:
         base = os.path.join(work, "base")
-        Emulator(base).run()
+        run = Emulator(base)
+        run.run()
         code, text = scoreboard(base)
         if code or "TEST PASSED" not in text:
             failures += 1
             print("Error: the clean run fails the scoreboard:")
             print("\n".join("    " + line for line in text.splitlines()[:30]))
-        checks = FAULTS + [("32 read bursts outstanding at the end", "dram_log.txt",
-                            extra_reads(32))]
+        checks = faults(run) + [("32 read bursts outstanding at the end", "dram_log.txt",
+                                 extra_reads(32, run.abandoned_reads))]
         for name, path, change in checks:
             case = os.path.join(work, name.replace(" ", "_"))
             shutil.copytree(base, case)
