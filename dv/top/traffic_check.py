@@ -22,13 +22,16 @@ from traffic_result import ResultCheck  # noqa: E402
 from traffic_ring import Ring, SETTLE, NEVER  # noqa: E402
 
 SWITCH_LIMIT = 2000
+SWITCH_DONE_WAIT = 8
 READS_OUTSTANDING = 32
 HOLD_MIN = 35
 INTAKE_REASONS = (m.DROP_DISABLED, m.DROP_BAD_PARAM, m.DROP_BAD_DM, m.DROP_TOO_LONG,
                   m.DROP_GENERATION, m.DROP_EXPIRED, m.DROP_FUTURE)
-CHECKED_COUNTERS = (m.CNT_ROW_OK, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF, m.CNT_PKT_SEQ,
-                    m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN, m.CNT_RESULT,
-                    m.CNT_DROP, m.CNT_RD_ERROR, m.CNT_GEN_BUMP) + tuple(
+CHECKED_COUNTERS = (m.CNT_ROW_OK, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF,
+                    m.CNT_PKT_SEQ, m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN,
+                    m.CNT_ADMIT, m.CNT_DISPATCH, m.CNT_RESULT,
+                    m.CNT_DROP, m.CNT_RD_ERROR, m.CNT_APB_REFUSED, m.CNT_SWITCH_REFUSED,
+                    m.CNT_SWITCH_DONE, m.CNT_RACE, m.CNT_GAP, m.CNT_GEN_BUMP) + tuple(
                         m.CNT_DROP_REASON0 + r for r in range(1, 11))
 
 
@@ -447,39 +450,83 @@ class Scoreboard:
     # counters
 
     def check_counters(self, config, ring, jobs):
-        events = {c: list(v) for c, v in ring.events.items()}
+        events = {c: [(early, late, 1, 1) for early, late in v] for c, v in ring.events.items()}
 
-        def add(counter, early, late):
-            events.setdefault(counter, []).append((early, late))
+        def add(counter, early, late, surely=1, possibly=1):
+            if possibly:
+                events.setdefault(counter, []).append((early, late, surely, possibly))
 
         for job in jobs:
             add(m.CNT_CAND_IN, job.cycle, job.cycle + SETTLE)
+            end = job.record.cycle if job.record else NEVER
+            admitted = m.DROP_NONE in job.intake
+            reason = m.unpack_word1(job.record.words[1])["reason"] if job.record else None
+            # pointer slack at intake leaves GENERATION and EXPIRED drops open
+            queued = job.record is not None and (job.record.kind == m.REC_RESULT or (
+                reason in (m.DROP_TIMEOUT, m.DROP_EVICTED)))
+            add(m.CNT_ADMIT, job.cycle, job.cycle + SETTLE, int(queued), int(admitted))
             if job.record is None:
+                if admitted:
+                    add(m.CNT_DISPATCH, job.cycle, end, 0, 1)
                 continue
-            end = job.record.cycle
             if job.record.kind == m.REC_RESULT:
                 add(m.CNT_RESULT, job.cycle, end)
+                add(m.CNT_DISPATCH, job.cycle, end)
+                self.count_flags(job, add)
             else:
                 add(m.CNT_DROP, job.cycle, end)
-                reason = m.unpack_word1(job.record.words[1])["reason"]
                 add(m.CNT_DROP_REASON0 + reason, job.cycle, end)
+                if admitted and reason in (m.DROP_GENERATION, m.DROP_EXPIRED):
+                    # dropped in the queue, at dispatch or while being read
+                    add(m.CNT_DISPATCH, job.cycle, end, 0, 1)
+                    if reason == m.DROP_GENERATION:
+                        subbands = len(job.claimed or [])
+                        add(m.CNT_RACE, job.cycle, end, 0, subbands)
+                        add(m.CNT_GAP, job.cycle, end, 0, subbands)
         for burst in ring.reads:
             if any(beat[2] for beat in burst.beats):
                 add(m.CNT_RD_ERROR, burst.last_cycle, burst.last_cycle + SETTLE)
+        for access in config.apb_errors:
+            add(m.CNT_APB_REFUSED, access, access + SETTLE)
+        for switch in config.refused_switches:
+            add(m.CNT_SWITCH_REFUSED, switch.effect, switch.cycle + SETTLE)
+        for switch in config.switches:
+            held = [j for j in jobs if j.epoch == switch.old_epoch and j.bank == switch.old_bank
+                    and switch.old_bank is not None]
+            ends = [j.record.cycle if j.record else NEVER for j in held]
+            add(m.CNT_SWITCH_DONE, switch.effect, max(ends + [switch.cycle]) + SWITCH_DONE_WAIT)
+
         clears = [config.start - 1] + config.counter_clears
         for cycle, index, value in config.counter_reads:
             if index not in CHECKED_COUNTERS:
                 continue
             clear = clears[bisect.bisect_left(clears, cycle) - 1]
             lo = hi = 0
-            for early, late in events.get(index, []):
+            for early, late, surely, possibly in events.get(index, []):
                 if early > clear and late <= cycle:
-                    lo += 1
+                    lo += surely
                 if late >= clear and early <= cycle:
-                    hi += 1
+                    hi += possibly
             if not lo <= value <= hi:
                 self.report.error("COUNTER[%d] read at cycle %d: %d, events seen allow %d to %d"
                                   % (index, cycle, value, lo, hi))
+
+    def count_flags(self, job, add):
+        end = job.record.cycle
+        vector = job.record.vector
+        if vector is not None:
+            for j in range((len(vector) - 1) // 3):
+                flags = m.unpack_vector_subband(vector[1 + 3 * j:4 + 3 * j])["flags"]
+                if flags & m.FLAG_RACE:
+                    add(m.CNT_RACE, job.cycle, end)
+                if flags & m.FLAG_GAP:
+                    add(m.CNT_GAP, job.cycle, end)
+            return
+        flags = m.unpack_word1(job.record.words[1])["flags"]
+        subbands = job.tables.subbands
+        for bit, counter in ((m.FLAG_RACE, m.CNT_RACE), (m.FLAG_GAP, m.CNT_GAP)):
+            if flags & bit:
+                add(counter, job.cycle, end, 1, subbands)
 
     # figures
 

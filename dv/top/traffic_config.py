@@ -82,6 +82,7 @@ class Config:
         self.bumps = []
         self.accesses = []
         self.status_reads = []
+        self.apb_errors = []
         self.counter_reads = []
         self.counter_clears = []
         self.apb_writes = []
@@ -117,6 +118,8 @@ class Config:
         for position, entry in enumerate(apb):
             tag, cycle, addr = entry[0], entry[1], entry[2]
             bank_index = 0 if 0x20000 <= addr < 0x30000 else 1 if 0x30000 <= addr < 0x40000 else None
+            if entry[-1]:
+                self.apb_errors.append(cycle)
             if tag == "R":
                 rdata, err = entry[3], entry[4]
                 if bank_index is not None:
