@@ -261,6 +261,7 @@ class Emulator:
                        ((sb.q >> 64) << 48) | (sb.flags << 40) | (sb.n << 16) | (sb.x & 0xFFFF)]
         end = self.emit(head + words, r_time + 40)
         self.count(m.CNT_RESULT)
+        self.count(m.CNT_ADMIT)
         self.count(m.CNT_DISPATCH)
         return self.emit(vector, end)
 
@@ -282,14 +283,17 @@ class Emulator:
         self.write(m.REG_MARGIN, MARGIN)
         self.load_bank(0, 1)
         self.write(m.REG_SWITCH, 1)
+        self.count(m.CNT_SWITCH_DONE)
         self.count(m.CNT_GEN_BUMP)
         self.status(0, 1, 0, 1)
         self.write(m.REG_CTRL, m.CTRL_ENABLE | m.CTRL_INGEST_EN | m.CTRL_VECTOR_EN)
 
     def read_counters(self):
         checked = (m.CNT_ROW_OK, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF, m.CNT_PKT_SEQ,
-                   m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN, m.CNT_RESULT,
-                   m.CNT_DROP, m.CNT_RD_ERROR, m.CNT_GEN_BUMP) + tuple(
+                   m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN, m.CNT_ADMIT,
+                   m.CNT_DISPATCH, m.CNT_RESULT, m.CNT_DROP, m.CNT_RD_ERROR, m.CNT_APB_REFUSED,
+                   m.CNT_SWITCH_REFUSED, m.CNT_SWITCH_DONE, m.CNT_RACE, m.CNT_GAP,
+                   m.CNT_GEN_BUMP) + tuple(
                        m.CNT_DROP_REASON0 + r for r in range(1, 11))
         for index in checked:
             self.read(m.REG_COUNTER0 + 4 * index, self.counters.get(index, 0))
@@ -322,6 +326,7 @@ class Emulator:
         self.count(m.CNT_APB_REFUSED)
         self.load_bank(1, 2)
         self.write(m.REG_SWITCH, 1)
+        self.count(m.CNT_SWITCH_DONE)
         cycle = self.t
         while True:
             self.t = cycle
@@ -508,6 +513,19 @@ def read_lines(lines, tag_bursts):
     return [i for i, line in enumerate(lines) if line.startswith("AR ")][tag_bursts]
 
 
+def counter_off(index):
+    def change(lines):
+        addr = "%05x" % (m.REG_COUNTER0 + 4 * index)
+        for k, line in enumerate(lines):
+            fields = line.split()
+            if fields[0] == "R" and fields[2] == addr:
+                fields[3] = "%08x" % (int(fields[3], 16) + 1)
+                lines[k] = " ".join(fields)
+                return lines
+        raise AssertionError("no read of COUNTER[%d]" % index)
+    return change
+
+
 def swap_issue(first, second):
     """Swap the issue cycles of two read bursts, so they are issued in the other order."""
     def change(lines):
@@ -549,6 +567,8 @@ def faults(run):
         ("read bursts of a job swapped", "dram_log.txt", swap_issue(first[0], first[0] + 1)),
         ("read burst issued for the next job", "dram_log.txt",
          swap_issue(first[1] - 1, second[0])),
+        ("dispatch counter one high", "apb_log.txt", counter_off(m.CNT_DISPATCH)),
+        ("GAP counter one high", "apb_log.txt", counter_off(m.CNT_GAP)),
     ]
 
 
