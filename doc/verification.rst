@@ -374,9 +374,24 @@ admission hold. A row whose packet is never written is a refusal for lack of
 row-buffer space only while four earlier rows still held their places in
 the buffer, and every such refusal must appear in counter 4.
 
-A result is checked against the reference model as follows. The read bursts
-of the job are found in issue order and every beat is compared with the
-samples of the row it should hold. A subband that read a wrong beat must
+Read bursts are attributed to jobs from the order the specification fixes.
+Jobs read the ring one after another in dispatch order, subbands in order and
+rows ascending within a subband, and the records of dispatched jobs leave in
+that order. The scoreboard therefore walks the results and GENERATION drops
+in record order and takes from the AR log, in issue order, exactly the bursts
+that the model's subband spans give each job (addresses and lengths). A burst
+the job did not issue, because the subband or the burst was not read or the
+job was dropped, is skipped, and the missing beats then call for GAP or a
+GENERATION drop. A burst that is neither the next burst of the current job
+nor one of a later job is reported. A burst is only taken by a job that was
+accepted before the burst was issued and whose record had not begun. Bursts
+left after the last record of an era that ends in a reset must belong to jobs
+abandoned by that reset. The beats of each burst are taken by ID, in issue
+order within the ID.
+
+A result is checked against the reference model as follows. Every beat of
+the job's bursts is compared with the samples of the row it should hold, and
+the result must leave after its last burst returned. A subband that read a wrong beat must
 carry RACE or GAP, and one with an error response must carry RDERR. A
 subband without GAP, RACE or RDERR must equal the model exactly in F, Q, n,
 x and its flags, computed from the packets as sent. RACE on a subband whose
@@ -387,6 +402,14 @@ float64 fit of the block's own fluences within the tolerances of the Fit
 section of the specification. Drop reasons are checked against the admission
 order at intake and, for queue drops, against the pointers, ``MARGIN``,
 ``TIMEOUT`` and the possible queue occupancy up to the record.
+
+A switch must complete within 2,000 cycles of the last record of the old
+epoch. When a job of the old epoch is abandoned by a reset, the old bank
+stays referenced until the reset, and every STATUS read after the switch
+must then show DRAINING. Each counter read must lie between the events
+that surely happened since the last clear and those that possibly did.
+Counters 0, 2 to 20 and 21 to 30 are checked this way. Counter 1 (invalid
+ranges) is not checked.
 
 The scoreboard prints one ``Error:`` line per fault (the first 50) and the
 figures below, which it also appends to ``figures.txt``.
@@ -410,6 +433,8 @@ figures below, which it also appends to ``figures.txt``.
      - cycles from the last record of the old epoch to the first STATUS read with DRAINING clear (an upper bound)
    * - ``read_bursts_outstanding_worst``
      - largest number of read bursts outstanding
+   * - ``read_bursts_attributed``
+     - read bursts taken by a job in dispatch order
    * - ``index_worst``, ``error_worst_rel``
      - largest index difference and relative index-error difference against the float64 fit
 
@@ -417,8 +442,10 @@ figures below, which it also appends to ``figures.txt``.
 builds a small run of its own that must pass and then plants one fault at a
 time (a changed F, RACE cleared on a lapped subband, a duplicate, missing or
 misplaced record, a wrong epoch, an impossible drop reason, a row never
-written, 33 read bursts outstanding). The scoreboard must report each of
-them, and must accept 32 read bursts outstanding.
+written, 33 read bursts outstanding, two read bursts of a job swapped, a
+burst of the next job issued among those of the one before, and the dispatch
+and GAP counters read one high). The scoreboard must report each of them,
+and must accept 32 read bursts outstanding.
 
 Figures
 -------
