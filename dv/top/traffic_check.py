@@ -27,7 +27,7 @@ READS_OUTSTANDING = 32
 HOLD_MIN = 35
 INTAKE_REASONS = (m.DROP_DISABLED, m.DROP_BAD_PARAM, m.DROP_BAD_DM, m.DROP_TOO_LONG,
                   m.DROP_GENERATION, m.DROP_EXPIRED, m.DROP_FUTURE)
-CHECKED_COUNTERS = (m.CNT_ROW_OK, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF,
+CHECKED_COUNTERS = (m.CNT_ROW_OK, m.CNT_INVALID_RANGE, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF,
                     m.CNT_PKT_SEQ, m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN,
                     m.CNT_ADMIT, m.CNT_DISPATCH, m.CNT_RESULT,
                     m.CNT_DROP, m.CNT_RD_ERROR, m.CNT_APB_REFUSED, m.CNT_SWITCH_REFUSED,
@@ -451,6 +451,8 @@ class Scoreboard:
 
     def check_counters(self, config, ring, jobs):
         events = {c: [(early, late, 1, 1) for early, late in v] for c, v in ring.events.items()}
+        for counter, spans in ring.possible.items():
+            events.setdefault(counter, []).extend((early, late, 0, 1) for early, late in spans)
 
         def add(counter, early, late, surely=1, possibly=1):
             if possibly:

@@ -192,6 +192,7 @@ class Ring:
         self.beams = [Beam() for _ in range(m.BEAMS)]
         self.rows = []
         self.events = {}
+        self.possible = {}
         self.refusals = []
         self.lost = []
         self.decide(logs)
@@ -520,7 +521,11 @@ class Ring:
                 generation.finish()
         table = []
         for cycle, generation, first, last in adds:
-            self.count(m.CNT_INVALID_RANGE, cycle)
+            if cycle < generation.end_cycle:
+                self.count(m.CNT_INVALID_RANGE, cycle)
+            else:
+                # a write error answered after its generation ended may or may not be recorded
+                self.possible.setdefault(m.CNT_INVALID_RANGE, []).append((cycle, cycle + SETTLE))
             generation.ranges.append((first, last, cycle, cycle + SETTLE))
 
             def dead(entry, early):
