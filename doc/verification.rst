@@ -408,8 +408,10 @@ epoch. When a job of the old epoch is abandoned by a reset, the old bank
 stays referenced until the reset, and every STATUS read after the switch
 must then show DRAINING. Each counter read must lie between the events
 that surely happened since the last clear and those that possibly did.
-Counters 0, 2 to 20 and 21 to 30 are checked this way. Counter 1 (invalid
-ranges) is not checked.
+Every counter is checked this way. A write error whose last response comes
+after its generation ended may or may not add an invalid range, because
+the specification leaves open whether a range is recorded for a row that
+can never be read again.
 
 The scoreboard prints one ``Error:`` line per fault (the first 50) and the
 figures below, which it also appends to ``figures.txt``.

@@ -152,6 +152,7 @@ class Emulator:
             for beam in (0, 1):
                 seq = self.gen_start + i
                 if beam == 0 and seq == GAP_SEQ:
+                    self.count(m.CNT_INVALID_RANGE)
                     continue
                 self.packet(beam, seq, pulses)
 
@@ -289,8 +290,9 @@ class Emulator:
         self.write(m.REG_CTRL, m.CTRL_ENABLE | m.CTRL_INGEST_EN | m.CTRL_VECTOR_EN)
 
     def read_counters(self):
-        checked = (m.CNT_ROW_OK, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF, m.CNT_PKT_SEQ,
-                   m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN, m.CNT_ADMIT,
+        checked = (m.CNT_ROW_OK, m.CNT_INVALID_RANGE, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF,
+                   m.CNT_PKT_SEQ, m.CNT_RESTART, m.CNT_WR_ERROR, m.CNT_DISCARD, m.CNT_CAND_IN,
+                   m.CNT_ADMIT,
                    m.CNT_DISPATCH, m.CNT_RESULT, m.CNT_DROP, m.CNT_RD_ERROR, m.CNT_APB_REFUSED,
                    m.CNT_SWITCH_REFUSED, m.CNT_SWITCH_DONE, m.CNT_RACE, m.CNT_GAP,
                    m.CNT_GEN_BUMP) + tuple(
