@@ -18,6 +18,7 @@ import compare  # noqa: E402
 from traffic_config import Config, STATUS_DRAINING, STATUS_BUMP_BUSY  # noqa: E402
 from traffic_logs import Logs, LogError  # noqa: E402
 from traffic_order import ReadOrder  # noqa: E402
+from traffic_irq import IrqCheck  # noqa: E402
 from traffic_result import ResultCheck  # noqa: E402
 from traffic_ring import Ring, SETTLE, NEVER  # noqa: E402
 
@@ -53,6 +54,7 @@ class Record:
         self.cycle = cycle
         self.words = words
         self.vector = None
+        self.retire = cycle
         head = m.unpack_word0(words[0])
         self.kind = head["type"]
         self.tag = head["tag"]
@@ -100,6 +102,7 @@ def group_records(logs, report):
             if out and out[-1].kind == m.REC_RESULT and out[-1].vector is None and (
                     out[-1].era == record.era):
                 out[-1].vector = record.words
+                out[-1].retire = record.cycle
             else:
                 report.error("fluence vector for tag %d at cycle %d does not follow its result"
                              % (record.tag, record.cycle))
@@ -189,6 +192,7 @@ class Scoreboard:
         self.check_outstanding(ring)
         self.check_hold(config, jobs)
         self.check_counters(config, ring, jobs)
+        IrqCheck(self, era, config, ring, jobs).run()
 
     def generation(self, ring, beam, cycle, early):
         for generation in reversed(ring.beams[beam].generations):
@@ -342,14 +346,15 @@ class Scoreboard:
     def check_bank_access(self, config, jobs):
         spans = {}
         for bank in (0, 1):
-            held = [(j.cycle, j.record.cycle if j.record else NEVER) for j in jobs if j.bank == bank]
+            held = [(j.cycle, j.record.retire if j.record else NEVER) for j in jobs
+                    if j.bank == bank]
             spans[bank] = (sorted(s for s, _ in held), sorted(e for _, e in held))
         for access in config.accesses:
             bank, epoch = config.active_at(access.cycle)
             active = bank == access.bank
             starts, ends = spans[access.bank]
             cycle = access.cycle
-            # a reference retires in the cycle its record's last word is accepted
+            # a reference retires with the last word of the job's vector, or of its record
             surely = bisect.bisect_left(starts, cycle) > bisect.bisect_right(ends, cycle + 1)
             possibly = bisect.bisect_right(starts, cycle) > bisect.bisect_left(ends, cycle - 1)
             what = "%s of bank %d at %05x, cycle %d" % ("write" if access.write else "read",
@@ -395,7 +400,7 @@ class Scoreboard:
                                                         switch.old_epoch))
                         break
                 continue
-            old = [j.record.cycle for j in held]
+            old = [j.record.retire for j in held]
             last = max([c for c in old] + [switch.effect])
             seen = None
             for cycle, value in config.status_reads:
@@ -495,7 +500,7 @@ class Scoreboard:
         for switch in config.switches:
             held = [j for j in jobs if j.epoch == switch.old_epoch and j.bank == switch.old_bank
                     and switch.old_bank is not None]
-            ends = [j.record.cycle if j.record else NEVER for j in held]
+            ends = [j.record.retire if j.record else NEVER for j in held]
             add(m.CNT_SWITCH_DONE, switch.effect, max(ends + [switch.cycle]) + SWITCH_DONE_WAIT)
 
         clears = [config.start - 1] + config.counter_clears
