@@ -528,6 +528,11 @@ def counter_off(index):
     return change
 
 
+def irq_pulse(lines):
+    cycle = int(lines[-1].split()[1]) + 5000
+    return lines + ["I %d 1" % cycle, "I %d 0" % (cycle + 20)]
+
+
 def swap_issue(first, second):
     """Swap the issue cycles of two read bursts, so they are issued in the other order."""
     def change(lines):
@@ -571,6 +576,7 @@ def faults(run):
          swap_issue(first[1] - 1, second[0])),
         ("dispatch counter one high", "apb_log.txt", counter_off(m.CNT_DISPATCH)),
         ("GAP counter one high", "apb_log.txt", counter_off(m.CNT_GAP)),
+        ("irq pulse with no cause enabled", "irq_log.txt", irq_pulse),
     ]
 
 
