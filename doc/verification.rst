@@ -404,7 +404,9 @@ order at intake and, for queue drops, against the pointers, ``MARGIN``,
 ``TIMEOUT`` and the possible queue occupancy up to the record.
 
 A switch must complete within 2,000 cycles of the last record of the old
-epoch. When a job of the old epoch is abandoned by a reset, the old bank
+epoch. A job's bank reference is taken to retire with the last word of its
+vector when it has one, which is when the block raised SWITCH_DONE in every
+run. When a job of the old epoch is abandoned by a reset, the old bank
 stays referenced until the reset, and every STATUS read after the switch
 must then show DRAINING. Each counter read must lie between the events
 that surely happened since the last clear and those that possibly did.
@@ -412,6 +414,13 @@ Every counter is checked this way. A write error whose last response comes
 after its generation ended may or may not add an invalid range, because
 the specification leaves open whether a range is recorded for a row that
 can never be read again.
+
+The interrupt line may fall only within 4 cycles of a write of IRQ_STATUS
+or IRQ_ENABLE, and may rise only when an enabled cause was seen since that
+cause was last cleared (a record retired, an error response or refusal, a
+switch). It must be high 80 cycles after an error response or refusal, and
+2 cycles after the completion bound of a switch, unless the cause was
+cleared or IRQ_ENABLE changed in between.
 
 The scoreboard prints one ``Error:`` line per fault (the first 50) and the
 figures below, which it also appends to ``figures.txt``.
@@ -445,8 +454,8 @@ builds a small run of its own that must pass and then plants one fault at a
 time (a changed F, RACE cleared on a lapped subband, a duplicate, missing or
 misplaced record, a wrong epoch, an impossible drop reason, a row never
 written, 33 read bursts outstanding, two read bursts of a job swapped, a
-burst of the next job issued among those of the one before, and the dispatch
-and GAP counters read one high). The scoreboard must report each of them,
+burst of the next job issued among those of the one before, the dispatch
+and GAP counters read one high, and an interrupt pulse with no cause). The scoreboard must report each of them,
 and must accept 32 read bursts outstanding.
 
 Figures
