@@ -113,8 +113,10 @@ class ReadOrder:
         if job.record.kind == m.REC_RESULT:
             return
         generation = max(job.generations, key=lambda g: g.start_cycle)
+        # a bump is timed exactly by its APB write, a restart only by its packet
+        late = SETTLE if generation.cause in ("restart", "start") else 0
         for burst in [b for claimed in job.claimed for b in claimed]:
-            if burst.hs > generation.end_cycle + SETTLE:
+            if burst.hs > generation.end_cycle + late:
                 self.report.error("%s: read burst to %x issued at cycle %d, %d cycles after "
                                   "generation %d of beam %d ended, but no burst may follow the "
                                   "GENERATION drop" % (job.stimulus(), burst.addr, burst.hs,
