@@ -21,6 +21,12 @@ module hvf_tb_cand_src (
   int           idle_left = 0;
   logic [127:0] beat;
   bit           hold = 1'b0;  // keep a loaded beat back
+  bit           keep_on_reset = 1'b0;
+
+  // idle counts as a schedule: a source held back by tready sends its backlog without idles
+  bit           catch_up = 1'b0;
+  longint       ticks = 0;
+  longint       due = -1;
 
   task automatic open_files(input string dir);
     fd = $fopen({dir, "/cand.txt"}, "r");
@@ -40,6 +46,10 @@ module hvf_tb_cand_src (
     int items;
     items = $fscanf(fd, "%d %h", idle_left, beat);
     if (items != 2) $fatal(1, "candidate source: bad line in stimulus");
+    if (catch_up) begin
+      due = (due < 0) ? ticks + longint'(idle_left) : due + longint'(idle_left) + 1;
+      idle_left = (due > ticks) ? int'(due - ticks) : 0;
+    end
     busy = 1'b1;
     started++;
   endtask
@@ -47,9 +57,13 @@ module hvf_tb_cand_src (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       // a candidate not yet taken is given up with the rest of the reset era
-      if (busy) flushed++;
-      busy = 1'b0;
-      while (started < released) begin
+      if (busy && !keep_on_reset) flushed++;
+      if (!keep_on_reset) busy = 1'b0;
+      if (keep_on_reset) begin
+        if (!busy && started < released) load();
+        idle_left = 0;
+      end
+      while (!keep_on_reset && started < released) begin
         load();
         busy = 1'b0;
         flushed++;
@@ -57,6 +71,7 @@ module hvf_tb_cand_src (
       era_accepted = 0;
       tvalid <= 1'b0;
     end else begin
+      ticks++;
       if (tvalid && tready) begin
         busy = 1'b0;
         accepted++;
