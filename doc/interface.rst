@@ -359,7 +359,7 @@ The following checks decide the subband flags. A subband with a flag is excluded
      - for the oldest row r of the burst, ``issued - r > RING_DEPTH`` or r is older than oldest valid
      - RACE
 
-A job dispatched under generation g is dropped with GENERATION if its beam's generation changes at any time between the generation check at dispatch and the job's last generation check above (the return check of its last burst, for a job that reads the ring), even when 256 changes have brought it back to g. The block marks the job at every change of its beam's generation in that time and applies the mark at each generation check above. A dispatched job can wait for as long as the record sink stalls, so its checks alone could be more than 256 changes apart. A change after the last return check does not affect the job, because its rows have all been read.
+A job dispatched under generation g is dropped with GENERATION if its beam's generation changes at any time between the generation check at dispatch and the job's last generation check above (the return check of its last burst, for a job that reads the ring), even when 256 changes have brought it back to g. The block marks the job at every change of its beam's generation in that time and applies the mark at each generation check above. A dispatched job can wait for as long as the record sink stalls, so its checks alone could be more than 256 changes apart. A change after the last return check does not affect the job, because its rows have all been read. A bump marks every dispatched job at once, ahead of the announcement of the beams. A burst that is presented on AR up to 4 cycles after the edge at which the switch takes effect can still be issued, and its job is then dropped at its return.
 
 The checks at burst return use the pointers as they are in the cycle the last beat is accepted or later, which can only turn a clean burst into RACE. The ring geometry used to read a job is the one latched at the job's generation, so geometry registers written later (with ingest disabled) do not move the reads of jobs already admitted. A job dropped after dispatch produces a drop record with reason GENERATION in place of its result. The rest of a subband that was being read when the drop was found passes with zero data, and the later subbands of the job pass as tokens.
 
@@ -763,7 +763,7 @@ Same-cycle rules
    * - a pointer change and a burst issue or return in the same cycle
      - the check uses the pointers before the change; this is safe because a write to a slot starts at least one cycle after its issued pointer is visible, and a move of oldest valid or a retirement leaves the DRAM contents unchanged
    * - a generation bump and a burst in flight
-     - the burst's job is dropped with GENERATION at its return
+     - the burst's job is dropped with GENERATION at its return, and no burst of the job is presented later than 4 cycles after the switch edge
    * - a drop record and a result ready in the same cycle
      - served alternately at record boundaries
    * - two counter events in one cycle

@@ -4,7 +4,7 @@ import bisect
 from collections import Counter
 
 import hvf_model as m
-from traffic_ring import SETTLE
+from traffic_ring import BUMP_ISSUE, SETTLE
 
 
 def job_plan(job):
@@ -113,10 +113,11 @@ class ReadOrder:
         if job.record.kind == m.REC_RESULT:
             return
         generation = max(job.generations, key=lambda g: g.start_cycle)
-        # a bump is timed exactly by its APB write, a restart only by its packet
-        late = SETTLE if generation.cause in ("restart", "start") else 0
+        # a bump is timed exactly by its APB write, a restart only by its packet; a burst
+        # presented within BUMP_ISSUE cycles of a bump may still be issued
+        late = SETTLE if generation.cause in ("restart", "start") else BUMP_ISSUE
         for burst in [b for claimed in job.claimed for b in claimed]:
-            if burst.hs > generation.end_cycle + late:
+            if burst.valid > generation.end_cycle + late:
                 self.report.error("%s: read burst to %x issued at cycle %d, %d cycles after "
                                   "generation %d of beam %d ended, but no burst may follow the "
                                   "GENERATION drop" % (job.stimulus(), burst.addr, burst.hs,

@@ -10,6 +10,8 @@ import hvf_model as m
 # cycles after their cause. It is the specification's bound on a queue drop
 # decision and on the admission hold, and no pointer latency is stated.
 SETTLE = 80
+# bursts presented on AR up to this many cycles after a bump's switch write may still be issued
+BUMP_ISSUE = 4
 # packets this close to a bump may fall on either side of it; their writes decide
 BUMP_NEAR = 16
 NEVER = float("inf")
