@@ -206,6 +206,10 @@ class Session:
     def target(self, name, op, value):
         self.targets[name] = (op, value)
 
+    def figure(self, name, value):
+        """A figure of the stimulus itself, reported beside those of the run."""
+        print("FIGURE %s %.4g" % (name, value))
+
     # output
 
     def finish(self, dram_check=True):

@@ -672,3 +672,8 @@ SCENARIOS = {
 from scenarios_edge import EDGE_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(EDGE_SCENARIOS)
+
+# survey configuration
+from scenarios_survey import SURVEY_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(SURVEY_SCENARIOS)

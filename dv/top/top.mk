@@ -6,8 +6,9 @@ PYTHON ?= /usr/bin/python3
 TOP_DIR := $(BUILD)/top
 TOP_CASES := $(sort $(wildcard dv/tests/cases/*.json))
 TOP_ALL_TESTS := $(notdir $(basename $(TOP_CASES)))
-# longer runs, outside make test
-TOP_LONG_TESTS := throughput-full accuracy
+# longer runs, outside make test, with a time limit of their own
+TOP_LONG_TESTS := throughput-full accuracy accuracy-8x32
+TOP_LONG_TIMEOUT ?= 3600
 TOP_TESTS := $(filter-out $(TOP_LONG_TESTS),$(TOP_ALL_TESTS))
 TOP_CHECKER_FILES := $(sort $(wildcard dv/checkers/*.sv))
 TOP_TB_LIST := dv/tb/hvf_tb.f
@@ -38,7 +39,7 @@ define top_test
 $(call top_dir,$(1),$(2))/status: RANDOM_INIT := $(call top_random,$(1))
 $(call top_dir,$(1),$(2))/status: $(if $(filter verilator,$(2)),$(call top_obj,$(1))/sim) FORCE
 	@rm -f $$(@D)/records.txt $$(@D)/done.txt
-	@$(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && { \
+	@$(if $(filter $(1),$(TOP_LONG_TESTS)),CHECK_TIMEOUT=$(TOP_LONG_TIMEOUT)) $(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && { \
 	  $(if $(filter verilator,$(2)),$$(call top_verilator_run,$(1),$$(@D)),$$(call top_sim_run,$(1),$$(@D))); \
 	  run=$$$$?; $(call top_compare,$(1),$$(@D)) && exit $$$$run; }' test
 endef

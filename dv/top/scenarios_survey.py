@@ -1,0 +1,119 @@
+"""Top-level scenarios at the survey configuration: 4,096 channels in 16
+subbands of 256 on the default build."""
+
+import math
+
+import numpy as np
+
+import hvf_model as m
+from hvf_stim import Sky
+from scenarios import SIGMA, START, inject, tables_for
+
+WINDOW_CODE = 7
+
+
+def model_bank(s, tables):
+    """The bank as the model holds it once the host has loaded these tables."""
+    bank = m.Bank(s.build)
+    for addr, data in tables.apb_writes(0):
+        kind, index = bank.decode(addr - m.BANK_BASE[0])
+        bank.write(kind, index, data)
+    return bank
+
+
+def subband_snr(bank, cand, rows):
+    """S/N of every subband as the fit sees it: F over the square root of its variance."""
+    window = bank.window[cand.wcode]
+    big_d = m.largest_delay(cand.dm, bank.c_max)
+    delays, _ = m.channel_delays(bank, cand.dm, big_d)
+    out = []
+    for j in range(bank.subbands):
+        sb = m.integrate_subband(bank, cand.beam, cand, window, delays, j, rows)
+        if sb.flags or sb.f <= 0 or sb.q == 0:
+            out.append(0.0)
+            continue
+        _, weight = m.log_domain(sb, window)
+        out.append(math.sqrt(weight) / math.log(2))
+    return out
+
+
+def accuracy_survey(s, p):
+    """Bursts over the index range in both fit modes, each kept only when every
+    subband of the written data reaches the S/N floor."""
+    count = p.get("count", 2000)
+    beams = p.get("beams", 8)
+    subbands = p.get("subbands", 16)
+    sb_channels = p.get("sb_channels", 256)
+    snr_floor = p.get("snr_floor", 5.0)
+    snr_low, snr_high = p.get("snr", (5.0, 20.0))
+    dm_max = p.get("dm_max", 4)
+    per_beam_max = p.get("chunk", 12)
+    depth = p.get("depth", 256)
+
+    t0 = tables_for(s, subbands=subbands, sb_channels=sb_channels, fit_mode=0, det_thresh=16)
+    t1 = tables_for(s, subbands=subbands, sb_channels=sb_channels, fit_mode=1, det_thresh=1)
+    t1.gain = t0.gain.copy()
+    for t in (t0, t1):
+        t.set_window(WINDOW_CODE, 2, 4, 4, 1)
+    on, pre, post, guard = t0.windows[WINDOW_CODE]
+    largest = m.largest_delay(dm_max, t0.c_max)
+    # neighbours on one beam keep their on-pulses out of each other's off-pulse rows
+    spacing = on + guard + max(pre, post) + largest
+    lead = pre + guard + 2
+
+    sky = Sky(t0.channels, s.seed, sigma=SIGMA)
+    rng = np.random.default_rng(s.seed)
+    s.memory(20, 80, 1, 1, 0, 0, 0)
+    s.bring_up(t0, depth, vector=True)
+
+    start = START
+    lowest = math.inf
+    rejected = 0
+    for phase, t in enumerate((t0, t1)):
+        if phase:
+            s.load_bank(1, t1)
+            s.switch()
+            s.wait(64)
+        bank = model_bank(s, t)
+        wanted = count // 2 if phase == 0 else count - count // 2
+        while wanted:
+            per_beam = min(per_beam_max, -(-wanted * 5 // 4) // beams + 1)
+            cands = []
+            for k in range(per_beam):
+                for beam in range(beams):
+                    index = float(rng.uniform(-10.0, 10.0))
+                    curvature = float(rng.uniform(-20.0, 20.0)) if phase else 0.0
+                    snr = float(rng.uniform(snr_low, snr_high))
+                    dm = int(rng.integers(0, dm_max + 1))
+                    cands.append(inject(s, sky, t, beam, start + lead + spacing * k, dm,
+                                        WINDOW_CODE, index=index, curvature=curvature, snr=snr))
+            rows = lead + spacing * per_beam + largest
+            packets = s.rows(sky, range(beams), start, rows)
+            s.packets(packets)
+            s.wait_ingest()
+            # every burst of this fill ends inside it
+            sky.bursts.clear()
+
+            data = {(pk.beam, pk.seq): pk.samples for pk in packets}
+            kept = []
+            for cand in cands:
+                if len(kept) == wanted:
+                    break
+                snr = min(subband_snr(bank, cand, lambda r, b=cand.beam: data[(b, r)]))
+                if snr < snr_floor:
+                    rejected += 1
+                    continue
+                lowest = min(lowest, snr)
+                kept.append(cand)
+            s.candidates(kept)
+            s.wait_records()
+            wanted -= len(kept)
+            start += rows
+    s.wait_ingest()
+    s.figure("snr_lowest", lowest)
+    s.figure("bursts_rejected", rejected)
+
+
+SURVEY_SCENARIOS = {
+    "accuracy-survey": accuracy_survey,
+}
