@@ -208,7 +208,7 @@ class Session:
 
     def figure(self, name, value):
         """A figure of the stimulus itself, reported beside those of the run."""
-        print("FIGURE %s %.4g" % (name, value))
+        print("FIGURE %s %.6g" % (name, value))
 
     # output
 

@@ -6,10 +6,14 @@ import math
 import numpy as np
 
 import hvf_model as m
+from hvf_session import ScenarioError
 from hvf_stim import Sky
-from scenarios import SIGMA, START, inject, tables_for
+from scenarios import SIGMA, START, fill, inject, tables_for
 
 WINDOW_CODE = 7
+MARGIN = 16
+# candidates released at once stay below the 64 queue entries
+BATCH = 48
 
 
 def model_bank(s, tables):
@@ -64,9 +68,11 @@ def accuracy_survey(s, p):
     sky = Sky(t0.channels, s.seed, sigma=SIGMA)
     rng = np.random.default_rng(s.seed)
     s.memory(20, 80, 1, 1, 0, 0, 0)
-    s.bring_up(t0, depth, vector=True)
+    s.bring_up(t0, depth, margin=MARGIN, vector=True)
 
-    start = START
+    # the first MARGIN rows of a ring are too old to admit, so no burst is placed there
+    fill(s, sky, range(beams), START, MARGIN)
+    start = START + MARGIN
     lowest = math.inf
     rejected = 0
     for phase, t in enumerate((t0, t1)):
@@ -77,7 +83,8 @@ def accuracy_survey(s, p):
         bank = model_bank(s, t)
         wanted = count // 2 if phase == 0 else count - count // 2
         while wanted:
-            per_beam = min(per_beam_max, -(-wanted * 5 // 4) // beams + 1)
+            # a quarter more bursts than needed, for those below the floor
+            per_beam = min(per_beam_max, math.ceil(1.25 * wanted / beams))
             cands = []
             for k in range(per_beam):
                 for beam in range(beams):
@@ -105,8 +112,12 @@ def accuracy_survey(s, p):
                     continue
                 lowest = min(lowest, snr)
                 kept.append(cand)
-            s.candidates(kept)
-            s.wait_records()
+            for i in range(0, len(kept), BATCH):
+                s.candidates(kept[i:i + BATCH])
+                s.wait_records()
+            for cand in kept:
+                if any(alt["kind"] != "result" for alt in s.block.expect[cand.tag]["alts"]):
+                    raise ScenarioError("burst with tag %d would not be measured" % cand.tag)
             wanted -= len(kept)
             start += rows
     s.wait_ingest()
