@@ -460,7 +460,7 @@ def throughput(s, p):
     s.measure(True)
     s.packets(s.rows(sky, other, START, p.get("ingest_rows", 16)))
     s.candidates(cands)
-    s.wait_records()
+    s.wait_records(p.get("record_limit", 2000000))
     s.measure(False)
     s.wait_ingest()
     s.target("lost_spectra", "==", 0)
