@@ -298,7 +298,7 @@ test's own coverage data shows the cover property hit.
    * - maximum DM, largest code admitted
      - ``c_plan_dm_max_admitted``
      - 66
-     - ``top-dm-large``, ``top-throughput``, ``top-wrap-dm-edge``
+     - ``top-dm-large``, ``top-throughput-16x32``, ``top-wrap-dm-edge``
    * - maximum DM, code 65,535
      - ``c_plan_dm_code_max``
      - 1

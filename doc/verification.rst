@@ -96,14 +96,138 @@ flight at a switch, a reset), the model gives the set of outcomes the
 specification allows.
 
 ``make top`` runs the set that ``make test`` includes. ``make top-long``
-runs the long ones: the full-rate throughput case and the accuracy run of
-2,000 injected bursts. ``TOP_SIM=verilator`` runs a test in Verilator
-instead of the simulator. ``make top-refmodel`` checks the reference model
-itself against worked cases and against NumPy and SciPy fits.
+runs the long ones, named in ``TOP_LONG_TESTS`` of ``dv/top/top.mk``, each
+with a time limit of one hour (``TOP_LONG_TIMEOUT``). ``TOP_SIM=verilator``
+runs a test in Verilator instead of the simulator. ``make top-refmodel``
+checks the reference model itself against worked cases and against NumPy
+and SciPy fits.
 
 Assertions that a unit is idle in reset skip the first clock edge of a
 run, because a reset that is low from time zero clears the flops only at
 that edge.
+
+Throughput and accuracy runs
+----------------------------
+
+The survey configuration is the default build with 4,096 active channels
+in 16 subbands of 256. The cases ``throughput`` and ``accuracy`` of
+``make top-long`` measure the block there. The other cases below are
+shorter or use narrower subbands, and most of them run in ``make test``.
+
+Throughput
+~~~~~~~~~~
+
+A throughput case fills the rings of beams 0 to 7 and then sends 64
+candidates on those beams back to back, all with window entry 6 and the
+largest DM whose row range fits the ring depth less the margin of 16 rows.
+While the jobs run, the other 24 beams receive spectra at full rate. The
+memory answers every read and write after 200 cycles, reorders IDs and
+interleaves beats, and never stalls a channel. Read-data use is the number
+of read beats divided by the cycles from the first to the last read beat
+of the jobs. A case fails when read-data use is below 0.85, when any cycle
+between two read requests has no read outstanding (``integ_stall_cycles``)
+or when a ring row differs in DRAM at the end (``lost_spectra``).
+``throughput-short`` checks only the last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - run by
+     - subbands x channels
+     - window entry 6 (on, pre, post, guard)
+     - DM code (D in rows)
+     - ring depth
+     - rows per other beam
+   * - ``throughput``
+     - ``make top-long``
+     - 16 x 256
+     - 256, 256, 256, 32
+     - 606 (1,199)
+     - 2,048
+     - 320
+   * - ``throughput-full``
+     - ``make top-long``
+     - 16 x 256
+     - 32, 32, 32, 4
+     - 4 (8)
+     - 128
+     - 6
+   * - ``throughput-16x32``
+     - ``make test``
+     - 16 x 32
+     - 8, 8, 8, 2
+     - 10 (20)
+     - 64
+     - 16
+   * - ``throughput-short``
+     - ``make test``
+     - 16 x 32
+     - 1, 1, 1, 0
+     - 0 (0)
+     - 64
+     - 16
+
+Accuracy
+~~~~~~~~
+
+An accuracy case injects bursts with an index drawn uniformly from -10 to
++10, a DM code from 0 to 4 and window entry 7 (on 2, pre 4, post 4,
+guard 1). The first half is fitted as a power law from bank 0, and the
+second half as a running power law from bank 1, with a curvature drawn
+from -20 to +20. Each burst is scaled so that its weakest subband has a
+nominal S/N drawn from 5 to 20 against the mean noise level. Every result
+is compared with a float64 fit of the subbands as described in the
+specification, and the largest index difference and relative index error
+difference are reported as ``index_worst`` and ``error_worst_rel``.
+
+The survey cases enable fluence vectors, so the F, Q, n and x of every
+subband must equal the model exactly. They also hold every subband to an
+S/N of at least 5 in the data as written. The model integrates each burst
+from the generated rows and takes the S/N of a subband as F divided by the
+square root of its variance W (N + W) / (N - 1) Q. A burst whose weakest
+subband measures below 5 stays in the data, but no candidate is sent for
+it. The lowest S/N of a measured subband is reported as ``snr_lowest`` and
+the number of bursts left out as ``bursts_rejected``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - run by
+     - subbands x channels
+     - bursts
+     - beams
+     - S/N of every subband
+     - vectors
+   * - ``accuracy``
+     - ``make top-long``
+     - 16 x 256
+     - 2,000
+     - 8
+     - measured, 5 or more
+     - yes
+   * - ``accuracy-survey``
+     - ``make test``
+     - 16 x 256
+     - 100
+     - 8
+     - measured, 5 or more
+     - yes
+   * - ``accuracy-8x32``
+     - ``make top-long``
+     - 8 x 32
+     - 2,000
+     - 32
+     - nominal only
+     - no
+   * - ``accuracy-short``
+     - ``make test``
+     - 8 x 32
+     - 64
+     - 8
+     - nominal only
+     - no
 
 Figures
 -------
