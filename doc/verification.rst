@@ -142,10 +142,10 @@ or when a ring row differs in DRAM at the end (``lost_spectra``).
    * - ``throughput``
      - ``make top-long``
      - 16 x 256
-     - 256, 256, 256, 32
-     - 606 (1,199)
-     - 2,048
-     - 320
+     - 512, 512, 512, 64
+     - 1,221 (2,415)
+     - 4,096
+     - 640
    * - ``throughput-full``
      - ``make top-long``
      - 16 x 256
