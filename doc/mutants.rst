@@ -138,6 +138,15 @@ register differs between the two designs only while a valid bit is low, even
 when a stall can hold that state for longer than any induction depth. A
 partition that ``pdr`` cannot decide fails the row.
 
+A payload that counts only while its valid is high is named after the
+module, as in ``proved by eqy and pdr on MODULE with PORT and PORT masked by
+VALID``, optionally followed by ``and NET and NET unmatched``. The named module is then placed in a wrapper,
+read into gold and gate alike, that zeroes each listed output while
+``VALID`` is low, and the unmatched nets are named inside its instance. The
+wrapper gives ``VALID`` out one cycle late through a register. Because eqy
+uses every output port as a cut point, the mask would otherwise see that
+port as a free input and take any value.
+
 Drawing the lines
 -----------------
 
@@ -206,9 +215,10 @@ Results
 -------
 
 ``make mutants`` runs all 30 rows with seed 1. With ``JOBS=3`` on eight
-cores shared with other work it took 18 minutes, of which 17 were the proof
-of m09. That proof alone took 10 minutes on a quieter machine. It has about
-4,600 partitions, because ``hvf_cand`` is flattened with its 64-entry queue.
+cores shared with other work it took 26 minutes, nearly all of them the
+proof of m09 (1,556 s, close to the 1,800 s limit). That proof took 10
+minutes on a quieter machine. It has about 4,600 partitions, because
+``hvf_cand`` is flattened with its 64-entry queue.
 
 .. list-table::
    :header-rows: 1
@@ -217,8 +227,8 @@ of m09. That proof alone took 10 minutes on a quieter machine. It has about
      - Count
      - Rows
    * - ``KILLED``
-     - 22
-     - m01 to m07, m10, m11, m16 to m26, m28, m29
+     - 23
+     - m01 to m07, m10, m11, m15 to m26, m28, m29
    * - ``PROVED``
      - 4
      - m09, m12, m13, m30
@@ -226,11 +236,11 @@ of m09. That proof alone took 10 minutes on a quieter machine. It has about
      - 2
      - m08, m14
    * - ``KNOWN-SURVIVED``
-     - 2
-     - m15, m27
+     - 1
+     - m27
 
-The two survivors are listed in ``dv/known_issues.txt``, so the target
-reports them without failing. The rows that survived the first run are
+The survivor m27 is listed in ``dv/known_issues.txt``, so the target
+reports it without failing. The rows that survived the first run are
 resolved as follows.
 
 .. list-table::
@@ -267,17 +277,16 @@ resolved as follows.
        valid bits and load enables of the drop pipeline and the free and
        claim inputs of the queue are kept unmatched.
    * - m15
-     - Open. The job-table generation is read at the issue stage (s8) and
-       at the reorder buffer (r2), for the slot that a burst carries. Every
-       span writes the entry of its slot at s1 before it enters the span
-       FIFO, so no burst reads the reset value. At the unit's ports the
-       reset value can only be reached by a read response for an ID with no
-       burst outstanding, which AXI forbids. A proof on ``hvf_fetch`` must
-       therefore assume the AXI read rules, and it needs an invariant that
-       ties the slot of every span in the FIFO and of every reorder-buffer
-       entry to a written entry. Those entries are cut points of eqy's
-       partitions, and keeping them unmatched would put the FIFO and the
-       reorder buffer into a single partition. No such proof was tried.
+     - Killed by ``tb_hvf_fetch_setup``. The job-table generation is read at
+       the issue stage (s8) and at the reorder buffer (r2) only for the
+       slot of a span that has already written it at s1, so no test of
+       ``hvf_fetch`` can see the reset value. An eqy proof on ``hvf_fetch``
+       does not hold either, because a read beat on an ID with no burst
+       outstanding, which AXI forbids, reaches the return check with an
+       unwritten slot. The job table is an output of ``hvf_fetch_setup``
+       and is zero after reset, as the microarchitecture document states.
+       The new unit test compares it with its own model in every cycle,
+       through a reset with spans in flight.
    * - m27
      - Open. The changed line is the reset value of the solver's fixed-point
        results, and every job start clears them to zero before the first
@@ -288,10 +297,17 @@ resolved as follows.
        record, which it starts only while ``fit_res_valid`` is high, so
        nothing changes at the top's ports and no test can see the mutant. A
        proof on ``hvf_fit`` must compare the payload only while
-       ``fit_res_valid`` is high, which the runner cannot do yet. A trial
-       outside the runner put ``hvf_fit`` in a wrapper that zeroes the
-       payload while ``fit_res_valid`` is low, and kept the results, the
-       moments pipeline, the fit's state and read valid, and the solver's
-       load control unmatched. Of its 737 partitions, 194 were proved, and
-       the induction on the partitions that hold the moments pipeline had
-       not ended when the trial was stopped after 20 minutes.
+       ``fit_res_valid`` is high, which the runner now does through its
+       masking wrapper. It must also leave unmatched the results, the
+       solver's run bit, issue and load path, the fit's state, read valid
+       and start signals, and the moments pipeline with its multipliers,
+       because each of them differs between the designs or decides when a
+       difference is read. The runner's proof step on that plan stopped at its
+       1,800 s limit with 192 of 690 partitions proved. Induction took five
+       to ten minutes on each partition that holds an accumulator of the
+       moments pipeline and ended undecided, so no partition reached
+       ``pdr``, and ``pdr`` alone on one of them (the low part of
+       ``sum_wx``) was still undecided after 15 minutes. Each such partition
+       holds two copies of the pipeline's multipliers, and the invariant that
+       ties a stage's data to its valid bit has to be found bit by bit. The row
+       carries no reason and stays a known survivor.
