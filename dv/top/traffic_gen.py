@@ -43,6 +43,7 @@ DEFAULTS = {
     "quiet_rows": 40,
     "noisy_beams": 4,
     "cand_gap": 600,
+    "edge_weight": 6,
     "floods": 3,
     "flood_size": 90,
     "timeout": 50000,
@@ -276,9 +277,14 @@ class Plan:
             newest = int(rng.integers(0, 1 << 32))
         dm = self.readable_dm(code)
         if kind in ("burst", "noise", "edge"):
-            need = self.fixed_rows(code) + m.largest_delay(dm, self.tables[0].c_max) + 14
-            if self.usable(beam, cycle) < need:
-                kind = "waiting"
+            usable = self.usable(beam, cycle)
+            if kind == "edge" and usable < self.depth - self.margin + 2:
+                kind = "noise"
+            if usable < self.fixed_rows(code) + m.largest_delay(dm, self.tables[0].c_max) + 6:
+                # short of rows since the last bump: the narrowest window at DM 0, or a wait
+                code, dm = 2, 0
+                if usable < self.fixed_rows(code) + 6:
+                    kind = "waiting"
         if kind == "burst":
             seq, dm, snr = self.burst_candidate(beam, newest, code)
         elif kind == "noise":
@@ -327,7 +333,8 @@ class Plan:
         rng = self.rng
         kinds = ["burst", "noise", "edge", "waiting", "future", "expired", "too_long", "bad_dm",
                  "bad_param", "quiet"]
-        weights = np.array([30, 18, 6, 14, 5, 5, 5, 5, 3, 6 if self.quiet else 0], dtype=float)
+        weights = np.array([30, 18, p["edge_weight"], 14, 5, 5, 5, 5, 3, 6 if self.quiet else 0],
+                           dtype=float)
         weights /= weights.sum()
         floods = sorted(int(x) for x in rng.integers(self.span // 10, self.span * 9 // 10, p["floods"]))
         lines = []
@@ -443,10 +450,18 @@ class Plan:
     # files
     def write(self, outdir):
         os.makedirs(outdir, exist_ok=True)
+        # the sky is given only the bursts near each row, since it scans all it holds
+        reach = self.depth + 2 * max(w[0] for w in WINDOWS)
+        by_beam = [[] for _ in range(m.BEAMS)]
+        for b in self.sky.bursts:
+            by_beam[b.beam].append(b)
         with open(os.path.join(outdir, "spec.txt"), "w") as f:
             for pk in self.packets:
                 if pk.kind != "header_last":
-                    pk.samples = self.sky.row(pk.beam % m.BEAMS, pk.seq)
+                    beam = pk.beam % m.BEAMS
+                    self.sky.bursts = [b for b in by_beam[beam]
+                                       if abs(m.seq_diff(pk.seq, b.seq)) <= reach]
+                    pk.samples = self.sky.row(beam, pk.seq)
                 beats = pk.beats()
                 f.write("p %d %d\n" % (pk.idle, len(beats)))
                 f.write("".join("%08x %d\n" % (d, int(last)) for d, last in beats))
