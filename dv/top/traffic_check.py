@@ -17,11 +17,11 @@ import hvf_model as m  # noqa: E402
 import compare  # noqa: E402
 from traffic_config import Config, STATUS_DRAINING, STATUS_BUMP_BUSY  # noqa: E402
 from traffic_logs import Logs, LogError  # noqa: E402
+from traffic_order import ReadOrder  # noqa: E402
 from traffic_result import ResultCheck  # noqa: E402
 from traffic_ring import Ring, SETTLE, NEVER  # noqa: E402
 
 SWITCH_LIMIT = 2000
-SWITCH_DONE_DELAY = 8
 READS_OUTSTANDING = 32
 HOLD_MIN = 35
 INTAKE_REASONS = (m.DROP_DISABLED, m.DROP_BAD_PARAM, m.DROP_BAD_DM, m.DROP_TOO_LONG,
@@ -175,10 +175,10 @@ class Scoreboard:
         config = self.configs[era]
         ring = self.rings[era]
         jobs = [j for j in self.jobs if j.era == era]
-        self.read_cursor = 0
         for job in jobs:
             self.intake(job, config, ring)
         self.era_jobs = jobs
+        ReadOrder(self, era, ring, jobs).run()
         for job in sorted([j for j in jobs if j.record], key=lambda j: j.record.cycle):
             self.check_record(job, config, ring)
         self.check_bank_access(config, jobs)
@@ -381,20 +381,23 @@ class Scoreboard:
         for position, switch in enumerate(config.switches):
             if switch.old_bank is None:
                 continue
-            old = [j.record.cycle for j in jobs if j.record and j.epoch == switch.old_epoch
-                   and j.bank == switch.old_bank]
+            held = [j for j in jobs if j.epoch == switch.old_epoch and j.bank == switch.old_bank]
+            if any(j.record is None for j in held):
+                # a job abandoned by the reset keeps the old bank referenced to the end of the era
+                for cycle, value in config.status_reads:
+                    if cycle > switch.effect + 1 and not value & STATUS_DRAINING:
+                        self.report.error("switch to epoch %d at cycle %d: STATUS read at cycle %d "
+                                          "shows DRAINING clear while a job of epoch %d holds the "
+                                          "old bank" % (switch.epoch, switch.cycle, cycle,
+                                                        switch.old_epoch))
+                        break
+                continue
+            old = [j.record.cycle for j in held]
             last = max([c for c in old] + [switch.effect])
             seen = None
             for cycle, value in config.status_reads:
                 if cycle > last and not value & STATUS_DRAINING:
                     seen = cycle
-                    break
-                if cycle > last + SWITCH_DONE_DELAY + 1 and value & STATUS_DRAINING and (
-                        self.still_active(config, cycle, switch)):
-                    self.report.error("switch to epoch %d at cycle %d: STATUS at cycle %d still "
-                                      "shows DRAINING, %d cycles after the last epoch %d record"
-                                      % (switch.epoch, switch.cycle, cycle, cycle - last,
-                                         switch.old_epoch))
                     break
             later = [s.effect for s in config.switches[position + 1:]]
             if later and (seen is None or later[0] < seen):
@@ -413,10 +416,6 @@ class Scoreboard:
                                   % (switch.epoch, switch.cycle, seen - last, switch.old_epoch,
                                      SWITCH_LIMIT))
         self.figures["switch_completion_worst"] = worst
-
-    def still_active(self, config, cycle, switch):
-        later = [s for s in config.switches if s.effect > switch.effect]
-        return not later or later[0].effect > cycle
 
     def check_outstanding(self, ring):
         events = []

@@ -7,7 +7,6 @@ import compare
 from traffic_ring import SETTLE, beat_bytes
 
 READ_FLAGS = m.FLAG_GAP | m.FLAG_RACE | m.FLAG_RDERR
-SKIP_LIMIT = 256
 
 
 class Subband:
@@ -97,6 +96,10 @@ class ResultCheck:
                 self.fail("vector word 0 %016x does not match its result" % record.vector[0])
 
         returns = [b.last_cycle for sb in subbands for b in sb.bursts]
+        if returns and max(returns) >= record.first:
+            self.fail("result leaves at cycle %d, before its last read burst returned (cycle %s)"
+                      % (record.first, max(returns)))
+            return
         late = SETTLE if generation.cause in ("restart", "start") else 0
         if returns and generation.end_cycle + late < max(returns):
             self.fail("result, but generation %d of beam %d ended at cycle %d (%s) before its "
@@ -138,45 +141,12 @@ class ResultCheck:
     # reads
 
     def attach_reads(self):
-        """Claim this job's read bursts from the era's read stream, in issue order."""
-        reads = self.ring.reads
-        board = self.board
-        cursor = board.read_cursor
-        current = 0
-        started = False
-        skipped = 0
-        k = cursor
-        while k < len(reads):
-            burst = reads[k]
-            found = None
-            for j in range(current, len(self.subbands)):
-                sb = self.subbands[j]
-                start = sb.position.get(burst.addr)
-                if start is None:
-                    continue
-                addrs = burst.addresses()
-                if all(sb.position.get(a) == start + i for i, a in enumerate(addrs)) and not (
-                        sb.covered & set(range(start, start + len(addrs)))):
-                    found = (j, start, len(addrs))
-                    break
-            if found is None:
-                if started:
-                    break
-                skipped += 1
-                if skipped > SKIP_LIMIT:
-                    break
-                k += 1
-                continue
-            started = True
-            j, start, count = found
-            current = j
-            sb = self.subbands[j]
-            sb.bursts.append(burst)
-            burst.used = True
-            sb.covered.update(range(start, start + count))
-            k += 1
-        if started:
-            board.read_cursor = k
+        claimed = self.job.claimed or [[] for _ in self.subbands]
+        for sb, bursts in zip(self.subbands, claimed):
+            for burst in bursts:
+                start = sb.position[burst.addr]
+                sb.bursts.append(burst)
+                sb.covered.update(range(start, start + burst.length))
 
     def read_flags(self, sb, end):
         """(needed, allowed, reason) read flags of a subband."""
