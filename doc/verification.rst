@@ -138,9 +138,10 @@ case seed is also the simulator seed unless ``SEED`` is given.
      - reset at 45% of the run
    * - ``traffic-stall``
      - default
-     - 512, 16 x 32, 8 x 64 and 4 x 128
-     - 128
-     - heavy backpressure, memory errors and sink stalls, aging, margin 4
+     - 256, 8 x 32 and 4 x 64
+     - 64
+     - heavy backpressure, memory errors and sink stalls, aging, ``MARGIN`` 0
+       and many candidates on the oldest readable rows
    * - ``traffic-narrow``
      - narrow
      - 256, 8 x 32 and 4 x 64
