@@ -61,6 +61,10 @@ class Job:
         self.waited = 0  # cycles surely spent in the queue
         self.vector_free = False
         self.timeout_drop = False
+        self.hold = None
+        # reads seen stopped part way, and the state after which they may move
+        self.stalled = False
+        self.resumed = None
 
 
 class Pending:
@@ -72,6 +76,16 @@ class Pending:
         self.configs = configs
         self.waited = 0
         self.vector_free = False
+
+
+class ReadHold:
+    """Subbands of one beam whose read data the memory keeps back."""
+
+    def __init__(self, beam, subbands):
+        self.beam = beam
+        self.subbands = set(subbands)
+        self.seen = None  # every held burst issued, no other read open
+        self.released = None
 
 
 class Block:
@@ -121,6 +135,8 @@ class Block:
         self.sink_blocked = False
         # IRQ_STATUS.ERROR: False, True, or None once an error response may set it
         self.irq_error = False
+        self.read_hold = None
+        self.read_count = None
 
     def reset(self):
         """A reset in mid-traffic: every outstanding candidate may or may
@@ -423,7 +439,7 @@ class Block:
         self.geometry_written = False
         self.counters[m.CNT_GEN_BUMP].add()
         for ring in self.ring.beams:
-            ring.gen = (ring.gen + 1) & 0xFF
+            ring.gen += 1
             ring.restart_point = None
             if ring.started:
                 ring.gen_start = ring.expected
@@ -491,7 +507,7 @@ class Block:
 
     def restart(self, beam, seq):
         ring = self.ring.beams[beam]
-        ring.gen = (ring.gen + 1) & 0xFF
+        ring.gen += 1
         ring.expected = seq
         ring.issued = seq
         ring.committed = seq
@@ -503,6 +519,80 @@ class Block:
 
     def ingest_settled(self):
         self.settled = self.index()
+
+    # held reads
+
+    def hold_reads(self, beam, subbands):
+        if self.read_hold is not None and self.read_hold.released is None:
+            raise ScenarioError("a read hold is already set")
+        self.read_hold = ReadHold(beam, subbands)
+
+    def only_job(self, beam):
+        self.resolve_pending()
+        jobs = [q for q in self.queue if not q.done and q.cand.beam == beam]
+        if len(jobs) != 1:
+            raise ScenarioError("a read hold or count needs exactly one job on beam %d" % beam)
+        return jobs[0]
+
+    def job_beats(self, job, subbands):
+        """Read beats of these subbands of a job that is certain to be dispatched."""
+        now = self.index()
+        counts = set()
+        for v in job.variants:
+            if v.reason != m.DROP_NONE:
+                raise ScenarioError("tag %d may be dropped before its reads" % job.cand.tag)
+            a = self.ready_index(job, v)
+            if a is None:
+                raise ScenarioError("tag %d is not ready" % job.cand.tag)
+            if m.dispatch_check(job_view(job, v), self.state(now), self.margin):
+                raise ScenarioError("tag %d may be dropped at dispatch" % job.cand.tag)
+            bank = v.tables
+            delays, _ = m.channel_delays(bank, job.cand.dm, v.big_d)
+            spans = m.subband_spans(bank, job.cand, bank.window[job.cand.wcode], delays)
+            beats = 0
+            for j in sorted(subbands):
+                lo, hi = spans[j]
+                rows = [m.seq_add(job.cand.seq, off) for off in range(lo, hi + 1)]
+                for state in (self.state(a), self.state(now)):
+                    if any(not state.readable(job.cand.beam, r) for r in rows):
+                        raise ScenarioError("subband %d of tag %d may not be read"
+                                            % (j, job.cand.tag))
+                beats += len(rows) * (bank.sb_channels // m.BEAT_BYTES)
+            counts.add(beats)
+        if len(counts) != 1:
+            raise ScenarioError("the beats of tag %d depend on its bank" % job.cand.tag)
+        return counts.pop()
+
+    def reads_held(self):
+        """The testbench waits until the one job of the held beam has issued
+        every burst of the held subbands; return the beats it waits for."""
+        hold = self.read_hold
+        job = self.only_job(hold.beam)
+        beats = self.job_beats(job, hold.subbands)
+        hold.seen = self.index()
+        job.hold = hold
+        return beats
+
+    def release_reads(self):
+        # pointers not yet settled may reach the block after the release
+        self.read_hold.released = self.settled
+
+    def count_reads(self, beam):
+        self.read_count = beam
+
+    def read_stall(self):
+        """The testbench waits until reads stop with part of the counted job
+        returned; return the job's beats."""
+        job = self.only_job(self.read_count)
+        beats = self.job_beats(job, range(job.variants[0].tables.subbands))
+        job.stalled = True
+        return beats
+
+    def reads_still(self):
+        """No read has moved since the stall, so the rest of the job comes
+        after the pointers settled so far."""
+        job = self.only_job(self.read_count)
+        job.resumed = self.settled
 
     # candidates
 
@@ -725,7 +815,9 @@ class Block:
             self.counters[counter].hi += max(high)
         if "result" in kinds:
             self.counters[m.CNT_RESULT].add(1, certain)
-            self.counters[m.CNT_DISPATCH].add(1, certain)
+        dispatched = [a for a in alts if a["kind"] == "result" or a.get("dispatched")]
+        if dispatched:
+            self.counters[m.CNT_DISPATCH].add(1, len(dispatched) == len(alts))
         if kinds & {"drop_late"}:
             self.counters[m.CNT_DISPATCH].add(1, False)
 
@@ -741,6 +833,13 @@ class Block:
     def job_outcomes(self, job, v, a, b):
         """Outcomes of a job dispatched somewhere between states a and b."""
         view = job_view(job, v)
+        if job.hold is not None:
+            return self.held_outcomes(job, v, a, job.hold)
+        if job.stalled:
+            if job.resumed is None:
+                raise ScenarioError("tag %d is never seen to stay stalled" % job.cand.tag)
+            if self.state(job.resumed).beams[job.cand.beam].gen != v.gen:
+                return [late_drop(job, v)]
         state_a = self.state(a)
         state_b = self.state(b)
         alts = []
@@ -757,7 +856,27 @@ class Block:
         alts.append(self.result_alt(job, v, state_a, state_b))
         return alts
 
-    def result_alt(self, job, v, state_a, state_b):
+    def held_outcomes(self, job, v, a, hold):
+        """A job whose held reads the testbench saw issued: it was dispatched
+        by hold.seen, and its held bursts return after hold.released."""
+        if hold.released is None:
+            raise ScenarioError("the reads of tag %d are never released" % job.cand.tag)
+        beam = job.cand.beam
+        seen = self.state(hold.seen)
+        released = self.state(hold.released)
+        end = self.state(self.index())
+        if seen.beams[beam].gen != v.gen:
+            raise ScenarioError("the generation of tag %d changes before its reads are held"
+                                % job.cand.tag)
+        if released.beams[beam].gen != v.gen:
+            # a held burst returns under a later generation, however many came between
+            return [late_drop(job, v)]
+        alts = [self.result_alt(job, v, self.state(a), seen, hold=(hold.subbands, released, end))]
+        if end.beams[beam].gen != v.gen:
+            alts.append(late_drop(job, v))
+        return alts
+
+    def result_alt(self, job, v, state_a, state_b, hold=None):
         bank = v.tables
         cand = job.cand
         window = bank.window[cand.wcode]
@@ -794,7 +913,19 @@ class Block:
             elif rderr == "possible":
                 sb.free_flags |= m.FLAG_RDERR
                 sb.values_free = True
-            if gap_b or race_b or gen_b != v.gen:
+            if hold is not None and j in hold[0]:
+                # held bursts return between the release and the end of the test
+                _, released, end = hold
+                if raced(released.beams[beam], rows[0], layout.depth):
+                    sb.flags |= m.FLAG_RACE
+                    sb.values_free = True
+                elif any(raced(end.beams[beam], r, layout.depth) for r in rows):
+                    sb.free_flags |= m.FLAG_RACE
+                    sb.values_free = True
+                if gap_b or end.beams[beam].gen != v.gen:
+                    sb.free_flags |= m.FLAG_GAP | m.FLAG_RACE
+                    sb.values_free = True
+            elif gap_b or race_b or gen_b != v.gen:
                 sb.free_flags |= m.FLAG_GAP | m.FLAG_RACE
                 sb.values_free = True
             sb.settle_neg()
@@ -871,6 +1002,11 @@ def seq_next(seq):
     return m.seq_add(seq, 1)
 
 
+def raced(ring, row, depth):
+    """The return check of a burst whose oldest row is row."""
+    return m.seq_diff(ring.issued, row) > depth or m.older(row, ring.oldest)
+
+
 class JobView:
     def __init__(self, cand, first, last, gen):
         self.cand = cand
@@ -891,6 +1027,13 @@ def queue_drop(job, v):
     alt = drop_alt(job, v, free_flags=False)
     alt["queue"] = True
     alt["reason"] = v.reason
+    return alt
+
+
+def late_drop(job, v):
+    """GENERATION found at a burst issue or return of a dispatched job."""
+    alt = queue_drop(job, drop_variant(v, m.DROP_GENERATION))
+    alt["dispatched"] = True
     return alt
 
 

@@ -367,6 +367,125 @@ def wrap_dm_edge(s, p):
     s.wait_records()
 
 
+# jobs held in flight
+
+def restarts_back_to(sky, beam, seq, count):
+    """Restarts of a beam, each a jump of 2^24 confirmed by the next
+    sequence, the last one landing on seq."""
+    packets = []
+    for k in range(count):
+        point = m.seq_add(seq, (k + 1 - count) << 24)
+        packets += [row(sky, beam, m.seq_add(point, -1)), row(sky, beam, point)]
+    return packets
+
+
+def lap_race(s, p):
+    """Ingest laps a job while memory keeps back the reads of its upper
+    subbands: RACE on the held subbands whose first row was overwritten."""
+    t = tables_for(s)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 64
+    dm = p.get("dm", 20)
+    held = list(range(p.get("held_from", 8), t.subbands))
+    raced = p.get("raced", 4)
+    s.memory(20, 60, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=True)
+    seq = START + 20
+    cand = inject(s, sky, t, 0, seq, dm, 4, index=1.0, snr=20.0)
+    _, last = span(t, seq, dm, 4)
+    fill(s, sky, [0], START, last - START + 1)
+    s.wait_ingest()
+
+    # the lap overwrites the first two rows of the last raced subband
+    delays, _ = t.delays(dm)
+    _, pre, _, guard = t.windows[4]
+    width = t.sb_channels
+    firsts = [seq + int(delays[j * width:(j + 1) * width].min()) - pre - guard for j in held]
+    lap_end = firsts[raced - 1] + depth + 1
+    if firsts[raced] + depth <= lap_end or lap_end <= last:
+        raise ValueError("the lap does not split the held subbands")
+
+    s.read_hold(0, held)
+    s.candidates([cand])
+    s.wait_reads_held()
+    fill(s, sky, [0], last + 1, lap_end - last)
+    s.wait_ingest()
+    s.read_release()
+    s.wait_records()
+    s.counters([m.CNT_RACE, m.CNT_GAP])
+
+
+def gen_wrap(s, p):
+    """A job in flight, its reads held and the sink stalled, while its beam
+    restarts 256 times and comes back to the job's rows: the 8-bit
+    generation compares equal again, and the job must still be dropped."""
+    t = tables_for(s)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 64
+    dm = p.get("dm", 20)
+    restarts = p.get("restarts", 256)
+    s.memory(20, 60, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=True)
+    seq = START + 20
+    stale = inject(s, sky, t, 0, seq, dm, 4, index=-1.0, snr=20.0)
+    _, last = span(t, seq, dm, 4)
+    fill(s, sky, [0], START, last - START + 1)
+    s.wait_ingest()
+
+    s.sink(100)
+    s.read_hold(0, range(t.subbands))
+    s.candidates([stale])
+    s.wait_reads_held()
+
+    # landing on START leaves the job's rows readable under the new generation
+    s.packets(restarts_back_to(sky, 0, START, restarts))
+    fill(s, sky, [0], START + 1, last - START)
+    s.wait_ingest()
+
+    s.read_release()
+    s.sink(0)
+    s.wait_records()
+    s.counters([m.CNT_PKT_SEQ, m.CNT_RESTART, m.CNT_RACE, m.CNT_GAP,
+                m.CNT_DROP_REASON0 + m.DROP_GENERATION])
+
+
+def gen_wrap_sink(s, p):
+    """A long job stopped part way through its reads by the jobs ahead of it,
+    whose records the stalled sink does not take, while its beam restarts
+    256 times and comes back to the job's rows."""
+    t = tables_for(s, subbands=4, sb_channels=256)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 256
+    dm = p.get("dm", 10)
+    restarts = p.get("restarts", 256)
+    s.memory(20, 60, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=False)
+    ahead = [inject(s, sky, t, 1, START + 20 + i, 0, 4, index=1.0, snr=20.0)
+             for i in range(p.get("ahead", 10))]
+    seq = START + 60
+    stale = inject(s, sky, t, 0, seq, dm, 3, index=-1.0, snr=20.0)
+    _, last = span(t, seq, dm, 3)
+    fill(s, sky, [0, 1], START, last - START + 1)
+    s.wait_ingest()
+
+    # the jobs ahead fill the record path, so the long job's reads stop part way
+    s.sink(100)
+    s.candidates(ahead)
+    s.wait_cands()
+    s.count_reads(0)
+    s.candidates([stale])
+    s.wait_read_stall()
+
+    s.packets(restarts_back_to(sky, 0, START, restarts))
+    fill(s, sky, [0], START + 1, last - START)
+    s.wait_ingest()
+    s.reads_still()
+
+    s.sink(0)
+    s.wait_records()
+    s.counters([m.CNT_RESTART, m.CNT_DROP_REASON0 + m.DROP_GENERATION])
+
+
 EDGE_SCENARIOS = {
     "slot-reuse": slot_reuse,
     "restart-fence": restart_fence,
@@ -378,4 +497,8 @@ EDGE_SCENARIOS = {
     "rpl-offset": rpl_offset,
     "onebeat-b2b": onebeat_b2b,
     "wrap-dm-edge": wrap_dm_edge,
+    "lap-race": lap_race,
+    "gen-wrap": gen_wrap,
+    "gen-wrap-sink": gen_wrap_sink,
 }
+
