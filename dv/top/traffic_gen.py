@@ -252,9 +252,8 @@ class Plan:
         big_d = m.largest_delay(dm, self.tables[0].c_max)
         return m.seq_add(last_row, -(big_d + on + guard + post - 1))
 
-    def burst_candidate(self, beam, newest, code):
-        dm = self.readable_dm(code)
-        seq = self.place(beam, code, dm, m.seq_add(newest, -int(self.rng.integers(0, 12))))
+    def burst_candidate(self, beam, newest, code, dm, lag):
+        seq = self.place(beam, code, dm, m.seq_add(newest, -lag))
         t = self.tables[0]
         on, pre, post, guard = t.windows[code]
         delays, _ = t.delays(dm)
@@ -276,6 +275,7 @@ class Plan:
             kind = "generation"
             newest = int(rng.integers(0, 1 << 32))
         dm = self.readable_dm(code)
+        room = 0
         if kind in ("burst", "noise", "edge"):
             usable = self.usable(beam, cycle)
             if kind == "edge" and usable < self.depth - self.margin + 2:
@@ -285,10 +285,16 @@ class Plan:
                 code, dm = 2, 0
                 if usable < self.fixed_rows(code) + 6:
                     kind = "waiting"
+            # rows to spare behind the span, so that it starts inside the generation and
+            # clear of oldest valid + MARGIN
+            span = self.fixed_rows(code) + m.largest_delay(dm, self.tables[0].c_max)
+            room = min(usable - span - 2, self.depth - self.margin - span - 6)
         if kind == "burst":
-            seq, dm, snr = self.burst_candidate(beam, newest, code)
+            lag = int(rng.integers(0, min(12, max(0, room)) + 1))
+            seq, dm, snr = self.burst_candidate(beam, newest, code, dm, lag)
         elif kind == "noise":
-            seq = self.place(beam, code, dm, m.seq_add(newest, -int(rng.integers(0, self.depth // 2))))
+            lag = int(rng.integers(0, min(self.depth // 2, max(0, room)) + 1))
+            seq = self.place(beam, code, dm, m.seq_add(newest, -lag))
         elif kind == "edge":
             # the oldest rows it may read, so that ingest can lap the read
             on, pre, post, guard = self.window(code)
@@ -392,6 +398,8 @@ class Plan:
                     out.append(("counter", int(counters.pop())))
         out.append(("until", self.span))
         self.host = out
+        # a reset forgets the ring as a bump does
+        self.bumps = sorted(self.bumps + [int(share * self.span) for share, _ in p["resets"]])
 
     def setup_writes(self):
         base = int(self.rng.integers(1 << 8, 1 << (min(self.build.addr_width, 40) - 20))) << 16
