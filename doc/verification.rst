@@ -154,7 +154,19 @@ case seed is also the simulator seed unless ``SEED`` is given.
      - default
      - 256, 8 x 32 and 4 x 64
      - 64
+     - reset at 45% of the run, and candidates that may reach back past the
+       start of their generation (``bounded_lag`` false)
+   * - ``traffic-reset-b``
+     - default
+     - 256, 8 x 32 and 4 x 64
+     - 64
      - reset at 45% of the run
+   * - ``traffic-bump``
+     - default
+     - 256, 8 x 32 and 4 x 64
+     - 64
+     - a layout change at every switch, 12,000 to 24,000 cycles apart, and
+       20% of memory bursts in the latency tail up to 600 cycles
    * - ``traffic-stall``
      - default
      - 256, 8 x 32 and 4 x 64
@@ -199,7 +211,9 @@ restarts. One beam goes quiet for a stretch of rows, and a few beams have
 noisy channels.
 
 Candidates are placed against the rows that the generator expects to be
-committed at their planned time. Most point at readable rows, half of these
+committed at their planned time. They reach back no further than the rows
+written since the last planned bump or reset, unless ``bounded_lag`` is
+false. Most point at readable rows, half of these
 at injected bursts with a power-law or curved spectrum. The rest aim at the
 drop reasons: rows just past the oldest that may be read, rows not yet
 written, rows far in the future or long expired, spans too long for the

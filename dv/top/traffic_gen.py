@@ -44,6 +44,8 @@ DEFAULTS = {
     "noisy_beams": 4,
     "cand_gap": 600,
     "edge_weight": 6,
+    # false: candidates may lag the newest row past the start of their generation
+    "bounded_lag": True,
     "floods": 3,
     "flood_size": 90,
     "timeout": 50000,
@@ -289,11 +291,20 @@ class Plan:
             # clear of oldest valid + MARGIN
             span = self.fixed_rows(code) + m.largest_delay(dm, self.tables[0].c_max)
             room = min(usable - span - 2, self.depth - self.margin - span - 6)
+        if not self.p["bounded_lag"]:
+            room = self.depth
         if kind == "burst":
-            lag = int(rng.integers(0, min(12, max(0, room)) + 1))
+            if not self.p["bounded_lag"]:
+                dm = self.readable_dm(code)
+                lag = int(rng.integers(0, 12))
+            else:
+                lag = int(rng.integers(0, min(12, max(0, room)) + 1))
             seq, dm, snr = self.burst_candidate(beam, newest, code, dm, lag)
         elif kind == "noise":
-            lag = int(rng.integers(0, min(self.depth // 2, max(0, room)) + 1))
+            if not self.p["bounded_lag"]:
+                lag = int(rng.integers(0, self.depth // 2))
+            else:
+                lag = int(rng.integers(0, min(self.depth // 2, max(0, room)) + 1))
             seq = self.place(beam, code, dm, m.seq_add(newest, -lag))
         elif kind == "edge":
             # the oldest rows it may read, so that ingest can lap the read
@@ -399,7 +410,8 @@ class Plan:
         out.append(("until", self.span))
         self.host = out
         # a reset forgets the ring as a bump does
-        self.bumps = sorted(self.bumps + [int(share * self.span) for share, _ in p["resets"]])
+        if p["bounded_lag"]:
+            self.bumps = sorted(self.bumps + [int(share * self.span) for share, _ in p["resets"]])
 
     def setup_writes(self):
         base = int(self.rng.integers(1 << 8, 1 << (min(self.build.addr_width, 40) - 20))) << 16
