@@ -82,6 +82,8 @@ module hvf_tb_dram #(
   int                write_hold        [longint unsigned];
   logic      [255:0] held_mem          [longint unsigned];
   bit                held_open         [longint unsigned];
+  // beats of bursts that will be answered with SLVERR
+  logic      [255:0] failed_mem        [longint unsigned];
   // held reads: a burst that starts in one of these ranges returns nothing until release_reads
   longint            read_hold_lo      [       $];
   longint            read_hold_hi      [       $];
@@ -90,8 +92,6 @@ module hvf_tb_dram #(
   longint            count_hi = 0;
   int                counted_beats = 0;
   longint            last_read = 0;
-  // beats of bursts that will be answered with SLVERR
-  logic      [255:0] failed_mem        [longint unsigned];
 
   // queues
   burst_t            reads             [READ_IDS]         [$];

@@ -43,6 +43,9 @@ DEFAULTS = {
     "quiet_rows": 40,
     "noisy_beams": 4,
     "cand_gap": 600,
+    "edge_weight": 6,
+    # false: candidates may lag the newest row past the start of their generation
+    "bounded_lag": True,
     "floods": 3,
     "flood_size": 90,
     "timeout": 50000,
@@ -251,9 +254,8 @@ class Plan:
         big_d = m.largest_delay(dm, self.tables[0].c_max)
         return m.seq_add(last_row, -(big_d + on + guard + post - 1))
 
-    def burst_candidate(self, beam, newest, code):
-        dm = self.readable_dm(code)
-        seq = self.place(beam, code, dm, m.seq_add(newest, -int(self.rng.integers(0, 12))))
+    def burst_candidate(self, beam, newest, code, dm, lag):
+        seq = self.place(beam, code, dm, m.seq_add(newest, -lag))
         t = self.tables[0]
         on, pre, post, guard = t.windows[code]
         delays, _ = t.delays(dm)
@@ -275,14 +277,35 @@ class Plan:
             kind = "generation"
             newest = int(rng.integers(0, 1 << 32))
         dm = self.readable_dm(code)
+        room = 0
         if kind in ("burst", "noise", "edge"):
-            need = self.fixed_rows(code) + m.largest_delay(dm, self.tables[0].c_max) + 14
-            if self.usable(beam, cycle) < need:
-                kind = "waiting"
+            usable = self.usable(beam, cycle)
+            if kind == "edge" and usable < self.depth - self.margin + 2:
+                kind = "noise"
+            if usable < self.fixed_rows(code) + m.largest_delay(dm, self.tables[0].c_max) + 6:
+                # short of rows since the last bump: the narrowest window at DM 0, or a wait
+                code, dm = 2, 0
+                if usable < self.fixed_rows(code) + 6:
+                    kind = "waiting"
+            # rows to spare behind the span, so that it starts inside the generation and
+            # clear of oldest valid + MARGIN
+            span = self.fixed_rows(code) + m.largest_delay(dm, self.tables[0].c_max)
+            room = min(usable - span - 2, self.depth - self.margin - span - 6)
+        if not self.p["bounded_lag"]:
+            room = self.depth
         if kind == "burst":
-            seq, dm, snr = self.burst_candidate(beam, newest, code)
+            if not self.p["bounded_lag"]:
+                dm = self.readable_dm(code)
+                lag = int(rng.integers(0, 12))
+            else:
+                lag = int(rng.integers(0, min(12, max(0, room)) + 1))
+            seq, dm, snr = self.burst_candidate(beam, newest, code, dm, lag)
         elif kind == "noise":
-            seq = self.place(beam, code, dm, m.seq_add(newest, -int(rng.integers(0, self.depth // 2))))
+            if not self.p["bounded_lag"]:
+                lag = int(rng.integers(0, self.depth // 2))
+            else:
+                lag = int(rng.integers(0, min(self.depth // 2, max(0, room)) + 1))
+            seq = self.place(beam, code, dm, m.seq_add(newest, -lag))
         elif kind == "edge":
             # the oldest rows it may read, so that ingest can lap the read
             on, pre, post, guard = self.window(code)
@@ -327,7 +350,8 @@ class Plan:
         rng = self.rng
         kinds = ["burst", "noise", "edge", "waiting", "future", "expired", "too_long", "bad_dm",
                  "bad_param", "quiet"]
-        weights = np.array([30, 18, 6, 14, 5, 5, 5, 5, 3, 6 if self.quiet else 0], dtype=float)
+        weights = np.array([30, 18, p["edge_weight"], 14, 5, 5, 5, 5, 3, 6 if self.quiet else 0],
+                           dtype=float)
         weights /= weights.sum()
         floods = sorted(int(x) for x in rng.integers(self.span // 10, self.span * 9 // 10, p["floods"]))
         lines = []
@@ -385,6 +409,9 @@ class Plan:
                     out.append(("counter", int(counters.pop())))
         out.append(("until", self.span))
         self.host = out
+        # a reset forgets the ring as a bump does
+        if p["bounded_lag"]:
+            self.bumps = sorted(self.bumps + [int(share * self.span) for share, _ in p["resets"]])
 
     def setup_writes(self):
         base = int(self.rng.integers(1 << 8, 1 << (min(self.build.addr_width, 40) - 20))) << 16
@@ -443,10 +470,18 @@ class Plan:
     # files
     def write(self, outdir):
         os.makedirs(outdir, exist_ok=True)
+        # the sky is given only the bursts near each row, since it scans all it holds
+        reach = self.depth + 2 * max(w[0] for w in WINDOWS)
+        by_beam = [[] for _ in range(m.BEAMS)]
+        for b in self.sky.bursts:
+            by_beam[b.beam].append(b)
         with open(os.path.join(outdir, "spec.txt"), "w") as f:
             for pk in self.packets:
                 if pk.kind != "header_last":
-                    pk.samples = self.sky.row(pk.beam % m.BEAMS, pk.seq)
+                    beam = pk.beam % m.BEAMS
+                    self.sky.bursts = [b for b in by_beam[beam]
+                                       if abs(m.seq_diff(pk.seq, b.seq)) <= reach]
+                    pk.samples = self.sky.row(beam, pk.seq)
                 beats = pk.beats()
                 f.write("p %d %d\n" % (pk.idle, len(beats)))
                 f.write("".join("%08x %d\n" % (d, int(last)) for d, last in beats))
