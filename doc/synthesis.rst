@@ -21,7 +21,10 @@ are not checked. Hold is not timed.
 Results
 -------
 
-Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
+Measured at the slow corner on the RTL of this release, ``hvf_top`` by
+``make synth`` and the units by ``make synth-TOP`` for each unit. The
+synthesis step of ``make pnr`` runs the same command for each unit and gave
+the same cells, area and slack.
 
 .. list-table::
    :header-rows: 1
@@ -37,35 +40,35 @@ Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
      - 11
      - ``cnd_ref_take`` to the reference count of an epoch
    * - ``hvf_ingest``
-     - 74,129
-     - 17,374
-     - 68
+     - 76,798
+     - 17,569
+     - 62
      - beam context to the row address in ``hvf_ingest_rx``
    * - ``hvf_cand``
-     - 115,717
-     - 16,997
-     - 38
-     - ``cnd_job_ready`` to ``s_axis_cand_tready``
+     - 113,660
+     - 17,036
+     - 37
+     - victim tree index to ``s_axis_cand_tready``
    * - ``hvf_delay``
-     - 9,531
-     - 5,807
-     - 185
-     - delay product, upper partial sum
+     - 10,110
+     - 8,825
+     - 157
+     - slot RAM read row to ``dly_rd_data``
    * - ``hvf_fetch``
-     - 51,552
-     - 10,325
-     - 50
-     - reorder buffer index to the absolute row
+     - 51,975
+     - 11,848
+     - 41
+     - beam to the beam offset in ``hvf_fetch_setup``
    * - ``hvf_integ``
      - 26,190
      - 7,738
      - 4
      - forwarding select to the channel state
    * - ``hvf_mask``
-     - 90,596
-     - 24,356
-     - 18
-     - gain group sum of the variance rows in pass two
+     - 90,882
+     - 25,479
+     - 0.2
+     - pass-one count to a partial product of the variance
    * - ``hvf_log``
      - 39,012
      - 5,696
@@ -77,15 +80,21 @@ Measured by ``make synth`` and ``make synth-TOP`` at the slow corner.
      - 30
      - aligned weight to a weighted moment product
    * - ``hvf_out``
-     - 7,804
-     - 1,155
-     - 90
-     - ``cnd_drop_valid`` to ``fit_res_ready``
+     - 7,915
+     - 1,158
+     - 57
+     - ``cnd_drop_valid`` to ``cnd_drop_ready``
    * - ``hvf_top``
-     - 500,156
-     - 124,847
-     - 41
-     - moment weight to a partial product in ``hvf_fit``
+     - 501,879
+     - 124,804
+     - 62
+     - upper partial product to the sum of a moment product in ``hvf_fit``
+
+``make synth`` took 5.5 minutes on two threads, and ``make synth-TOP``
+took 4 to 86 seconds a unit. The smallest margin is that of ``hvf_mask``
+(0.2 ps), on the product of the sample count and the square sum in pass
+one. It is an estimate before placement, and the routed unit is timed in
+the layout document.
 
 The subband and job queues of ``hvf_mask`` (64 x 68 and 32 x 227 bits) are
 ``hvf_fifo_ram`` queues, so they take register-file macros. The row adder
@@ -95,11 +104,6 @@ each a cycle after the part below. Its variance products and the gain
 products of the on- and off-sums cut their wider operand into 8-bit pieces,
 so each partial product is short.
 
-The unit rows were measured before two later changes, the clearing of the
-invalid ranges in one event at a generation bump (``hvf_ingest``,
-``hvf_fetch``, ``hvf_cand``) and the 1R1W wrapper's move from
-``fakeregfile_128x64`` to smaller register files (``hvf_delay``,
-``hvf_fetch``, ``hvf_mask``). The ``hvf_top``, ``hvf_log`` and ``hvf_fit``
-rows are from the RTL of this release, with y at 20 fraction bits. The narrow and wide builds were not synthesized for these
-figures. Placement, routing, both corners and the equivalence of the routed
-netlists are given in the layout document.
+The narrow and wide builds were not synthesized for these figures.
+Placement, routing, both corners and the equivalence of the routed netlists
+are given in the layout and gate-level documents.
