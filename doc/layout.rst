@@ -25,6 +25,10 @@ smallest first. For each unit the steps are:
    the flow's own.
 #. A check of the flow's final metrics and reports.
 
+After the last unit, ``make pnr`` proves every routed netlist equal to its
+RTL and runs the gate-level checks on the synthesized ``hvf_top``. Their
+results are given in the gate-level document.
+
 Timing is analysed at two corners, WC (slow cells) and BC (fast cells), at
 the clock period of 2,353 ps. Every input has a maximum delay of 40% and a
 minimum delay of 5% of the period, and every output a maximum delay of 40%
@@ -60,9 +64,9 @@ Settings
      - Worst paths per corner and open nets
 
 A unit takes its own utilization from ``HVF_UTILIZATION_<unit>`` in
-``syn/config.mk``. ``hvf_mask`` is laid out at 25%. At 40% its global route
-left thousands of gcell edges over capacity, and detailed routing was stopped
-at 30 minutes with 9,398 violations left.
+``syn/config.mk``. ``hvf_mask`` is laid out at 25%, because at 40% its
+global route left thousands of gcell edges over capacity and detailed
+routing did not finish within 30 minutes.
 
 The final-report hook writes ``6_finish_corners.rpt`` with the three worst
 setup and hold paths of each corner and the count of signal nets that have
@@ -106,12 +110,12 @@ Outputs
 Results
 -------
 
-Measured by ``make pnr-TOP`` for each unit, two or three units at a time on
-eight cores, on the RTL of this release. The target of each figure is given
-in its heading. Cells are the standard cells after layout, buffers and tap
-cells included, without fill. Area is that of the standard cells and macros.
-The minutes are the flow's wall time. Every unit ended with no router
-violation and no open net.
+Measured by ``make pnr`` on the RTL of this release, run once as one
+command with ``JOBS=8`` on a shared machine of eight cores. The target of
+each figure is given in its heading. Cells are the standard cells after
+layout, buffers and tap cells included, without fill. Area is that of the
+standard cells and macros. Violations are those of the detailed router, and
+the minutes are the flow's wall time. Every unit passed.
 
 .. list-table::
    :header-rows: 1
@@ -123,6 +127,8 @@ violation and no open net.
      - Setup BC (ps, >= 0)
      - Hold WC (ps, >= 0)
      - Hold BC (ps, >= 0)
+     - Violations (0)
+     - Open nets (0)
      - Minutes (< 30)
    * - ``hvf_out``
      - 9,669
@@ -131,15 +137,19 @@ violation and no open net.
      - 407
      - 30
      - 34
-     - 1.6
+     - 0
+     - 0
+     - 2.8
    * - ``hvf_delay``
-     - 20,677
-     - 9,680
-     - 271
-     - 883
-     - 54
-     - 18
-     - 2.4
+     - 22,292
+     - 9,737
+     - 172
+     - 841
+     - 47
+     - 22
+     - 0
+     - 0
+     - 3.0
    * - ``hvf_integ``
      - 47,533
      - 10,003
@@ -147,15 +157,19 @@ violation and no open net.
      - 1,019
      - 49
      - 6
-     - 3.5
+     - 0
+     - 0
+     - 2.0
    * - ``hvf_log``
-     - 43,942
-     - 6,023
-     - 394
-     - 934
-     - 43
-     - 16
-     - 3.5
+     - 44,491
+     - 6,096
+     - 314
+     - 921
+     - 45
+     - 20
+     - 0
+     - 0
+     - 3.7
    * - ``hvf_cfg``
      - 68,951
      - 25,219
@@ -163,23 +177,29 @@ violation and no open net.
      - 815
      - 44
      - 31
-     - 4.3
+     - 0
+     - 0
+     - 4.8
    * - ``hvf_fetch``
-     - 65,441
-     - 12,854
-     - 392
-     - 1,132
-     - 45
-     - 5
-     - 4.4
+     - 65,696
+     - 12,871
+     - 375
+     - 1,147
+     - 55
+     - 4
+     - 0
+     - 0
+     - 4.0
    * - ``hvf_fit``
-     - 73,243
-     - 10,597
-     - 208
-     - 946
-     - 43
-     - 21
-     - 5.7
+     - 72,710
+     - 10,566
+     - 255
+     - 992
+     - 32
+     - 18
+     - 0
+     - 0
+     - 5.0
    * - ``hvf_ingest``
      - 91,078
      - 18,648
@@ -187,7 +207,9 @@ violation and no open net.
      - 1,004
      - 67
      - 11
-     - 4.5
+     - 0
+     - 0
+     - 2.8
    * - ``hvf_mask``
      - 138,396
      - 29,374
@@ -195,34 +217,37 @@ violation and no open net.
      - 911
      - 40
      - 4
-     - 6.2
+     - 0
+     - 0
+     - 4.0
    * - ``hvf_cand``
-     - 136,425
-     - 18,471
-     - 124
+     - 137,317
+     - 18,655
+     - 102
      - 303
-     - 49
-     - 19
-     - 9.4
+     - 51
+     - 21
+     - 0
+     - 0
+     - 7.5
 
-The smallest margins are the setup slack of ``hvf_cand`` at WC (124 ps) and
-the hold slack of ``hvf_mask`` and ``hvf_fetch`` at BC (4 and 5 ps).
+The smallest setup margins are those of ``hvf_cand``, 102 ps at WC from
+``cfg_age_tick`` to the age tick counter of the queue and 303 ps at BC from
+``cnd_job_ready`` to ``s_axis_cand_tready``. The smallest hold margins are at
+BC on the write data of a ``fakeregfile_64x64`` macro, 4.0 ps in the reorder
+buffer of ``hvf_fetch`` and 4.2 ps in the side RAM of ``hvf_mask``. The whole
+``make pnr`` run took 58 minutes.
 
 The 1R1W wrapper does not use ``fakeregfile_128x64``. With it, the layouts
-of ``hvf_delay``, ``hvf_fetch`` and ``hvf_mask`` ended with 2,086, 1,186 and
-612 router violations on M4, between the pins at the macro's edge and the
-ends of the macro's own VDD and VSS strips, which stop 0.024 um from those
-pins. The strips of ``fakeregfile_64x64`` and ``fakeregfile_32x46`` stop
-0.096 um from their pins and route cleanly.
+of ``hvf_delay``, ``hvf_fetch`` and ``hvf_mask`` ended with router violations
+on M4, between the pins at the macro's edge and the ends of the macro's own
+VDD and VSS strips, which stop 0.024 um from those pins. The strips of
+``fakeregfile_64x64`` and ``fakeregfile_32x46`` stop 0.096 um from their
+pins and route cleanly.
 
 Not run
 -------
 
 The following were not run for these results: the top level as a whole,
 the narrow and wide builds, KLayout DRC and LVS of the merged GDS, and IR
-drop limits. ``make pnr`` goes on to the equivalence check of every routed
-netlist and the gate-level runs, whose results are given with the
-gate-level checks. For this release ``make pnr`` was not run as one
-command. Its steps were run as ``make pnr-TOP`` for every unit,
-``make equiv-TOP EQ_FROM=routed`` for every unit, ``make gate-test`` and
-``make gate-reset``.
+drop limits.
