@@ -110,104 +110,107 @@ fail with an unknown output, which shows that the check can fail.
 Results
 -------
 
-Measured on the synthesized netlists of the default build at the slow
-corner, with two equivalence checks at a time on a shared machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Result
-     - Time (s)
-   * - ``make equiv``, ``hvf_cfg``
-     - proved
-     - 51
-   * - ``make equiv``, ``hvf_ingest``
-     - proved
-     - 119
-   * - ``make equiv``, ``hvf_cand``
-     - proved
-     - 456
-   * - ``make equiv``, ``hvf_delay``
-     - proved
-     - 16
-   * - ``make equiv``, ``hvf_fetch``
-     - proved
-     - 175
-   * - ``make equiv``, ``hvf_integ``
-     - proved
-     - 94
-   * - ``make equiv``, ``hvf_mask``
-     - proved
-     - 160
-   * - ``make equiv``, ``hvf_log``
-     - proved
-     - 44
-   * - ``make equiv``, ``hvf_fit``
-     - proved
-     - 82
-   * - ``make equiv``, ``hvf_out``
-     - proved
-     - 6
-   * - ``make gate-test`` (``basic``, 57,579 cycles)
-     - passed, records equal to those of the RTL run
-     - 278
-   * - ``make gate-reset``, netlist
-     - passed, no unknown sample in 315 checked cycles
-     - 9
-   * - ``make gate-reset``, RTL
-     - passed, no unknown sample in 315 checked cycles
-     - 1
-   * - ``make gate-reset``, RTL without reset
-     - failed as required, every control output unknown from cycle 1
-     - 3
-
-The routed netlists below come from the layouts of this release given in
-the layout document, and were checked with ``EQ_FROM=routed`` against the
-RTL they were synthesized from, two checks at a time.
+Every figure below was measured on the RTL of this release. The routed
+netlists and the gate-level runs were checked by ``make pnr``, run once as
+one command, on the layouts given in the layout document and on the
+``hvf_top`` netlist that ``make pnr`` synthesized. That netlist is the same
+file as the one of ``make synth``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Result
+     - Routed netlist (``make pnr``)
      - Time (s)
    * - ``hvf_out``
      - proved
      - 6
    * - ``hvf_delay``
      - proved
-     - 8
+     - 7
    * - ``hvf_integ``
      - proved
      - 16
    * - ``hvf_log``
      - proved
-     - 55
+     - 21
    * - ``hvf_cfg``
      - proved
-     - 29
+     - 33
    * - ``hvf_fetch``
      - proved
-     - 28
+     - 31
    * - ``hvf_fit``
      - proved
-     - 211
+     - 79
    * - ``hvf_ingest``
      - proved
-     - 54
+     - 68
    * - ``hvf_mask``
      - proved
      - 70
    * - ``hvf_cand``
      - proved
-     - 103
+     - 152
 
-The equivalence checks of the synthesized unit netlists in the first table
-were made on the RTL before the invalid ranges were cleared in one event at
-a generation bump and before the 1R1W wrapper stopped using
-``fakeregfile_128x64``. The gate-level runs in that table are from the RTL
-of this release.
+.. list-table::
+   :header-rows: 1
+
+   * - Check (``make pnr``)
+     - Result
+     - Time (s)
+   * - ``make gate-test`` (``basic``, 57,579 cycles)
+     - passed, the 10 records equal to those of the reference model
+     - 233
+   * - ``make gate-reset``, netlist
+     - passed, no unknown sample in 315 checked cycles
+     - 4
+   * - ``make gate-reset``, RTL
+     - passed, no unknown sample in 315 checked cycles
+     - 0
+   * - ``make gate-reset``, RTL without reset
+     - failed as required, 2,524 unknown samples from cycle 1 on
+     - 1
+
+The synthesized unit netlists of ``make synth-TOP`` were checked by
+``make equiv``, two checks at a time while the layout ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized netlist (``make equiv``)
+     - Time (s)
+   * - ``hvf_cfg``
+     - proved
+     - 32
+   * - ``hvf_ingest``
+     - proved
+     - 68
+   * - ``hvf_cand``
+     - proved
+     - 153
+   * - ``hvf_delay``
+     - proved
+     - 8
+   * - ``hvf_fetch``
+     - proved
+     - 39
+   * - ``hvf_integ``
+     - proved
+     - 23
+   * - ``hvf_mask``
+     - proved
+     - 112
+   * - ``hvf_log``
+     - proved
+     - 39
+   * - ``hvf_fit``
+     - proved
+     - 118
+   * - ``hvf_out``
+     - proved
+     - 11
 
 Not Run
 -------
