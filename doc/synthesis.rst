@@ -22,9 +22,9 @@ Results
 -------
 
 Measured at the slow corner on the RTL of this release, ``hvf_top`` by
-``make synth`` and the units by ``make synth-TOP`` for each unit. The
-synthesis step of ``make pnr`` runs the same command for each unit and gave
-the same cells, area and slack.
+``make synth`` and the units by ``make synth-units``, which runs
+``make synth-TOP`` for every unit. The synthesis step of ``make pnr`` runs
+the same command for each unit and gave the same cells, area and slack.
 
 .. list-table::
    :header-rows: 1
@@ -90,11 +90,11 @@ the same cells, area and slack.
      - 62
      - upper partial product to the sum of a moment product in ``hvf_fit``
 
-``make synth`` took 5.5 minutes on two threads, and ``make synth-TOP``
-took 4 to 86 seconds a unit. The smallest margin is that of ``hvf_mask``
-(0.2 ps), on the product of the sample count and the square sum in pass
-one. It is an estimate before placement, and the routed unit is timed in
-the layout document.
+``make synth`` took 5.5 minutes on two threads, and each unit took 4 to
+86 seconds. The smallest margin is that of ``hvf_mask`` (0.2 ps), on the
+product of the sample count and the square sum in pass one. It is an
+estimate before placement, and the routed unit is timed in the layout
+document.
 
 The subband and job queues of ``hvf_mask`` (64 x 68 and 32 x 227 bits) are
 ``hvf_fifo_ram`` queues, so they take register-file macros. The row adder
