@@ -71,7 +71,7 @@ help:
 	@echo "make ci                lint, test, elab, formal, mutants and coverage"
 	@echo "make coverage          line and branch coverage of the RTL in Verilator"
 	@echo "make top-NAME          one top-level test (TOP_SIM=verilator for Verilator)"
-	@echo "make top-long          the long top-level runs (survey throughput and accuracy)"
+	@echo "make top-long          the long top-level runs (survey throughput and accuracy, long traffic seeds)"
 	@echo "make formal            formal proofs and their assertions in the simulator"
 	@echo "make mutants           the planted faults marked for CI (mutants-all: every row)"
 	@echo "make equiv-TOP         equivalence of one unit netlist and its RTL (EQ_FROM=synth or routed)"
