@@ -152,5 +152,10 @@ The findings below came up while the units, the protocol models and the tests we
      - low
      - A generate branch instantiates a missing module named for the fault when more than four pieces are needed.
      - ``make lint`` and ``make elab`` on the shipped builds; a trial build with a 65,536-sample window stops on the named module
+   * - L11
+     - Under full traffic, a switch that changed the layout bumped the generation while a job of beam 11 had two bursts in flight. They returned one and three cycles after the switch took effect, before the bump's announcement reached beam 11, so the job gave a result where the specification asks for a GENERATION drop, and other old jobs issued bursts up to nine cycles after the switch. The data read were still those of the old generation.
+     - medium
+     - The bump marks every job in the delay slots, and the job waiting to be taken, in the cycle after the switch, so the fetch drops them at their next issue or return check. The specification now states that a burst presented up to 4 cycles after the switch edge can still be issued, its job then dropped at the return.
+     - ``top-traffic-reset``, ``top-traffic-long-a``; ``test-tb_hvf_delay`` (bump phase and random bumps)
 
 Fixed-point sizing is derived in the fixed-point chapter.
