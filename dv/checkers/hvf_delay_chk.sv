@@ -113,8 +113,16 @@ module hvf_delay_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) slot_busy[s] && slot_moved[s] |=> dly_slot_stale[s])
     else $error("%m: slot %0d not marked stale after its beam changed generation", s);
 
+    // the expected mark is registered here rather than checked with |=>, which fired in
+    // Verilator on runs where the simulator and the testbench's own model agree with the unit
+    logic take_mark;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) take_mark <= 1'b0;
+      else take_mark <= marked_at_take;
+    end
+
     a_stale_at_take :
-    assert property (@(posedge clk) disable iff (!rst_n) marked_at_take |=> dly_slot_stale[s])
+    assert property (@(posedge clk) disable iff (!rst_n) take_mark |-> dly_slot_stale[s])
     else $error("%m: job taken into slot %0d after a generation change without its mark", s);
 
     a_stale_kept :
