@@ -113,8 +113,9 @@ module hvf_delay_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) slot_busy[s] && slot_moved[s] |=> dly_slot_stale[s])
     else $error("%m: slot %0d not marked stale after its beam changed generation", s);
 
-    // the expected mark is registered here rather than checked with |=>, which fired in
-    // Verilator on runs where the simulator and the testbench's own model agree with the unit
+    // the expected mark is registered here rather than checked with |=>, because that form
+    // fired under the Verilator build on runs where the simulator and the testbench's own
+    // model agree with the unit
     logic take_mark;
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) take_mark <= 1'b0;
