@@ -234,10 +234,11 @@ class Ring:
                 self.aw_index.setdefault(entry[4], []).append(entry[1])
         for t_seq, index, first, last, packet, nbeats in packets:
             while bumps and bumps[0].cycle < t_seq and not (
-                    t_seq - bumps[0].cycle <= BUMP_NEAR and self.written_as_old(packet, last)):
+                    t_seq - bumps[0].cycle <= BUMP_NEAR
+                    and self.written_as(packet, last, bumps[0]) == "old"):
                 self.bump(bumps.pop(0))
-            if bumps and 0 <= bumps[0].cycle - t_seq <= BUMP_NEAR and not self.written_as_old(
-                    packet, last) and self.written_as_new(packet, last, bumps[0]):
+            if bumps and 0 <= bumps[0].cycle - t_seq <= BUMP_NEAR and self.written_as(
+                    packet, last, bumps[0]) == "new":
                 self.bump(bumps.pop(0))
             self.packet(t_seq, index, last, packet)
         while bumps:
@@ -247,27 +248,32 @@ class Ring:
                 generation.end_cycle = min(generation.end_cycle,
                                            self.limit if self.limit is not None else NEVER)
 
-    def written_at(self, layout, beam, slot, t_last):
+    def first_write(self, layout, beam, slot, t_last):
         address = layout.address(beam, 0, slot)
-        return any(t_last <= valid <= t_last + 100 * SETTLE for valid in self.aw_index.get(address,
-                                                                                            []))
+        times = [valid for valid in self.aw_index.get(address, [])
+                 if t_last <= valid <= t_last + 100 * SETTLE]
+        return min(times, default=NEVER)
 
-    def written_as_old(self, packet, t_last):
-        beam_index = packet.data[0] & 0x3F
-        if beam_index >= m.BEAMS or len(packet.data) < 2 or not self.beams[beam_index].started:
-            return False
-        generation = self.beams[beam_index].current()
-        slot = generation.offset(packet.data[1]) % generation.layout.depth
-        return self.written_at(generation.layout, beam_index, slot, t_last)
-
-    def written_as_new(self, packet, t_last, bump):
+    def written_as(self, packet, t_last, bump):
+        """Generation, old or new, under which a packet near a bump was written, or None."""
         beam_index = packet.data[0] & 0x3F
         if beam_index >= m.BEAMS or len(packet.data) < 2:
-            return False
+            return None
         beam = self.beams[beam_index]
+        old = NEVER
+        if beam.started:
+            generation = beam.current()
+            slot = generation.offset(packet.data[1]) % generation.layout.depth
+            old = self.first_write(generation.layout, beam_index, slot, t_last)
         start = beam.expected if beam.started else packet.data[1]
         slot = m.seq_diff(packet.data[1], start) % bump.layout.depth
-        return self.written_at(bump.layout, beam_index, slot, t_last)
+        new = self.first_write(bump.layout, beam_index, slot, t_last)
+
+        # a later row of the beam can be written at the other address, so the earlier write
+        # decides
+        if old == new:
+            return None
+        return "old" if old < new else "new"
 
     def bump(self, bump):
         self.count(m.CNT_GEN_BUMP, bump.cycle)
@@ -523,10 +529,11 @@ class Ring:
                 generation.finish()
         table = []
         for cycle, generation, first, last in adds:
-            if cycle < generation.end_cycle:
+            if cycle + SETTLE < generation.end_cycle:
                 self.count(m.CNT_INVALID_RANGE, cycle)
             else:
-                # a write error answered after its generation ended may or may not be recorded
+                # a range that reaches the table after its generation ended (a write error
+                # answered late, or a gap decided just before a bump) may or may not be counted
                 self.possible.setdefault(m.CNT_INVALID_RANGE, []).append((cycle, cycle + SETTLE))
             generation.ranges.append((first, last, cycle, cycle + SETTLE))
 
