@@ -196,10 +196,12 @@ class Ring:
         self.events = {}
         self.possible = {}
         self.refusals = []
+        self.misshapen = []
         self.lost = []
         self.decide(logs)
         self.match_writes(logs)
         self.time_rows()
+        self.count_misshapen()
         self.table_replay()
         for beam in self.beams:
             for generation in beam.generations:
@@ -349,7 +351,7 @@ class Ring:
             row.expected_bursts = row_bursts(generation.layout, beam_index, slot)
             self.rows.append(row)
         else:
-            self.count(m.CNT_SHORT if status == "short" else m.CNT_LONG, t_last)
+            self.misshapen.append(row)
             row.issue = (t_seq, t_last + SETTLE)
             row.done = (t_last, t_last + SETTLE)
 
@@ -418,8 +420,8 @@ class Ring:
         row.bursts.append(burst)
         burst.row = row
 
-    def refuse(self, row, next_burst):
-        """A row that was never written: legal only as a refusal for lack of row buffer space."""
+    def buffer_busy(self, row):
+        """Rows that surely held a row buffer place at the sequence beat of a row."""
         busy = 0
         for other in self.rows:
             if other is row or other.t_seq >= row.t_seq:
@@ -433,6 +435,11 @@ class Ring:
                                        default=NEVER)
             if other.last_w >= row.t_seq:
                 busy += 1
+        return busy
+
+    def refuse(self, row, next_burst):
+        """A row that was never written: legal only as a refusal for lack of row buffer space."""
+        busy = self.buffer_busy(row)
         if self.limit is not None and row.t_seq + SETTLE >= self.limit:
             row.status = "cut"
             return
@@ -484,6 +491,18 @@ class Ring:
                 for seq, row in generation.rows.items():
                     if row.order_index is not None:
                         generation.order[row.order_index] = row.issue + row.done
+
+    def count_misshapen(self):
+        for row in self.misshapen:
+            counter = m.CNT_SHORT if row.status == "short" else m.CNT_LONG
+            if self.buffer_busy(row) < ROW_BUFFER:
+                self.count(counter, row.t_last)
+                continue
+
+            # a packet refused at its sequence beat may be counted as refused, as short or long,
+            # or both, because the specification gives no precedence
+            self.possible.setdefault(counter, []).append((row.t_last, row.t_last + SETTLE))
+            self.possible.setdefault(m.CNT_NOBUF, []).append((row.t_seq, row.t_seq + SETTLE))
 
     def check_write_data(self, row):
         layout = row.generation.layout
