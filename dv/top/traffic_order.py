@@ -1,6 +1,7 @@
 """Attribution of read bursts to jobs from the dispatch order."""
 
 import bisect
+import itertools
 from collections import Counter
 
 import hvf_model as m
@@ -34,6 +35,19 @@ def reads_possible(job):
     return m.unpack_word1(record.words[1])["reason"] == m.DROP_GENERATION
 
 
+def tokens(job):
+    """Per subband, whether the job's fluence vector shows it was never read."""
+    vector = job.record.vector if job.record is not None else None
+    if vector is None:
+        return itertools.repeat(False)
+    out = []
+    for j in range((len(vector) - 1) // 3):
+        got = m.unpack_vector_subband(vector[1 + 3 * j:4 + 3 * j])
+        out.append(bool(got["flags"] & m.FLAG_GAP) and not got["flags"] & m.FLAG_MASKED
+                   and (got["f"], got["q"], got["n"], got["x"]) == (0, 0, 0, 0))
+    return out
+
+
 class ReadOrder:
     def __init__(self, board, era, ring, jobs):
         self.board = board
@@ -49,7 +63,8 @@ class ReadOrder:
             job.claimed = None
             plan = job_plan(job)
             if plan is not None:
-                self.plans[id(job)] = plan
+                self.plans[id(job)] = [[] if token else expected
+                                       for expected, token in zip(plan, tokens(job))]
 
         # positions of the jobs that may issue each burst, abandoned jobs last
         self.index = {}
@@ -91,7 +106,8 @@ class ReadOrder:
                         break
                     burst = reads[cursor]
                     if (burst.addr, burst.length) == (addr, beats) and (
-                            job.cycle < burst.hs < job.record.first):
+                            job.cycle < burst.hs < job.record.first) and self.returned(
+                                burst, job):
                         job.claimed[j].append(burst)
                         cursor += 1
             if any(job.claimed):
@@ -108,6 +124,10 @@ class ReadOrder:
         self.board.figures["read_bursts_attributed"] = self.board.figures.get(
             "read_bursts_attributed", 0) + sum(
                 len(c) for j in self.dispatched if j.claimed for c in j.claimed)
+
+    def returned(self, burst, job):
+        """A result leaves only after every read of its job has returned."""
+        return job.record.kind != m.REC_RESULT or burst.last_cycle < job.record.first
 
     def check_drop_reads(self, job):
         if job.record.kind == m.REC_RESULT:
