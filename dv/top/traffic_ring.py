@@ -547,6 +547,7 @@ class Ring:
             for generation in beam.generations:
                 generation.finish()
         table = []
+        lingering = []
         for cycle, generation, first, last in adds:
             if cycle + SETTLE < generation.end_cycle:
                 self.count(m.CNT_INVALID_RANGE, cycle)
@@ -557,23 +558,40 @@ class Ring:
             generation.ranges.append((first, last, cycle, cycle + SETTLE))
 
             def dead(entry, early):
-                g, _, entry_last = entry
+                g, _, entry_last, _ = entry
                 if g.end_cycle <= cycle:
                     return True
                 return m.older(entry_last, g.oldest(cycle, early))
 
             table = [e for e in table if not dead(e, False)]
+            lingering = [e for e in lingering if not dead(e, False)]
             if len(table) >= m.INVALID_RANGES:
                 maybe = [e for e in table if dead(e, True)]
                 victim = table[0]
+
+                # where the block may have kept an entry that this replay dropped as dead, it
+                # retired the oldest entry instead and runs ahead by one for as long as that
+                # entry lingers
+                ahead = table[1:1 + len(lingering)]
+
+                # ranges added within the settle time of the oldest may have reached the table
+                # in either order
+                ahead += [e for e in table[1 + len(lingering):] if e[3] <= victim[3] + SETTLE]
+                for entry in ahead:
+                    entry[0].raises.append((m.seq_add(entry[2], 1), cycle, NEVER))
+                    entry[0].finish()
                 if maybe:
                     table.remove(maybe[0])
+                    lingering.append(maybe[0])
+                    victim[0].raises.append((m.seq_add(victim[2], 1), cycle, NEVER))
+                elif ahead:
+                    table.pop(0)
                     victim[0].raises.append((m.seq_add(victim[2], 1), cycle, NEVER))
                 else:
                     table.pop(0)
                     victim[0].raises.append((m.seq_add(victim[2], 1), cycle, cycle + SETTLE))
                 victim[0].finish()
-            table.append((generation, first, last))
+            table.append((generation, first, last, cycle))
 
     def check_pacing(self):
         for row in self.rows:
