@@ -468,6 +468,17 @@ def fault_missing(lines):
     return [line for i, line in enumerate(lines) if i not in gone]
 
 
+def fault_vector_missing(lines):
+    gone = set(record_lines(lines, 1, m.REC_VECTOR)[0])
+    return [line for i, line in enumerate(lines) if i not in gone]
+
+
+def vector_cut(lines):
+    # the reset comes while the vector of the last result before it is being sent
+    last = record_lines(lines, 6, m.REC_VECTOR)[0][-1]
+    return lines[:last] + lines[last + 1:]
+
+
 def fault_epoch(lines):
     drop = record_lines(lines, 5)[0]
     return rewrite_word(lines, drop[0], lambda w: w ^ (3 << 52))
@@ -566,6 +577,7 @@ def faults(run):
         ("RACE cleared on a lapped subband", "rec_log.txt", fault_race_cleared),
         ("duplicate record", "rec_log.txt", fault_duplicate),
         ("missing record", "rec_log.txt", fault_missing),
+        ("vector missing before a later record", "rec_log.txt", fault_vector_missing),
         ("wrong epoch", "rec_log.txt", fault_epoch),
         ("impossible drop reason", "rec_log.txt", fault_reason),
         ("lost row", "dram_log.txt", fault_lost_row),
@@ -597,15 +609,17 @@ def main():
             failures += 1
             print("Error: the clean run fails the scoreboard:")
             print("\n".join("    " + line for line in text.splitlines()[:30]))
-        checks = faults(run) + [("32 read bursts outstanding at the end", "dram_log.txt",
-                                 extra_reads(32, run.abandoned_reads))]
+        legal = [("32 read bursts outstanding at the end", "dram_log.txt",
+                  extra_reads(32, run.abandoned_reads)),
+                 ("vector of the last result cut by the reset", "rec_log.txt", vector_cut)]
+        checks = faults(run) + legal
         for name, path, change in checks:
             case = os.path.join(work, name.replace(" ", "_"))
             shutil.copytree(base, case)
             edit(os.path.join(case, path), change)
             code, text = scoreboard(case)
             caught = code != 0 and "Error:" in text
-            want = not name.startswith("32 ")
+            want = name not in [legal_name for legal_name, _, _ in legal]
             first = next((line for line in text.splitlines() if line.startswith("Error:")), "")
             if caught != want:
                 failures += 1

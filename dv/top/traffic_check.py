@@ -54,6 +54,7 @@ class Record:
         self.cycle = cycle
         self.words = words
         self.vector = None
+        self.cut = False
         self.retire = cycle
         head = m.unpack_word0(words[0])
         self.kind = head["type"]
@@ -108,6 +109,11 @@ def group_records(logs, report):
                              % (record.tag, record.cycle))
             continue
         out.append(record)
+
+    # the vector of the last result before a reset may be cut or not yet started
+    for record, after in zip(out, out[1:] + [None]):
+        if logs.eras.limit(record.era) is not None and (after is None or after.era != record.era):
+            record.cut = True
     return out
 
 

@@ -79,7 +79,7 @@ class ResultCheck:
         self.attach_reads()
 
         vector = self.vector_rule(record)
-        if vector is True and record.vector is None:
+        if vector is True and record.vector is None and not record.cut:
             self.fail("fluence vector missing (VECTOR_EN set from intake to record)")
             return
         if vector is False and record.vector is not None:
