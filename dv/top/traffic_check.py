@@ -202,8 +202,7 @@ class Scoreboard:
 
     def generation(self, ring, beam, cycle, early):
         for generation in reversed(ring.beams[beam].generations):
-            delay = SETTLE if generation.cause in ("restart", "start") and not early else 0
-            if generation.start_cycle + delay <= cycle:
+            if (generation.start_cycle if early else generation.visible) <= cycle:
                 return generation
         return None
 

@@ -42,6 +42,7 @@ class Generation:
         self.number = number
         self.gen_start = gen_start
         self.start_cycle = cycle
+        self.visible = cycle + (SETTLE if cause in ("restart", "start") else 0)
         self.end_cycle = NEVER
         self.layout = layout
         self.cause = cause
@@ -307,6 +308,10 @@ class Ring:
             beam.expected = seq
             beam.generations.append(Generation(beam_index, beam.number, seq, t_seq, layout,
                                                "start"))
+
+            # whether a beam counts as started from the sequence beat of its first packet or
+            # from its tlast is left open, so admission may see either
+            beam.current().visible = t_last + SETTLE
         generation = beam.current()
         depth = generation.layout.depth
         d = m.seq_diff(seq, beam.expected)
