@@ -530,7 +530,15 @@ with no latency stated in the specification (a write response reaching
 after its cause, the bound the specification gives for a queue drop and the
 admission hold. A row whose packet is never written is a refusal for lack of
 row-buffer space only while four earlier rows still held their places in
-the buffer, and every such refusal must appear in counter 4.
+the buffer, and every such refusal must appear in counter 4. A short or long
+packet that met a full buffer may be counted in counter 4, in counter 2 or
+3, or in both, because the specification gives no precedence between them.
+
+A packet whose sequence beat falls within 16 cycles of a generation bump is
+placed in the generation whose slot address it was written to first. A beam
+counts as started for admission at some point between the sequence beat of
+its first packet and 80 cycles after that packet's ``tlast``, since the
+specification does not fix the moment.
 
 Read bursts are attributed to jobs from the order the specification fixes.
 Jobs read the ring one after another in dispatch order, subbands in order and
@@ -542,7 +550,10 @@ the job did not issue, because the subband or the burst was not read or the
 job was dropped, is skipped, and the missing beats then call for GAP or a
 GENERATION drop. A burst that is neither the next burst of the current job
 nor one of a later job is reported. A burst is only taken by a job that was
-accepted before the burst was issued and whose record had not begun. Bursts
+accepted before the burst was issued and whose record had not begun, and by a
+result only if the burst returned before the result began. A subband that the
+job's vector shows as a token (GAP with F, Q, n and x all zero) takes no
+burst, so a job that skipped its reads cannot take those of the next job. Bursts
 left after the last record of an era that ends in a reset must belong to jobs
 abandoned by that reset. The beats of each burst are taken by ID, in issue
 order within the ID.
@@ -571,7 +582,14 @@ that surely happened since the last clear and those that possibly did.
 Every counter is checked this way. A write error whose last response comes
 after its generation ended may or may not add an invalid range, because
 the specification leaves open whether a range is recorded for a row that
-can never be read again.
+can never be read again. The same holds for any range that reaches the table
+within 80 cycles of the end of its generation. When the invalid-range table
+is full, every entry added within 80 cycles of the oldest one may be the one
+retired, so the move of ``oldest valid`` it causes is only possible.
+
+A result must carry its vector when ``VECTOR_EN`` was set from intake to
+record. The one exception is the last result before a reset, whose vector the
+reset may cut or come ahead of.
 
 The interrupt line may fall only within 4 cycles of a write of IRQ_STATUS
 or IRQ_ENABLE, and may rise only when an enabled cause was seen since that
@@ -610,11 +628,12 @@ figures below, which it also appends to ``figures.txt``.
 ``make top-traffic-scoreboard`` runs ``dv/top/test_traffic_check.py``, which
 builds a small run of its own that must pass and then plants one fault at a
 time (a changed F, RACE cleared on a lapped subband, a duplicate, missing or
-misplaced record, a wrong epoch, an impossible drop reason, a row never
+misplaced record, a vector missing before a later record, a wrong epoch, an impossible drop reason, a row never
 written, 33 read bursts outstanding, two read bursts of a job swapped, a
 burst of the next job issued among those of the one before, the dispatch
 and GAP counters read one high, and an interrupt pulse with no cause). The scoreboard must report each of them,
-and must accept 32 read bursts outstanding.
+and must accept 32 read bursts outstanding and the vector of the last result
+cut by the reset.
 
 Figures
 -------
