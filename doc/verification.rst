@@ -531,8 +531,8 @@ after its cause, the bound the specification gives for a queue drop and the
 admission hold. A row whose packet is never written is a refusal for lack of
 row-buffer space only while four earlier rows still held their places in
 the buffer, and every such refusal must appear in counter 4. A short or long
-packet that met a full buffer may be counted in counter 4, in counter 2 or
-3, or in both, because the specification gives no precedence between them.
+packet that met a full buffer in the same way must be counted only in
+counter 4.
 
 A packet whose sequence beat falls within 16 cycles of a generation bump is
 placed in the generation whose slot address it was written to first. A beam

@@ -502,12 +502,8 @@ class Ring:
             counter = m.CNT_SHORT if row.status == "short" else m.CNT_LONG
             if self.buffer_busy(row) < ROW_BUFFER:
                 self.count(counter, row.t_last)
-                continue
-
-            # a packet refused at its sequence beat may be counted as refused, as short or long,
-            # or both, because the specification gives no precedence
-            self.possible.setdefault(counter, []).append((row.t_last, row.t_last + SETTLE))
-            self.possible.setdefault(m.CNT_NOBUF, []).append((row.t_seq, row.t_seq + SETTLE))
+            else:
+                self.count(m.CNT_NOBUF, row.t_seq)
 
     def check_write_data(self, row):
         layout = row.generation.layout
