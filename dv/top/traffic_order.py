@@ -105,9 +105,12 @@ class ReadOrder:
                     if cursor == len(reads):
                         break
                     burst = reads[cursor]
+
+                    # a subband with an invalid row is flagged GAP and never read, so it must
+                    # not take the bursts of the job dispatched after it
                     if (burst.addr, burst.length) == (addr, beats) and (
                             job.cycle < burst.hs < job.record.first) and self.returned(
-                                burst, job):
+                                burst, job) and (job.claimed[j] or self.readable(job, j, burst)):
                         job.claimed[j].append(burst)
                         cursor += 1
             if any(job.claimed):
@@ -124,6 +127,18 @@ class ReadOrder:
         self.board.figures["read_bursts_attributed"] = self.board.figures.get(
             "read_bursts_attributed", 0) + sum(
                 len(c) for j in self.dispatched if j.claimed for c in j.claimed)
+
+    def readable(self, job, subband, burst):
+        """Whether no row of the subband's span was surely invalid when the burst was presented."""
+        generation = max(job.generations, key=lambda g: g.start_cycle)
+        tables = job.tables
+        cand = job.cand
+        window = tables.window[cand.wcode]
+        delays, _ = m.channel_delays(tables, cand.dm, job.big_d)
+        lo, hi = m.subband_spans(tables, cand, window, delays)[subband]
+        cycle = burst.valid - SETTLE
+        return not any(generation.in_range(m.seq_add(cand.seq, k), cycle)
+                       for k in range(lo, hi + 1))
 
     def returned(self, burst, job):
         """A result leaves only after every read of its job has returned."""
