@@ -553,7 +553,9 @@ nor one of a later job is reported. A burst is only taken by a job that was
 accepted before the burst was issued and whose record had not begun, and by a
 result only if the burst returned before the result began. A subband that the
 job's vector shows as a token (GAP with F, Q, n and x all zero) takes no
-burst, so a job that skipped its reads cannot take those of the next job. Bursts
+burst, and neither does a subband with a row recorded invalid more than 80
+cycles before the burst was presented, because such a subband is never read.
+A job that skipped its reads therefore cannot take those of the next job. Bursts
 left after the last record of an era that ends in a reset must belong to jobs
 abandoned by that reset. The beats of each burst are taken by ID, in issue
 order within the ID.
