@@ -42,6 +42,7 @@ class Generation:
         self.number = number
         self.gen_start = gen_start
         self.start_cycle = cycle
+        self.visible = cycle + (SETTLE if cause in ("restart", "start") else 0)
         self.end_cycle = NEVER
         self.layout = layout
         self.cause = cause
@@ -196,10 +197,12 @@ class Ring:
         self.events = {}
         self.possible = {}
         self.refusals = []
+        self.misshapen = []
         self.lost = []
         self.decide(logs)
         self.match_writes(logs)
         self.time_rows()
+        self.count_misshapen()
         self.table_replay()
         for beam in self.beams:
             for generation in beam.generations:
@@ -234,10 +237,11 @@ class Ring:
                 self.aw_index.setdefault(entry[4], []).append(entry[1])
         for t_seq, index, first, last, packet, nbeats in packets:
             while bumps and bumps[0].cycle < t_seq and not (
-                    t_seq - bumps[0].cycle <= BUMP_NEAR and self.written_as_old(packet, last)):
+                    t_seq - bumps[0].cycle <= BUMP_NEAR
+                    and self.written_as(packet, last, bumps[0]) == "old"):
                 self.bump(bumps.pop(0))
-            if bumps and 0 <= bumps[0].cycle - t_seq <= BUMP_NEAR and not self.written_as_old(
-                    packet, last) and self.written_as_new(packet, last, bumps[0]):
+            if bumps and 0 <= bumps[0].cycle - t_seq <= BUMP_NEAR and self.written_as(
+                    packet, last, bumps[0]) == "new":
                 self.bump(bumps.pop(0))
             self.packet(t_seq, index, last, packet)
         while bumps:
@@ -247,27 +251,32 @@ class Ring:
                 generation.end_cycle = min(generation.end_cycle,
                                            self.limit if self.limit is not None else NEVER)
 
-    def written_at(self, layout, beam, slot, t_last):
+    def first_write(self, layout, beam, slot, t_last):
         address = layout.address(beam, 0, slot)
-        return any(t_last <= valid <= t_last + 100 * SETTLE for valid in self.aw_index.get(address,
-                                                                                            []))
+        times = [valid for valid in self.aw_index.get(address, [])
+                 if t_last <= valid <= t_last + 100 * SETTLE]
+        return min(times, default=NEVER)
 
-    def written_as_old(self, packet, t_last):
-        beam_index = packet.data[0] & 0x3F
-        if beam_index >= m.BEAMS or len(packet.data) < 2 or not self.beams[beam_index].started:
-            return False
-        generation = self.beams[beam_index].current()
-        slot = generation.offset(packet.data[1]) % generation.layout.depth
-        return self.written_at(generation.layout, beam_index, slot, t_last)
-
-    def written_as_new(self, packet, t_last, bump):
+    def written_as(self, packet, t_last, bump):
+        """Generation, old or new, under which a packet near a bump was written, or None."""
         beam_index = packet.data[0] & 0x3F
         if beam_index >= m.BEAMS or len(packet.data) < 2:
-            return False
+            return None
         beam = self.beams[beam_index]
+        old = NEVER
+        if beam.started:
+            generation = beam.current()
+            slot = generation.offset(packet.data[1]) % generation.layout.depth
+            old = self.first_write(generation.layout, beam_index, slot, t_last)
         start = beam.expected if beam.started else packet.data[1]
         slot = m.seq_diff(packet.data[1], start) % bump.layout.depth
-        return self.written_at(bump.layout, beam_index, slot, t_last)
+        new = self.first_write(bump.layout, beam_index, slot, t_last)
+
+        # a later row of the beam can be written at the other address, so the earlier write
+        # decides
+        if old == new:
+            return None
+        return "old" if old < new else "new"
 
     def bump(self, bump):
         self.count(m.CNT_GEN_BUMP, bump.cycle)
@@ -299,6 +308,10 @@ class Ring:
             beam.expected = seq
             beam.generations.append(Generation(beam_index, beam.number, seq, t_seq, layout,
                                                "start"))
+
+            # whether a beam counts as started from the sequence beat of its first packet or
+            # from its tlast is left open, so admission may see either
+            beam.current().visible = t_last + SETTLE
         generation = beam.current()
         depth = generation.layout.depth
         d = m.seq_diff(seq, beam.expected)
@@ -343,7 +356,7 @@ class Ring:
             row.expected_bursts = row_bursts(generation.layout, beam_index, slot)
             self.rows.append(row)
         else:
-            self.count(m.CNT_SHORT if status == "short" else m.CNT_LONG, t_last)
+            self.misshapen.append(row)
             row.issue = (t_seq, t_last + SETTLE)
             row.done = (t_last, t_last + SETTLE)
 
@@ -412,8 +425,8 @@ class Ring:
         row.bursts.append(burst)
         burst.row = row
 
-    def refuse(self, row, next_burst):
-        """A row that was never written: legal only as a refusal for lack of row buffer space."""
+    def buffer_busy(self, row):
+        """Rows that surely held a row buffer place at the sequence beat of a row."""
         busy = 0
         for other in self.rows:
             if other is row or other.t_seq >= row.t_seq:
@@ -427,6 +440,11 @@ class Ring:
                                        default=NEVER)
             if other.last_w >= row.t_seq:
                 busy += 1
+        return busy
+
+    def refuse(self, row, next_burst):
+        """A row that was never written: legal only as a refusal for lack of row buffer space."""
+        busy = self.buffer_busy(row)
         if self.limit is not None and row.t_seq + SETTLE >= self.limit:
             row.status = "cut"
             return
@@ -479,6 +497,14 @@ class Ring:
                     if row.order_index is not None:
                         generation.order[row.order_index] = row.issue + row.done
 
+    def count_misshapen(self):
+        for row in self.misshapen:
+            counter = m.CNT_SHORT if row.status == "short" else m.CNT_LONG
+            if self.buffer_busy(row) < ROW_BUFFER:
+                self.count(counter, row.t_last)
+            else:
+                self.count(m.CNT_NOBUF, row.t_seq)
+
     def check_write_data(self, row):
         layout = row.generation.layout
         width = layout.sb_channels
@@ -522,32 +548,51 @@ class Ring:
             for generation in beam.generations:
                 generation.finish()
         table = []
+        lingering = []
         for cycle, generation, first, last in adds:
-            if cycle < generation.end_cycle:
+            if cycle + SETTLE < generation.end_cycle:
                 self.count(m.CNT_INVALID_RANGE, cycle)
             else:
-                # a write error answered after its generation ended may or may not be recorded
+                # a range that reaches the table after its generation ended (a write error
+                # answered late, or a gap decided just before a bump) may or may not be counted
                 self.possible.setdefault(m.CNT_INVALID_RANGE, []).append((cycle, cycle + SETTLE))
             generation.ranges.append((first, last, cycle, cycle + SETTLE))
 
             def dead(entry, early):
-                g, _, entry_last = entry
+                g, _, entry_last, _ = entry
                 if g.end_cycle <= cycle:
                     return True
                 return m.older(entry_last, g.oldest(cycle, early))
 
             table = [e for e in table if not dead(e, False)]
+            lingering = [e for e in lingering if not dead(e, False)]
             if len(table) >= m.INVALID_RANGES:
                 maybe = [e for e in table if dead(e, True)]
                 victim = table[0]
+
+                # where the block may have kept an entry that this replay dropped as dead, it
+                # retired the oldest entry instead and runs ahead by one for as long as that
+                # entry lingers
+                ahead = table[1:1 + len(lingering)]
+
+                # ranges added within the settle time of the oldest may have reached the table
+                # in either order
+                ahead += [e for e in table[1 + len(lingering):] if e[3] <= victim[3] + SETTLE]
+                for entry in ahead:
+                    entry[0].raises.append((m.seq_add(entry[2], 1), cycle, NEVER))
+                    entry[0].finish()
                 if maybe:
                     table.remove(maybe[0])
+                    lingering.append(maybe[0])
+                    victim[0].raises.append((m.seq_add(victim[2], 1), cycle, NEVER))
+                elif ahead:
+                    table.pop(0)
                     victim[0].raises.append((m.seq_add(victim[2], 1), cycle, NEVER))
                 else:
                     table.pop(0)
                     victim[0].raises.append((m.seq_add(victim[2], 1), cycle, cycle + SETTLE))
                 victim[0].finish()
-            table.append((generation, first, last))
+            table.append((generation, first, last, cycle))
 
     def check_pacing(self):
         for row in self.rows:
