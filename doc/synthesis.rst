@@ -50,10 +50,10 @@ the same command for each unit and gave the same cells, area and slack.
      - 37
      - victim tree index to ``s_axis_cand_tready``
    * - ``hvf_delay``
-     - 10,110
+     - 10,121
      - 8,825
-     - 157
-     - slot RAM read row to ``dly_rd_data``
+     - 96
+     - delay constant to a middle partial product of the lane delays
    * - ``hvf_fetch``
      - 51,975
      - 11,848
@@ -85,16 +85,16 @@ the same command for each unit and gave the same cells, area and slack.
      - 57
      - ``cnd_drop_valid`` to ``cnd_drop_ready``
    * - ``hvf_top``
-     - 501,879
-     - 124,804
-     - 62
-     - upper partial product to the sum of a moment product in ``hvf_fit``
+     - 501,275
+     - 124,846
+     - 16
+     - aligned weight to an upper partial product of a weighted moment
+       product in ``hvf_fit``
 
-``make synth`` took 5.5 minutes on two threads, and each unit took 4 to
-86 seconds. The smallest margin is that of ``hvf_mask`` (0.2 ps), on the
-product of the sample count and the square sum in pass one. It is an
-estimate before placement, and the routed unit is timed in the layout
-document.
+``make synth`` took 6.5 minutes, and each unit took 2 to 35 seconds. The
+smallest margin is that of ``hvf_mask`` (0.2 ps), on the product of the
+sample count and the square sum in pass one. It is an estimate before
+placement, and the routed unit is timed in the layout document.
 
 The subband and job queues of ``hvf_mask`` (64 x 68 and 32 x 227 bits) are
 ``hvf_fifo_ram`` queues, so they take register-file macros. The row adder
