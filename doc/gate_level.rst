@@ -183,34 +183,34 @@ The synthesized unit netlists of ``make synth-TOP`` were checked by
      - Time (s)
    * - ``hvf_cfg``
      - proved
-     - 32
+     - 27
    * - ``hvf_ingest``
      - proved
-     - 68
+     - 61
    * - ``hvf_cand``
      - proved
-     - 153
+     - 121
    * - ``hvf_delay``
      - proved
-     - 8
+     - 11
    * - ``hvf_fetch``
      - proved
-     - 39
+     - 31
    * - ``hvf_integ``
      - proved
-     - 23
+     - 17
    * - ``hvf_mask``
      - proved
-     - 112
+     - 69
    * - ``hvf_log``
      - proved
-     - 39
+     - 21
    * - ``hvf_fit``
      - proved
-     - 118
+     - 64
    * - ``hvf_out``
      - proved
-     - 11
+     - 6
 
 Not Run
 -------
