@@ -139,17 +139,17 @@ the minutes are the flow's wall time. Every unit passed.
      - 34
      - 0
      - 0
-     - 2.8
+     - 4.1
    * - ``hvf_delay``
-     - 22,292
-     - 9,737
-     - 172
-     - 841
-     - 47
-     - 22
+     - 22,751
+     - 9,813
+     - 209
+     - 867
+     - 37
+     - 24
      - 0
      - 0
-     - 3.0
+     - 2.3
    * - ``hvf_integ``
      - 47,533
      - 10,003
@@ -159,7 +159,7 @@ the minutes are the flow's wall time. Every unit passed.
      - 6
      - 0
      - 0
-     - 2.0
+     - 2.7
    * - ``hvf_log``
      - 44,491
      - 6,096
@@ -169,7 +169,7 @@ the minutes are the flow's wall time. Every unit passed.
      - 20
      - 0
      - 0
-     - 3.7
+     - 2.4
    * - ``hvf_cfg``
      - 68,951
      - 25,219
@@ -179,7 +179,7 @@ the minutes are the flow's wall time. Every unit passed.
      - 31
      - 0
      - 0
-     - 4.8
+     - 4.5
    * - ``hvf_fetch``
      - 65,696
      - 12,871
@@ -189,7 +189,7 @@ the minutes are the flow's wall time. Every unit passed.
      - 4
      - 0
      - 0
-     - 4.0
+     - 4.9
    * - ``hvf_fit``
      - 72,710
      - 10,566
@@ -199,7 +199,7 @@ the minutes are the flow's wall time. Every unit passed.
      - 18
      - 0
      - 0
-     - 5.0
+     - 5.3
    * - ``hvf_ingest``
      - 91,078
      - 18,648
@@ -209,7 +209,7 @@ the minutes are the flow's wall time. Every unit passed.
      - 11
      - 0
      - 0
-     - 2.8
+     - 5.7
    * - ``hvf_mask``
      - 138,396
      - 29,374
@@ -219,7 +219,7 @@ the minutes are the flow's wall time. Every unit passed.
      - 4
      - 0
      - 0
-     - 4.0
+     - 4.3
    * - ``hvf_cand``
      - 137,317
      - 18,655
@@ -229,7 +229,7 @@ the minutes are the flow's wall time. Every unit passed.
      - 21
      - 0
      - 0
-     - 7.5
+     - 4.7
 
 The smallest setup margins are those of ``hvf_cand``, 102 ps at WC from
 ``cfg_age_tick`` to the age tick counter of the queue and 303 ps at BC from
