@@ -124,34 +124,34 @@ file as the one of ``make synth``.
      - Time (s)
    * - ``hvf_out``
      - proved
-     - 6
+     - 4
    * - ``hvf_delay``
      - proved
-     - 7
+     - 6
    * - ``hvf_integ``
      - proved
-     - 16
+     - 13
    * - ``hvf_log``
      - proved
-     - 21
+     - 16
    * - ``hvf_cfg``
      - proved
-     - 33
+     - 24
    * - ``hvf_fetch``
      - proved
-     - 31
+     - 19
    * - ``hvf_fit``
      - proved
-     - 79
+     - 51
    * - ``hvf_ingest``
      - proved
-     - 68
+     - 50
    * - ``hvf_mask``
      - proved
-     - 70
+     - 56
    * - ``hvf_cand``
      - proved
-     - 152
+     - 96
 
 .. list-table::
    :header-rows: 1
