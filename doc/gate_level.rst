@@ -161,13 +161,13 @@ file as the one of ``make synth``.
      - Time (s)
    * - ``make gate-test`` (``basic``, 57,579 cycles)
      - passed, the 10 records equal to those of the reference model
-     - 233
+     - 234
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 4
+     - 3
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
-     - 0
+     - 1
    * - ``make gate-reset``, RTL without reset
      - failed as required, 2,524 unknown samples from cycle 1 on
      - 1
