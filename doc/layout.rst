@@ -236,7 +236,7 @@ The smallest setup margins are those of ``hvf_cand``, 102 ps at WC from
 ``cnd_job_ready`` to ``s_axis_cand_tready``. The smallest hold margins are at
 BC on the write data of a ``fakeregfile_64x64`` macro, 4.0 ps in the reorder
 buffer of ``hvf_fetch`` and 4.2 ps in the side RAM of ``hvf_mask``. The whole
-``make pnr`` run took 58 minutes.
+``make pnr`` run took 57 minutes.
 
 The 1R1W wrapper does not use ``fakeregfile_128x64``. With it, the layouts
 of ``hvf_delay``, ``hvf_fetch`` and ``hvf_mask`` ended with router violations
