@@ -124,34 +124,34 @@ file as the one of ``make synth``.
      - Time (s)
    * - ``hvf_out``
      - proved
-     - 6
+     - 4
    * - ``hvf_delay``
      - proved
-     - 7
+     - 6
    * - ``hvf_integ``
      - proved
-     - 16
+     - 13
    * - ``hvf_log``
      - proved
-     - 21
+     - 16
    * - ``hvf_cfg``
      - proved
-     - 33
+     - 24
    * - ``hvf_fetch``
      - proved
-     - 31
+     - 19
    * - ``hvf_fit``
      - proved
-     - 79
+     - 51
    * - ``hvf_ingest``
      - proved
-     - 68
+     - 50
    * - ``hvf_mask``
      - proved
-     - 70
+     - 56
    * - ``hvf_cand``
      - proved
-     - 152
+     - 96
 
 .. list-table::
    :header-rows: 1
@@ -161,13 +161,13 @@ file as the one of ``make synth``.
      - Time (s)
    * - ``make gate-test`` (``basic``, 57,579 cycles)
      - passed, the 10 records equal to those of the reference model
-     - 233
+     - 234
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 4
+     - 3
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
-     - 0
+     - 1
    * - ``make gate-reset``, RTL without reset
      - failed as required, 2,524 unknown samples from cycle 1 on
      - 1
@@ -183,34 +183,34 @@ The synthesized unit netlists of ``make synth-TOP`` were checked by
      - Time (s)
    * - ``hvf_cfg``
      - proved
-     - 32
+     - 27
    * - ``hvf_ingest``
      - proved
-     - 68
+     - 61
    * - ``hvf_cand``
      - proved
-     - 153
+     - 121
    * - ``hvf_delay``
      - proved
-     - 8
+     - 11
    * - ``hvf_fetch``
      - proved
-     - 39
+     - 31
    * - ``hvf_integ``
      - proved
-     - 23
+     - 17
    * - ``hvf_mask``
      - proved
-     - 112
+     - 69
    * - ``hvf_log``
      - proved
-     - 39
+     - 21
    * - ``hvf_fit``
      - proved
-     - 118
+     - 64
    * - ``hvf_out``
      - proved
-     - 11
+     - 6
 
 Not Run
 -------
