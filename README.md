@@ -2,6 +2,8 @@
 
 Hoverfly-BSI is a burst spectral-index estimator for the search back end of a multi-beam fast-radio-burst survey. It keeps a ring of spectra per beam in external DRAM, queues burst candidates from a dedispersion search, integrates the dedispersed fluence of each candidate in subbands, masks bad channels and fits a power law or a running power law in fixed point. It serves 32 beams of up to 8,192 channels of 8-bit power on one clock (425 MHz target, ASAP7).
 
+This is release 1.0. Every unit and feature of the specification is built, the full-traffic random tests pass on every seed, the sign-off figures below were measured on this RTL, and the known issues at the end hold no data corruption and no hang.
+
 ```
  s_axis_spec --> hvf_ingest ==== AXI write ====+
                     | ring pointers            |   external DRAM
@@ -52,7 +54,7 @@ The test command is
 make ci
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on every build), `make test` (unit and top-level tests in the simulator), `make elab` (synthesis lint of every build), `make formal` (SymbiYosys proofs of bank isolation and the retention check, with the same properties as assertions in the simulator) and the planted faults of `make mutants`, and ends with a line `N passed, N failed`. `.ci/run` installs what a fresh machine lacks and calls it. `make model` runs the protocol models (needs the Debian package rumur), `make top-long` the full-rate throughput and 2,000-burst accuracy runs, and `make synth` synthesis at the slow corner. `make pnr`, which runs outside `make ci`, lays out the default build unit by unit, because the whole block is about 500,000 cells. Every unit is placed and routed from one flow configuration and one constraint file, timed at the slow and fast corners, and its routed netlist proved equal to its RTL, and the synthesized top then runs one top-level test and a reset from unknown values ([doc/layout.rst](doc/layout.rst), [doc/gate_level.rst](doc/gate_level.rst)). Further targets are listed by `make help` and in [doc/verification.rst](doc/verification.rst). The tools that run each step, their versions and settings are in [tools/README.rst](tools/README.rst).
+which runs `make lint` (Verilator `-Wall` and slang on every build), `make test` (unit and top-level tests in the simulator), `make elab` (synthesis lint of every build), `make formal` (SymbiYosys proofs of bank isolation and the retention check, with the same properties as assertions in the simulator) and the planted faults of `make mutants`, and ends with a line `N passed, N failed`. `.ci/run` installs what a fresh machine lacks and calls it. `make model` runs the protocol models (needs the Debian package rumur), `make top-long` the throughput and 2,000-burst accuracy runs at the survey configuration (4,096 channels in 16 subbands of 256) and the long full-traffic seeds, and `make synth` synthesis at the slow corner. `make pnr`, which runs outside `make ci`, lays out the default build unit by unit, because the whole block is about 500,000 cells. Every unit is placed and routed from one flow configuration and one constraint file, timed at the slow and fast corners, and its routed netlist proved equal to its RTL, and the synthesized top then runs one top-level test and a reset from unknown values ([doc/layout.rst](doc/layout.rst), [doc/gate_level.rst](doc/gate_level.rst)). Further targets are listed by `make help` and in [doc/verification.rst](doc/verification.rst). The tools that run each step, their versions and settings are in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -60,26 +62,35 @@ Figures are measured on the default build unless the test says otherwise. The ta
 
 | figure | measured | target | measured by |
 | --- | --- | --- | --- |
-| read-data use, 200-cycle memory, 64 candidates at the largest DM and window | 0.906 | at least 0.85 | `make top-throughput` |
-| read-data use, full-rate case | 0.99999 | at least 0.85 | `make top-long` (top-throughput-full) |
-| integrator stalls of the fetch | 0 cycles | 0 | `make top-throughput` |
-| spectra lost at full ingest rate | 0 rows (default, narrow, wide) | 0 | `make test-tb_hvf_ingest`, `make top-throughput` |
+| read-data use at the survey configuration (4,096 channels in 16 subbands of 256), 200-cycle memory, 64 candidates at the largest DM and window of a 4,096-row ring | 0.999999 | at least 0.85 | `make top-long` (top-throughput) |
+| read-data use, survey configuration, 128-row ring, window entry (32, 32, 32, 4) | 0.99998 | at least 0.85 | `make top-long` (top-throughput-full) |
+| read-data use, 512 channels in 16 subbands of 32, 64-row ring, window entry (8, 8, 8, 2) | 0.907 | at least 0.85 | `make top-throughput-16x32` |
+| integrator stalls of the fetch | 0 cycles | 0 | `make top-throughput-16x32`, `make top-long` (top-throughput) |
+| spectra lost at full ingest rate | 0 rows (default, narrow, wide) | 0 | `make test-tb_hvf_ingest`, `make top-throughput-16x32`, `make top-long` (top-throughput) |
 | log2 worst error | 0.28 x 2^-15 | 2^-15 | `make test-tb_hvf_log2` |
+| log2 worst error of the 20-fraction-bit output that forms y | 0.053 x 2^-15 | 2^-19 | `make test-tb_hvf_log2` |
 | exp2 worst relative error | 0.25 x 2^-16 | 2^-16 | `make test-tb_hvf_exp2` |
-| index against the float64 fit, 2,000 injected bursts | 8e-5 worst | 0.005 | `make top-long` (top-accuracy) |
-| index error against the float64 fit, 2,000 bursts | 6.8e-5 worst relative | 2% | `make top-long` (top-accuracy) |
-| index, fit unit on indices -10 to +10, both modes | 0.0034 worst | 0.005 | `make test-tb_hvf_fit` |
+| index against the float64 fit, 2,000 injected bursts at the survey configuration, both fit modes | 1.4e-5 worst | 0.005 | `make top-long` (top-accuracy) |
+| index error against the float64 fit, the same 2,000 bursts | 9.2e-5 worst relative | 2% | `make top-long` (top-accuracy) |
+| lowest per-subband S/N of those bursts, measured by the reference model | 5.0003 | 5 or more | `make top-long` (top-accuracy) |
+| index, fit unit at the worst accepted case of the y-error bound (2 GHz reference, index -10, curvature +20, S/N 5) | 0.0038 worst | 0.005 | `make test-tb_hvf_fit` |
+| full-traffic random runs of `make test` (seven seeds on the three builds, one with a reset in mid-traffic): records checked, epochs matched | 15,377 and 15,377 | every record | `make top-traffic-NAME` for `mixed`, `reset`, `reset-b`, `stall`, `bump`, `narrow`, `wide` |
+| the same runs: subbands compared exactly with the model | 24,091 | every unflagged subband | the same |
+| the same runs: accepted rows lost | 0 | 0 | the same |
+| the same runs: switch completion after the last old-epoch record, upper bound from the host's STATUS reads | 68 cycles worst | 2,000 cycles | the same |
+| the same runs: read bursts outstanding | 32 worst | at most 32 | the same |
+| long full-traffic runs (two seeds): records checked and epochs matched, rows lost, worst switch completion | 37,325 and 37,325, 0, 69 cycles | every record, 0, 2,000 cycles | `make top-long` (top-traffic-long-a, top-traffic-long-b) |
 | switch-done after the last old-epoch record | 7 cycles | 2,000 cycles | `make top-switch` |
 | admission hold at a generation bump, bumps back to back under a flood of 3-beat packets | 52 cycles | at most 80 cycles | `make test-tb_hvf_ingest` |
 | candidate intake interval | 4 cycles | 4 cycles | `make test-tb_hvf_cand` |
 | line and branch coverage of the RTL, default build | 99.9% lines, 99.5% branches | 90% | `make coverage` |
-| worst setup slack at the slow corner, whole design before placement | +5.7 ps at 2.353 ns | 0 or more | `make synth` |
-| worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +124 ps WC (hvf_cand), +303 ps BC | 0 or more | `make pnr-TOP` |
-| worst hold slack after routing, every unit, both corners | +4 ps (hvf_mask, BC) | 0 or more | `make pnr-TOP` |
-| router violations and open nets after routing, every unit | 0 and 0 | 0 | `make pnr-TOP` |
-| routed unit netlists proved equal to their RTL | 10 of 10 | 10 of 10 | `make equiv-TOP EQ_FROM=routed` |
-| synthesized top, top-level test `basic` without timing | records equal to the reference model | pass | `make gate-test` |
-| synthesized top started from unknown values, control outputs unknown in or after reset | 0 of 315 cycles | 0 | `make gate-reset` |
+| worst setup slack at the slow corner, whole design before placement | +16.1 ps at 2.353 ns | 0 or more | `make synth` |
+| worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +102 ps WC (hvf_cand), +303 ps BC (hvf_cand) | 0 or more | `make pnr` |
+| worst hold slack after routing, every unit, both corners | +4.0 ps (hvf_fetch, BC) | 0 or more | `make pnr` |
+| router violations and open nets after routing, every unit | 0 and 0 | 0 | `make pnr` |
+| routed unit netlists proved equal to their RTL | 10 of 10 | 10 of 10 | `make pnr` |
+| synthesized top, top-level test `basic` without timing | records equal to the reference model | pass | `make pnr` (gate-test) |
+| synthesized top started from unknown values, control outputs unknown in or after reset | 0 of 315 cycles | 0 | `make pnr` (gate-reset) |
 
 The synthesis figure is the synthesis tool's estimate before placement ([doc/synthesis.rst](doc/synthesis.rst)). The layout figures are for the ten units laid out one by one. The top level, which holds the reset synchronizer and the wiring between units, and the narrow and wide builds were not laid out.
 
@@ -87,10 +98,10 @@ The synthesis figure is the synthesis tool's estimate before placement ([doc/syn
 
 Each line is a missed target, a weakness or a feature not yet built, with its reason. Tests and mutants listed in `dv/known_issues.txt` still run in `make ci` and are reported there without failing it.
 
-- Two planted faults survive (`mutant-m15`, `mutant-m27`). Neither can change the block's ports as far as reasoning shows, but the equivalence proofs that would show it need the AXI read rules (m15) or a result payload masked by its valid and a proof of the fit's moments pipeline (m27), which the mutant runner does not make. See [doc/mutants.rst](doc/mutants.rst).
-- Read-data use for back-to-back DM 0 jobs with the shortest window is 0.19 (`make top-throughput-short`), below the 0.85 target, which is met at the largest DM and window (0.906). Short jobs are limited by the delay unit (four channels per cycle, 1,024 cycles for a 4,096-channel job) and by the mask's per-subband passes.
-- The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions (`make formal`, [doc/formal.rst](doc/formal.rst)).
-- The layout is signed off unit by unit. The top level as a whole, the narrow and wide builds, KLayout DRC and LVS of the merged GDS and IR drop were not run, and the gate-level run covers one top-level test without timing. `make pnr` was run step by step rather than as one command ([doc/layout.rst](doc/layout.rst)).
-- In the running power law, rounding y to 16 fraction bits moves the index by up to about 0.003 when the index error is near 2, so a fit with a larger index error could exceed the 0.005 tolerance. No test has seen it.
-- A job in flight while its beam's 8-bit generation wraps (256 restarts or bumps) would compare equal to the new generation.
-- The top-level tests run in Verilator only inside `make coverage`, on the default build, without the random-initial-state test and the long runs.
+- One planted fault survives (`mutant-m27`, the reset value of the fit's solver results). It cannot change the block's ports as far as reasoning shows, because the first job start clears it and it shows only while `fit_res_valid` is low. The mutant runner now masks a payload by its valid, but the proof on `hvf_fit` leaves the moments pipeline unmatched and is undecided at the 1,800 s limit. See [doc/mutants.rst](doc/mutants.rst).
+- Read-data use for back-to-back DM 0 jobs with the shortest window is 0.19 (`make top-throughput-short`), below the 0.85 target, which is met at the largest DM and window (0.999999 at the survey configuration, 0.907 with 32-channel subbands). Short jobs are limited by the delay unit (four channels per cycle, 1,024 cycles for a 4,096-channel job) and by the mask's per-subband passes.
+- The index stays within 0.005 of the float64 fit against the log2 error and the rounding of y (bound 0.0040) for bursts whose weights follow their spectrum on the tested tables. A running power law referenced far outside its band with a curvature above 20 (0.0083 at 2 GHz with curvature 30), or weights concentrated on a few adjacent subbands, can exceed it ([doc/fixed_point.rst](doc/fixed_point.rst)).
+- The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions and the full-traffic scoreboard (`make formal`, [doc/formal.rst](doc/formal.rst)).
+- The layout is signed off unit by unit. The top level as a whole, the narrow and wide builds, KLayout DRC and LVS of the merged GDS and IR drop were not run, and the gate-level run covers one top-level test without timing ([doc/layout.rst](doc/layout.rst)).
+- The top-level tests run in Verilator only inside `make coverage`, on the default build, without the random-initial-state test and the long runs. The full-traffic tests run in the simulator only, so their traffic adds nothing to the coverage figures.
+- The specification does not yet say from which cycle a beam that has just received its first packet counts as started for admission, or how late an invalid range may enter the table after the event that records it. The full-traffic scoreboard accepts every outcome within 80 cycles for both, and `top-traffic-bump` produces no results, so it does not exercise the read checks around a bump.
