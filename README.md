@@ -83,7 +83,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | switch-done after the last old-epoch record | 7 cycles | 2,000 cycles | `make top-switch` |
 | admission hold at a generation bump, bumps back to back under a flood of 3-beat packets | 52 cycles | at most 80 cycles | `make test-tb_hvf_ingest` |
 | candidate intake interval | 4 cycles | 4 cycles | `make test-tb_hvf_cand` |
-| line and branch coverage of the RTL, default build | 99.9% lines, 99.5% branches | 90% | `make coverage` |
+| line and branch coverage of the RTL, default build | 99.8% lines, 99.4% branches | 90% | `make coverage` |
 | worst setup slack at the slow corner, whole design before placement | +16.1 ps at 2.353 ns | 0 or more | `make synth` |
 | worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +102 ps WC (hvf_cand), +303 ps BC (hvf_cand) | 0 or more | `make pnr` |
 | worst hold slack after routing, every unit, both corners | +4.0 ps (hvf_fetch, BC) | 0 or more | `make pnr` |
