@@ -123,11 +123,11 @@ points were hit in the run.
 Measured figures
 ----------------
 
-The figures below are from one run of ``make coverage`` with two jobs
-(``JOBS=2``) on a busy build machine. The run built and passed
-27 unit tests and 27 top-level tests and took 13 minutes, of which the build
-of the top-level model took 9. The narrow, wide and random-initial-state
-tests (``COVERAGE_ALL=1``) were not part of this run.
+The figures below are from the ``make coverage`` step of one ``make ci`` run
+with eight jobs on a busy build machine. It merged 58 tests: 28 unit tests
+and 30 top-level tests of the default build. The narrow, wide and
+random-initial-state tests (``COVERAGE_ALL=1``) and the full-traffic tests,
+which run in the simulator only, were not part of this run.
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +138,7 @@ tests (``COVERAGE_ALL=1``) were not part of this run.
      - Branches
      - Hit
    * - ``cand``
-     - 419
+     - 424
      - 100.0%
      - 140
      - 98.6%
@@ -153,24 +153,24 @@ tests (``COVERAGE_ALL=1``) were not part of this run.
      - 68
      - 100.0%
    * - ``delay``
-     - 139
+     - 154
      - 100.0%
-     - 57
+     - 65
      - 100.0%
    * - ``fetch``
-     - 493
-     - 100.0%
-     - 158
-     - 100.0%
+     - 496
+     - 99.6%
+     - 160
+     - 99.4%
    * - ``fit``
      - 644
      - 99.8%
      - 387
      - 99.2%
    * - ``ingest``
-     - 641
+     - 645
      - 100.0%
-     - 271
+     - 272
      - 99.6%
    * - ``integ``
      - 113
@@ -178,14 +178,14 @@ tests (``COVERAGE_ALL=1``) were not part of this run.
      - 39
      - 100.0%
    * - ``log``
-     - 355
+     - 356
      - 100.0%
      - 81
      - 100.0%
    * - ``mask``
-     - 403
+     - 416
      - 100.0%
-     - 128
+     - 132
      - 100.0%
    * - ``out``
      - 184
@@ -193,10 +193,10 @@ tests (``COVERAGE_ALL=1``) were not part of this run.
      - 84
      - 98.8%
    * - **total**
-     - 3897
-     - 99.9%
-     - 1588
-     - 99.5%
+     - 3938
+     - 99.8%
+     - 1603
+     - 99.4%
 
 The points that no test reaches are listed below. Each can be reached in
 the hardware and is left in the count.
