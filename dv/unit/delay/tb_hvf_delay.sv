@@ -385,7 +385,7 @@ module tb_hvf_delay;
         end else if (free_wait == 0) begin
           int_slot_free <= 1'b1;
           int_slot_free_id <= 1'(job.slot);
-          slot_owner[job.slot] = -1;
+          slot_owner[job.slot]   = -1;
           accepted[rd_job].freed = 1;
           rd_job <= rd_job + 1;
           rd_sb <= 0;
@@ -467,10 +467,30 @@ module tb_hvf_delay;
     end
   end
 
+  // two jobs in the slots and a third offered, none of them taken on
+  task automatic hold_three_jobs(input logic [31:0] seq, input int beam0, input int beam1,
+                                 input int beam2, output int first);
+    first = accepted.size();
+    valid_percent = 100;
+    ready_percent = 0;
+    set_bank(0, 4, HVF_LANES, 1 << 18, 0);
+    to_send.push_back(make_job(0, 100, seq, 4, 4, 4, 0, beam0));
+    to_send.push_back(make_job(0, 100, seq + 1000, 4, 4, 4, 0, beam1));
+    to_send.push_back(make_job(0, 100, seq + 2000, 4, 4, 4, 0, beam2));
+    while (accepted.size() < first + 2 || !cnd_job_valid) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic take_third_job(input int first);
+    ready_percent = 100;
+    while (accepted.size() < first + 3 || accepted[first+2].slot < 0) @(posedge clk);
+    @(posedge clk);
+  endtask
+
   task automatic broadcast(input int beam, input int gen);
     broadcast_t b;
     b.beam = beam;
-    b.gen = gen;
+    b.gen  = gen;
     bc_pending.push_back(b);
   endtask
 
@@ -656,17 +676,9 @@ module tb_hvf_delay;
       int first;
       int gen5;
       int gen6;
-      first = accepted.size();
-      valid_percent = 100;
-      ready_percent = 0;
       read_gap_percent = 0;
-      free_delay_max = 1;
-      set_bank(0, 4, HVF_LANES, 1 << 18, 0);
-      to_send.push_back(make_job(0, 100, 32'd5000, 4, 4, 4, 0, 5));
-      to_send.push_back(make_job(0, 100, 32'd6000, 4, 4, 4, 0, 6));
-      to_send.push_back(make_job(0, 100, 32'd7000, 4, 4, 4, 0, 5));
-      while (accepted.size() < first + 2 || !cnd_job_valid) @(posedge clk);
-      repeat (20) @(posedge clk);
+      free_delay_max   = 1;
+      hold_three_jobs(32'd5000, 5, 6, 5, first);
       if (cnd_job_ready !== 1'b0) fail("third job taken while both slots are busy");
       gen5 = beam_gen[5];
       gen6 = beam_gen[6];
@@ -680,9 +692,7 @@ module tb_hvf_delay;
         fail("job of beam 5 not marked after 256 generation changes");
       if (dly_slot_stale[accepted[first+1].slot] !== 1'b0)
         fail("job of beam 6 marked by changes of beam 5");
-      ready_percent = 100;
-      while (accepted.size() < first + 3 || accepted[first+2].slot < 0) @(posedge clk);
-      @(posedge clk);
+      take_third_job(first);
       if (dly_slot_stale[accepted[first+2].slot] !== 1'b1)
         fail("job of beam 5 offered during the changes not marked when taken");
       drain(20000);
@@ -691,23 +701,13 @@ module tb_hvf_delay;
     // a bump marks the jobs of every beam, in a slot or waiting to be taken
     begin
       int first;
-      first = accepted.size();
-      valid_percent = 100;
-      ready_percent = 0;
-      set_bank(0, 4, HVF_LANES, 1 << 18, 0);
-      to_send.push_back(make_job(0, 100, 32'd8000, 4, 4, 4, 0, 7));
-      to_send.push_back(make_job(0, 100, 32'd9000, 4, 4, 4, 0, 8));
-      to_send.push_back(make_job(0, 100, 32'd9500, 4, 4, 4, 0, 9));
-      while (accepted.size() < first + 2 || !cnd_job_valid) @(posedge clk);
-      repeat (20) @(posedge clk);
+      hold_three_jobs(32'd8000, 7, 8, 9, first);
       if (dly_slot_stale !== 2'b00) fail("jobs marked before the bump");
       bump_pending = 1;
       while (bump_pending > 0) @(posedge clk);
       repeat (3) @(posedge clk);
       if (dly_slot_stale !== 2'b11) fail("jobs in both slots not marked by a bump");
-      ready_percent = 100;
-      while (accepted.size() < first + 3 || accepted[first+2].slot < 0) @(posedge clk);
-      @(posedge clk);
+      take_third_job(first);
       if (dly_slot_stale[accepted[first+2].slot] !== 1'b1)
         fail("job waiting during a bump not marked when taken");
       drain(20000);
