@@ -37,11 +37,11 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - error
      - why it stays below the 8-bit effect
    * - integration sums S_on, S_1, S_2
-     - 18, 19 and 27-bit integers
+     - 26 (8 fractional bits), 19 and 27-bit integers
      - none
      - exact
-   * - F and Q
-     - 56-bit signed and 80-bit unsigned integers
+   * - F, Q and P
+     - 64-bit signed with 8 fractional bits, 80-bit and 94-bit unsigned integers
      - none
      - exact
    * - log2 (hvf_log2)
@@ -108,6 +108,40 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - 32-bit unsigned, 8 fraction bits, saturating
      - 2^-9
      - below the 0.01 tolerance
+
+Delay interpolation
+-------------------
+
+In linear mode each on-pulse sample is weighted by an integer from 0 to 256, so ``S_on`` and F carry 8 fractional bits in both modes and stay exact. The widths below are those of the widest build parameters (window 1,024, 1,024 channels per subband), where N is at most 2,048 and N + W at most 3,072.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - bound
+     - format
+   * - ``S_on``
+     - at most 255 x 256 x 1,024, below 2^26
+     - 26-bit unsigned, 8 fractional bits
+   * - ``h_k``
+     - at most 128 x 128 = 2^14
+     - 15-bit unsigned
+   * - X
+     - ``N * S_on`` and ``256 * W * S_1`` each below 2^37
+     - 38-bit signed, 8 fractional bits
+   * - F
+     - X times a 16-bit gain, summed over 1,024 channels
+     - 64-bit signed, 8 fractional bits
+   * - P
+     - V below 2^38, ``h_k`` at most 2^14, gain squared below 2^32, 1,024 channels
+     - 94-bit unsigned
+   * - U
+     - at most ``2^15 * W * (N + W) * Q``, below 2^(15 + 10 + 12 + 80)
+     - 117-bit unsigned, formed exactly
+
+The fraction ``f_k`` is the delay ``m * c_k / 2^20`` rounded to 1/256 row, so an edge weight is within 2^-9 row of the overlap that the table's delay gives. On a full-scale sample its error is at most 255 x 2^-9 = 0.498 of an input step, which is not more than the half step of the 8-bit rounding. The table's own resolution, ``m * 2^-21`` rows at DM code m, is a separate limit that the specification states.
+
+In nearest mode F is 256 times the fluence numerator of the first release and U is ``2^15 * W * (N + W) * Q``, so y and w are unchanged except for the rounding of the logarithms.
 
 Index and the error of y
 ------------------------

@@ -265,7 +265,7 @@ Window and row range
 
 The width code selects a window entry of the active bank with four lengths: ``on`` (W), ``pre``, ``post`` and ``guard``. The entry is valid when ``1 <= on <= HVF_MAX_WINDOW``, ``pre <= HVF_MAX_WINDOW``, ``post <= HVF_MAX_WINDOW``, ``pre + post >= 2`` and ``guard <= 1023``. N denotes ``pre + post``.
 
-For a candidate at sequence s with DM code m, the largest delay is ``D = (m * C_MAX + 2^19) >> 20``. The job needs rows ``first = s - pre - guard`` to ``last = s + D + on + guard + post - 1``.
+For a candidate at sequence s with DM code m, the largest delay D depends on the delay mode of the active bank (see Delays). In nearest mode ``D = (m * C_MAX + 2^19) >> 20``, and in linear mode ``D = D8 >> 8`` with ``D8 = (m * C_MAX + 2^11) >> 12``. With L = 0 in nearest mode and L = 1 in linear mode, the job needs rows ``first = s - pre - guard`` to ``last = s + D + on + L + guard + post - 1``. Every check below and in the queue uses this ``last``.
 
 Admission
 ~~~~~~~~~
@@ -320,12 +320,29 @@ Processing a job
 Delays
 ~~~~~~
 
-For channel k with delay constant ``c_k`` (unsigned, 20 fractional bits), the delay in rows is ``d_k = min(D, (m * c_k + 2^19) >> 20)``. A channel whose unclipped delay exceeds D flags its subband TABLE.
+Each bank has a delay mode, ``DELAY_MODE``: 0 places every channel at its delay rounded to the nearest row, and 1 places it at its delay to 1/256 of a row by linear interpolation between adjacent rows. A job takes the mode of its bank with its other tables. A change of mode happens only at a switch and does not bump the ring generation.
+
+For channel k with delay constant ``c_k`` (unsigned, 20 fractional bits), every channel has a whole-row delay ``i_k`` and a fraction ``f_k`` from 0 to 255.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - delay
+     - TABLE when
+   * - nearest (0)
+     - ``i_k = min(D, (m * c_k + 2^19) >> 20)``, ``f_k = 0``
+     - ``(m * c_k + 2^19) >> 20`` exceeds D
+   * - linear (1)
+     - ``d8_k = min(D8, (m * c_k + 2^11) >> 12)``, ``i_k = d8_k >> 8``, ``f_k = d8_k mod 256``
+     - ``(m * c_k + 2^11) >> 12`` exceeds D8
+
+A channel that meets the TABLE condition flags its subband TABLE. Nearest mode gives the delays of the first release of the block.
 
 Subband spans
 ~~~~~~~~~~~~~
 
-Subband j of the job's bank holds channels ``j*B`` to ``j*B + B - 1``. With ``dmin`` and ``dmax`` the least and greatest ``d_k`` of the subband, the subband reads rows ``s + dmin - pre - guard`` to ``s + dmax + on + guard + post - 1`` of its region.
+Subband j of the job's bank holds channels ``j*B`` to ``j*B + B - 1``. With ``dmin`` and ``dmax`` the least and greatest ``i_k`` of the subband, the subband reads rows ``s + dmin - pre - guard`` to ``s + dmax + on + L + guard + post - 1`` of its region, so a span has one more row in linear mode.
 
 Reading the ring
 ~~~~~~~~~~~~~~~~
@@ -366,14 +383,41 @@ The checks at burst return use the pointers as they are in the cycle the last be
 Integration
 ~~~~~~~~~~~
 
-For channel k, row r and ``p = (r - s) - d_k``, a sample is on-pulse when ``0 <= p < on``, off-pulse in the pre-flank when ``-(guard + pre) <= p < -guard``, and off-pulse in the post-flank when ``on + guard <= p < on + guard + post``. Per channel the block forms the exact sums ``S_on`` of on-pulse samples, ``S_1`` of off-pulse samples and ``S_2`` of their squares. Rows of the span outside a channel's window are ignored.
+For channel k, row r and ``p = (r - s) - i_k``, a sample is on-pulse when ``0 <= p < on + L``, off-pulse in the pre-flank when ``-(guard + pre) <= p < -guard``, and off-pulse in the post-flank when ``on + L + guard <= p < on + L + guard + post``. Each on-pulse sample x is weighted by ``a_k(p)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - ``p = 0``
+     - ``0 < p < on``
+     - ``p = on``
+   * - nearest
+     - 256
+     - 256
+     - not on-pulse
+   * - linear
+     - ``256 - f_k``
+     - 256
+     - ``f_k``
+
+With ``on = 1`` in linear mode the two edge weights are the only ones. Per channel the block forms the exact sums ``S_on`` of ``a_k(p) * x`` over on-pulse samples, which has 8 fractional bits in both modes, ``S_1`` of off-pulse samples and ``S_2`` of their squares, and the edge term ``h_k = f_k * (256 - f_k)`` (0 in nearest mode, at most 2^14). Rows of the span outside a channel's window are ignored.
+
+What the delay modes measure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Linear mode is a first-order fractional-delay filter. Each channel's row series is shifted by its delay ``i_k + f_k / 256`` with linear interpolation between adjacent rows, and ``S_on / 256`` is the sum of W interpolated samples. The weights are each row's overlap with the window that starts ``i_k + f_k / 256`` rows after s and lasts ``on`` rows, so the window and the flanks follow the dispersion curve in steps of 1/256 row instead of whole rows. Its use is alignment finer than a row.
+
+Linear mode does not make the captured fluence independent of where a pulse falls within a row, because every row is already integrated over its sample time. Over a sweep of the fractional phase the captured fluence spreads as much as in nearest mode: a Gaussian pulse with a FWHM of 2 rows in a window of 3 keeps 0.871 to 0.923 of its fluence in both modes, with a mean of 0.889 in linear mode and 0.906 in nearest mode. A box pulse exactly as wide as the window and placed exactly at the table's delay, with phase ``phi`` the fractional part of ``m * c_k / 2^20``, keeps ``W - h_k / 2^15`` rows of its signal in linear mode and ``W - min(phi, 1 - phi)`` in nearest mode. The on-pulse noise in linear mode is that of ``W - h_k / 2^15`` rows, which the weight takes into account through P. Window entries wider than the pulse are the intended use of either mode.
+
+The fraction ``f_k`` is within 2^-9 row of the table's delay ``m * c_k / 2^20``. The table itself limits the resolution: a constant with 20 fractional bits is within 2^-21 row per DM code of the true one, so at DM code m the table's delay is within ``m * 2^-21`` rows of the true delay (1/512 row at m = 4,096 and 0.0076 row at m = 16,000).
 
 Masking
 ~~~~~~~
 
-For each channel of a subband the variance numerator is ``V_k = N * S_2 - S_1^2`` and the fluence numerator is ``X_k = N * S_on - W * S_1``.
+For each channel of a subband the variance numerator is ``V_k = N * S_2 - S_1^2`` and the fluence numerator is ``X_k = N * S_on - 256 * W * S_1``.
 
-Channels set in the bank's static mask are excluded first. The remaining n0 channels are sorted into 64 bins by V. With ``e = floor(log2 V)`` and h the bit of V below its leading one (0 when e is 0), the bin is ``min(63, max(0, 2e + h - 12))`` for V >= 1 and 0 for V = 0. The median bin is the lowest bin m whose cumulative count reaches ``ceil(n0 / 2)``. Its value is ``M = (2 + b mod 2) * 2^(floor(b / 2) - 1)`` with ``b = m + 12``. A channel is masked when ``256 * V_k > MASK_MULT * M``. The unmasked count is n. A subband with n = 0 is flagged MASKED and has x = 0. A subband that was not read (a token) has F = Q = 0, n = 0 and x = 0, keeps its read flags and is not flagged MASKED.
+Channels set in the bank's static mask are excluded first. The remaining n0 channels are sorted into 64 bins by V. With ``e = floor(log2 V)`` and h the bit of V below its leading one (0 when e is 0), the bin is ``min(63, max(0, 2e + h - 12))`` for V >= 1 and 0 for V = 0. The median bin is the lowest bin m whose cumulative count reaches ``ceil(n0 / 2)``. Its value is ``M = (2 + b mod 2) * 2^(floor(b / 2) - 1)`` with ``b = m + 12``. A channel is masked when ``256 * V_k > MASK_MULT * M``. The unmasked count is n. A subband with n = 0 is flagged MASKED and has x = 0. A subband that was not read (a token) has F = Q = P = 0, n = 0 and x = 0, keeps its read flags and is not flagged MASKED.
 
 With ``g_k`` the bank's gain of channel k's 64-channel gain group for the job's beam, the subband results are the exact integers
 
@@ -381,22 +425,29 @@ With ``g_k`` the bank's gain of channel k's 64-channel gain group for the job's 
 
    F = sum over unmasked k of g_k * X_k
    Q = sum over unmasked k of g_k^2 * V_k
+   P = sum over unmasked k of g_k^2 * V_k * h_k
 
-F is signed and Q unsigned. The variance of F is ``W * (N + W) / (N - 1) * Q``. The subband's log-frequency ``x`` is the mean of the channels' log-frequency table values over the n unmasked channels, ``floor((2 * L + n) / (2 * n))`` for their sum L, in the table's format (signed, 14 fractional bits). 
+F is signed with 8 fractional bits, and Q and P are unsigned integers. P is 0 in nearest mode. The variance of F is ``2 * U / (N - 1)`` with
+
+::
+
+   U = 2^15 * W * (N + W) * Q - N * P
+
+which is positive whenever Q is. In nearest mode this is ``2^16 * W * (N + W) / (N - 1) * Q``. The subband's log-frequency ``x`` is the mean of the channels' log-frequency table values over the n unmasked channels, ``floor((2 * L + n) / (2 * n))`` for their sum L, in the table's format (signed, 14 fractional bits). 
 
 Logarithms
 ~~~~~~~~~~
 
-log2 takes an unsigned integer of up to 96 bits and returns a signed value with 16 fractional bits, within 2^-15 of the exact logarithm for every input from 1 upward. The logarithms that form y are taken from the same cores with 20 fractional bits, each within 2^-19. exp2 takes a signed value with 16 fractional bits and returns an 18-bit mantissa m in [2^17, 2^18) and a signed exponent e, meaning ``m * 2^(e - 17)``, within a relative error of 2^-16.
+log2 takes an unsigned integer of up to 128 bits and returns a signed value with 16 fractional bits, within 2^-15 of the exact logarithm for every input from 1 upward. The logarithms that form y are taken from the same cores with 20 fractional bits, each within 2^-19. exp2 takes a signed value with 16 fractional bits and returns an 18-bit mantissa m in [2^17, 2^18) and a signed exponent e, meaning ``m * 2^(e - 17)``, within a relative error of 2^-16.
 
 A subband with F <= 0 or Q = 0 that has no other flag is flagged NEG. For the unflagged subbands
 
 ::
 
-   y = log2 F - log2 N - log2 n
-   w = (F ln 2)^2 / (W (N + W) / (N - 1) * Q)
+   y = log2 F - 8 - log2 N - log2 n
+   w = (F ln 2)^2 * (N - 1) / (2 U)
 
-so y is the log2 of the mean fluence per unmasked channel in sample units, with 20 fractional bits, and w is the inverse variance of y. The weight is formed as ``exp2(2 log2 F - log2 Q - log2 W - log2 (N + W) + log2 (N - 1) + 2 log2 ln 2)``.
+so y is the log2 of the mean fluence per unmasked channel in sample units, with 20 fractional bits, and w is the inverse variance of y. U is formed exactly, and the weight as ``exp2(2 log2 F - log2 U - 1 + log2 (N - 1) + 2 log2 ln 2)``.
 
 Fit
 ~~~
@@ -423,12 +474,12 @@ The fit uses the subbands without a flag, with abscissa x and ordinate y. In pow
 
 The fit is SINGULAR, and nothing is divided, when fewer than 2 (power law) or 3 (running power law) subbands are used, or when the normalized determinant is below ``DET_THRESH`` / 2^32 or not positive. ``FIT_MODE`` and ``DET_THRESH`` are those of the job's bank. A subband whose weight is below 2^-31 of the job's largest weight adds nothing to the sums but is counted. With weighted central moments ``m_k = sum w (x - mean)^k / sum w``, the normalized determinant is ``m_2`` in power-law mode and ``m_2 m_4 - m_3^2 - m_2^3`` in running-power-law mode. A SINGULAR result reports zeros in index, error, curvature, amplitude and chi-square.
 
-Against a float64 weighted least-squares fit of the same subbands, using y and w computed from the exact F, Q, N, W and n and the block's x, the index is within 0.005, the index error within 2% (or half a unit of its last place, whichever is larger), the amplitude within 0.005, the curvature within 0.01 plus 1%, and the chi-square within 2% plus 0.01 while every weight is below 2^20.
+Against a float64 weighted least-squares fit of the same subbands, using y and w computed from the exact F, Q, P, N, W and n and the block's x, the index is within 0.005, the index error within 2% (or half a unit of its last place, whichever is larger), the amplitude within 0.005, the curvature within 0.01 plus 1%, and the chi-square within 2% plus 0.01 while every weight is below 2^20.
 
 Records
 -------
 
-Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word of each record. There are three kinds: a result (5 words), a drop (2 words) and a fluence vector (1 + 3 x subbands words), which follows its result at once when ``CTRL.VECTOR_EN`` is set when the job's solve ends. Words 0 and 1 have one format for all kinds.
+Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word of each record. There are three kinds: a result (5 words), a drop (2 words) and a fluence vector (1 + 5 x subbands words), which follows its result at once when ``CTRL.VECTOR_EN`` is set when the job's solve ends. Words 0 and 1 have one format for all kinds.
 
 .. list-table::
    :header-rows: 1
@@ -467,13 +518,16 @@ Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word 
      - [29:23]
      - subband count used by the fit
    * - 1
-     - [22:16]
+     - [22]
+     - delay mode of the job's bank in a result, 0 in a drop
+   * - 1
+     - [21:16]
      - reserved, 0
    * - 1
      - [15:0]
      - S/N
 
-A vector record has word 0 only, followed by three words per subband of the job's bank in subband order.
+A vector record has word 0 only, followed by five words per subband of the job's bank in subband order.
 
 .. list-table::
    :header-rows: 1
@@ -508,7 +562,7 @@ A vector record has word 0 only, followed by three words per subband of the job'
      - field
    * - 0
      - [63:0]
-     - F, signed
+     - F, signed, 8 fractional bits
    * - 1
      - [63:0]
      - Q bits 63 to 0
@@ -524,6 +578,14 @@ A vector record has word 0 only, followed by three words per subband of the job'
    * - 2
      - [15:0]
      - x, signed, 14 fractional bits
+   * - 3
+     - [63:0]
+     - P bits 63 to 0
+   * - 4
+     - [29:0]
+     - P bits 93 to 64
+
+Bits not listed are 0, and F, Q and P of a narrower build are extended to these fields.
 
 Flags are one bit each: GAP (0), RACE (1), RDERR (2), MASKED (3), NEG (4), TABLE (5), SINGULAR (6). The flags of a result are the OR of its subbands' flags and SINGULAR. A drop record, including that of a job dropped after dispatch, has flags 0 and subband count 0. Index, error, curvature and amplitude saturate at the limits of their format.
 
@@ -723,6 +785,8 @@ Each of the two banks holds its own tables and parameters in a 64 KiB window, ba
      - MASK_MULT, [15:0], mask threshold multiple, 8 fractional bits
    * - 0xF018
      - DET_THRESH, [31:0], normalized determinant threshold, 32 fractional bits
+   * - 0xF01C
+     - DELAY_MODE, [0], 0 nearest row, 1 linear interpolation
    * - 0xF080 + 8w
      - window entry w: [15:0] on, [31:16] pre
    * - 0xF084 + 8w

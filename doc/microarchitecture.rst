@@ -58,7 +58,7 @@ The block is ten units on one clock. Jobs flow through them in dispatch order an
 Conventions
 -----------
 
-Valid/ready interfaces transfer when both are high, and valid and payload hold until the transfer. Interfaces marked valid-only have no ready and must be taken in the cycle they are offered. Table read ports have a fixed latency of ``HVF_TBL_LAT`` cycles from the cycle the address is presented. Event outputs (``*_evt``) are one-cycle pulses indexed by ``HVF_EVT_*``, one bit per counter. A job descriptor is the packed ``HVF_JOB_W``-bit bus of ``hvf_defs.vh``; its ``DROP`` field holds a drop reason once one is known and its ``REF`` bit tells whether the job holds a bank reference.
+Valid/ready interfaces transfer when both are high, and valid and payload hold until the transfer. Interfaces marked valid-only have no ready and must be taken in the cycle they are offered. Table read ports have a fixed latency of ``HVF_TBL_LAT`` cycles from the cycle the address is presented. Event outputs (``*_evt``) are one-cycle pulses indexed by ``HVF_EVT_*``, one bit per counter. A job descriptor is the packed ``HVF_JOB_W``-bit bus of ``hvf_defs.vh``; its ``DROP`` field holds a drop reason once one is known, its ``REF`` bit tells whether the job holds a bank reference, and its ``DMODE`` bit is the delay mode of the job's bank, set at intake with the epoch.
 
 Ring broadcast
 --------------
@@ -253,7 +253,7 @@ Every dispatched job carries a stale mark from the generation check at dispatch 
      - the take
      - the take of the slot's next job
 
-The delay RAM has two slots of ``HVF_GROUPS_MAX`` words of ``HVF_DWORD_W`` bits, word g holding the delays of channels 32g to 32g + 31 (channel 32g + i in slice i). ``int_dly_rd_en``, ``int_dly_rd_slot`` and ``int_dly_rd_group`` (``HVF_GROUP_W``) give ``dly_rd_data`` one cycle later. A span is released only after every delay word of its subband is written.
+The delay RAM has two slots of ``HVF_GROUPS_MAX`` words of ``HVF_DWORD_W`` bits, word g holding the delays of channels 32g to 32g + 31 (channel 32g + i in slice i of ``HVF_DENTRY_W`` bits). An entry holds the whole rows ``i_k`` from bit ``HVF_DENT_ROWS_LSB`` and the fraction ``f_k`` from bit ``HVF_DENT_FRAC_LSB``, which is 0 in nearest mode. ``int_dly_rd_en``, ``int_dly_rd_slot`` and ``int_dly_rd_group`` (``HVF_GROUP_W``) give ``dly_rd_data`` one cycle later. A span is released only after every delay word of its subband is written.
 
 .. list-table::
    :header-rows: 1
@@ -272,7 +272,7 @@ The delay RAM has two slots of ``HVF_GROUPS_MAX`` words of ``HVF_DWORD_W`` bits,
      - subband index
    * - ``dly_span_first``, ``dly_span_last``
      - ``HVF_ROWOFF_W`` each
-     - span rows as signed offsets from the job's sequence number
+     - span rows as signed offsets from the job's sequence number, the extra row of linear mode included
    * - ``dly_span_flags``
      - ``HVF_FLAGS_W``
      - TABLE when a delay of the subband was clipped
@@ -355,8 +355,8 @@ Inputs: the beat interface, ``dly_rd_data`` and ``dly_slot_job``. Outputs: ``int
      - 1
      - a word this cycle
    * - ``int_fw_data``
-     - ``HVF_WORD_W``
-     - channel i of the group in slice i, each ``{S_2, S_1, S_on}`` from the most significant end (``HVF_SQS_W``, ``HVF_OFS_W``, ``HVF_ONS_W``)
+     - ``HVF_FWORD_W``
+     - channel i of the group in slice i of ``HVF_FW_LANE_W`` bits, each ``{h, S_2, S_1, S_on}`` from the most significant end (``HVF_H_W``, ``HVF_SQS_W``, ``HVF_OFS_W``, ``HVF_ONS_W``); ``S_on`` has 8 fractional bits
    * - ``int_fw_sb``, ``int_fw_group``
      - ``HVF_SB_W``, ``HVF_SBGRP_W``
      - subband and group within it
@@ -390,9 +390,9 @@ Inputs: the final word interface, ``cfg_bank_param``, ``cfg_lf_rd_data``, ``cfg_
    * - ``msk_sb_valid``/``_ready``
      - 1
      - handshake
-   * - ``msk_sb_f``, ``msk_sb_q``
-     - ``HVF_F_W``, ``HVF_Q_W``
-     - F (signed) and Q
+   * - ``msk_sb_f``, ``msk_sb_q``, ``msk_sb_p``
+     - ``HVF_F_W``, ``HVF_Q_W``, ``HVF_P_W``
+     - F (signed, 8 fractional bits), Q and P
    * - ``msk_sb_x``
      - ``HVF_LF_W``
      - mean log-frequency
@@ -412,12 +412,12 @@ Inputs: the final word interface, ``cfg_bank_param``, ``cfg_lf_rd_data``, ``cfg_
 hvf_log
 -------
 
-Takes the subband stream and gives ``log_sb_*`` with the same fields plus ``log_sb_y`` (``HVF_Y_W``, 20 fractional bits), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined. ``hvf_log2`` rounds one sum twice, to 16 fractional bits (``out_data``) for the weight and to 20 (``out_fine``) for y.
+Takes the subband stream and gives ``log_sb_*`` with the same fields (``log_sb_p`` included) plus ``log_sb_y`` (``HVF_Y_W``, 20 fractional bits), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined. ``hvf_log2`` rounds one sum twice, to 16 fractional bits (``out_data``) for the weight and to 20 (``out_fine``) for y.
 
 hvf_fit
 -------
 
-Takes ``log_sb_*``, ``cfg_bank_param`` and ``cfg_vector_en``. Gives the result stream ``fit_res_valid``/``_ready`` with ``fit_res_job``, ``fit_res_index``, ``fit_res_err``, ``fit_res_curv``, ``fit_res_amp``, ``fit_res_chi2`` (``HVF_RES_W`` each), ``fit_res_count`` (7 bits), ``fit_res_flags``, ``fit_res_drop`` and ``fit_res_vec`` (a vector follows), and the vector stream ``fit_vec_valid``/``_ready`` with ``fit_vec_data`` (64 bits, the subband words of the vector record) and ``fit_vec_last``. The fit has its own instances of the log2 and exp2 cores for the square root, so it never waits on hvf_log.
+Takes ``log_sb_*``, ``cfg_bank_param`` and ``cfg_vector_en``. Gives the result stream ``fit_res_valid``/``_ready`` with ``fit_res_job``, ``fit_res_index``, ``fit_res_err``, ``fit_res_curv``, ``fit_res_amp``, ``fit_res_chi2`` (``HVF_RES_W`` each), ``fit_res_count`` (7 bits), ``fit_res_flags``, ``fit_res_drop`` and ``fit_res_vec`` (a vector follows), and the vector stream ``fit_vec_valid``/``_ready`` with ``fit_vec_data`` (64 bits, the ``HVF_VEC_SB_WORDS`` words of each subband of the vector record) and ``fit_vec_last``. The subband store keeps F, Q and P of every subband for the vector. The fit has its own instances of the log2 and exp2 cores for the square root, so it never waits on hvf_log.
 
 hvf_out
 -------

@@ -120,6 +120,7 @@
 #define HVF_TBL_FIT_MODE         0xF010u
 #define HVF_TBL_MASK_MULT        0xF014u
 #define HVF_TBL_DET_THRESH       0xF018u
+#define HVF_TBL_DELAY_MODE       0xF01Cu
 #define HVF_TBL_WINDOW           0xF080u
 
 /* addresses of table entries: channel k, word i, window entry w */
@@ -141,6 +142,8 @@
 #define HVF_DET_THRESH_FRAC      32
 #define HVF_FIT_POWER_LAW        0u
 #define HVF_FIT_RUNNING          1u
+#define HVF_DELAY_NEAREST        0u
+#define HVF_DELAY_LINEAR         1u
 #define HVF_WINDOWS              16u
 #define HVF_WIN_ON_SHIFT         0
 #define HVF_WIN_PRE_SHIFT        16
@@ -158,7 +161,7 @@
 #define HVF_REC_VECTOR           3u
 #define HVF_REC_RESULT_WORDS     5u
 #define HVF_REC_DROP_WORDS       2u
-#define HVF_REC_VECTOR_WORDS(s)  (1u + 3u * (unsigned)(s))
+#define HVF_REC_VECTOR_WORDS(s)  (1u + 5u * (unsigned)(s))
 
 #define HVF_W0_SEQ_SHIFT         0
 #define HVF_W0_SEQ_MASK          0xFFFFFFFFull
@@ -183,6 +186,8 @@
 #define HVF_W1_BEAM_MASK         0x3Full
 #define HVF_W1_DM_SHIFT          48
 #define HVF_W1_DM_MASK           0xFFFFull
+#define HVF_W1_DMODE_SHIFT       22
+#define HVF_W1_DMODE_MASK        0x1ull
 
 #define HVF_FIELD(word, name)    (((word) >> HVF_##name##_SHIFT) & HVF_##name##_MASK)
 
@@ -196,7 +201,8 @@
 #define HVF_RES_FRAC             16
 #define HVF_CHI2_FRAC            8
 
-/* vector record: three words per subband after word 0 */
+/* vector record: five words per subband after word 0 (F, Q low, Q high with
+   flags, count and x, P low, P high) */
 #define HVF_SBW2_QHI_SHIFT       48
 #define HVF_SBW2_QHI_MASK        0xFFFFull
 #define HVF_SBW2_FLAGS_SHIFT     40
@@ -206,6 +212,9 @@
 #define HVF_SBW2_X_SHIFT         0
 #define HVF_SBW2_X_MASK          0xFFFFull
 #define HVF_SBW2_X_FRAC          14
+#define HVF_SBW4_PHI_SHIFT       0
+#define HVF_SBW4_PHI_MASK        0x3FFFFFFFull
+#define HVF_SB_F_FRAC            8
 
 /* flags of results and subbands */
 #define HVF_FLAG_GAP             (1u << 0)

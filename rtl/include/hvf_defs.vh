@@ -33,6 +33,21 @@ localparam integer HVF_FLAG_SINGULAR = 6;
 localparam HVF_FIT_POWER_LAW = 1'b0;
 localparam HVF_FIT_RUNNING = 1'b1;
 
+// delay modes
+localparam HVF_DELAY_NEAREST = 1'b0;
+localparam HVF_DELAY_LINEAR = 1'b1;
+
+// delay RAM entry: fraction in the low bits, whole rows above
+localparam integer HVF_DENT_FRAC_LSB = 0;
+localparam integer HVF_DENT_ROWS_LSB = HVF_DFRAC_W;
+
+// record word 1 and the subband words of a fluence vector
+localparam integer HVF_REC_W1_DMODE = 22;
+localparam integer HVF_VEC_QHI_LSB = 48;
+localparam integer HVF_VEC_FLAGS_LSB = 40;
+localparam integer HVF_VEC_COUNT_LSB = 16;
+localparam integer HVF_VEC_X_LSB = 0;
+
 // candidate beat fields
 localparam integer HVF_CAND_SEQ_LSB = 0;
 localparam integer HVF_CAND_DM_LSB = 32;
@@ -63,7 +78,8 @@ localparam integer HVF_BP_SUBBANDS_LSB = HVF_BP_CHANNELS_LSB + HVF_CHCNT_W;
 localparam integer HVF_BP_SBCH_LSB = HVF_BP_SUBBANDS_LSB + HVF_SBCNT_W;
 localparam integer HVF_BP_CMAX_LSB = HVF_BP_SBCH_LSB + HVF_SBCH_W;
 localparam integer HVF_BP_MODE_LSB = HVF_BP_CMAX_LSB + HVF_CONST_W;
-localparam integer HVF_BP_MULT_LSB = HVF_BP_MODE_LSB + 1;
+localparam integer HVF_BP_DMODE_LSB = HVF_BP_MODE_LSB + 1;
+localparam integer HVF_BP_MULT_LSB = HVF_BP_DMODE_LSB + 1;
 localparam integer HVF_BP_DET_LSB = HVF_BP_MULT_LSB + HVF_MULT_W;
 localparam integer HVF_BP_W = HVF_BP_DET_LSB + HVF_DET_W;
 
@@ -84,7 +100,8 @@ localparam integer HVF_JOB_LAST_LSB = HVF_JOB_FIRST_LSB + HVF_SEQ_W;
 localparam integer HVF_JOB_FLAGS_LSB = HVF_JOB_LAST_LSB + HVF_SEQ_W;
 localparam integer HVF_JOB_DROP_LSB = HVF_JOB_FLAGS_LSB + HVF_FLAGS_W;
 localparam integer HVF_JOB_REF_LSB = HVF_JOB_DROP_LSB + HVF_REASON_W;
-localparam integer HVF_JOB_W = HVF_JOB_REF_LSB + 1;
+localparam integer HVF_JOB_DMODE_LSB = HVF_JOB_REF_LSB + 1;
+localparam integer HVF_JOB_W = HVF_JOB_DMODE_LSB + 1;
 
 // event lines, one counter each
 localparam integer HVF_EVT_W = 32;

@@ -60,6 +60,10 @@ localparam integer HVF_EPOCH_W = 8;
 localparam integer HVF_CONST_W = 24;
 localparam integer HVF_CONST_FRAC = 20;
 localparam integer HVF_DELAY_W = 16;
+localparam integer HVF_DFRAC_W = 8;
+localparam integer HVF_DENTRY_W = HVF_DELAY_W + HVF_DFRAC_W;
+localparam integer HVF_WEIGHT_W = HVF_DFRAC_W + 1;
+localparam integer HVF_H_W = 2 * HVF_DFRAC_W - 1;
 localparam integer HVF_WIN_W = $clog2(HVF_WIN_MAX + 1);
 localparam integer HVF_GUARD_W = 10;
 localparam integer HVF_ROWOFF_W = 18;
@@ -68,13 +72,15 @@ localparam integer HVF_AGE_W = 16;
 
 // integration state per channel
 localparam integer HVF_SAMPLE_W = 8;
-localparam integer HVF_ONS_W = HVF_SAMPLE_W + $clog2(HVF_WIN_MAX);
+localparam integer HVF_ONS_W = HVF_SAMPLE_W + HVF_DFRAC_W + $clog2(HVF_WIN_MAX);
 localparam integer HVF_OFS_W = HVF_SAMPLE_W + $clog2(2 * HVF_WIN_MAX);
 localparam integer HVF_SQS_W = 2 * HVF_SAMPLE_W + $clog2(2 * HVF_WIN_MAX);
 localparam integer HVF_STATE_W = HVF_ONS_W + HVF_OFS_W + HVF_SQS_W;
 localparam integer HVF_WORD_W = HVF_LANES * HVF_STATE_W;
+localparam integer HVF_FW_LANE_W = HVF_STATE_W + HVF_H_W;
+localparam integer HVF_FWORD_W = HVF_LANES * HVF_FW_LANE_W;
 localparam integer HVF_BEAT_W = HVF_LANES * HVF_SAMPLE_W;
-localparam integer HVF_DWORD_W = HVF_LANES * HVF_DELAY_W;
+localparam integer HVF_DWORD_W = HVF_LANES * HVF_DENTRY_W;
 
 // subband sums
 localparam integer HVF_N_W = $clog2(2 * HVF_WIN_MAX + 1);
@@ -83,6 +89,8 @@ localparam integer HVF_X_W = HVF_ONS_W + $clog2(2 * HVF_WIN_MAX) + 1;
 localparam integer HVF_GAIN_W = 16;
 localparam integer HVF_F_W = HVF_X_W + HVF_GAIN_W + $clog2(HVF_SBCH_MAX);
 localparam integer HVF_Q_W = HVF_V_W + 2 * HVF_GAIN_W + $clog2(HVF_SBCH_MAX);
+localparam integer HVF_P_W = HVF_V_W + 2 * HVF_GAIN_W + HVF_H_W - 1 + $clog2(HVF_SBCH_MAX);
+localparam integer HVF_U_W = HVF_Q_W + HVF_H_W + $clog2(HVF_WIN_MAX) + $clog2(3 * HVF_WIN_MAX);
 localparam integer HVF_LF_W = 16;
 localparam integer HVF_LF_FRAC = 14;
 localparam integer HVF_MULT_W = 16;
@@ -99,6 +107,7 @@ localparam integer HVF_RES_W = 32;
 localparam integer HVF_RES_FRAC = 16;
 localparam integer HVF_CHI_FRAC = 8;
 localparam integer HVF_DET_W = 32;
+localparam integer HVF_VEC_SB_WORDS = 5;
 
 // axi
 localparam integer HVF_AXI_DW = 256;

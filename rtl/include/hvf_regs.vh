@@ -50,5 +50,6 @@ localparam [15:0] HVF_TBL_C_MAX = 16'hF00C;
 localparam [15:0] HVF_TBL_FIT_MODE = 16'hF010;
 localparam [15:0] HVF_TBL_MASK_MULT = 16'hF014;
 localparam [15:0] HVF_TBL_DET_THRESH = 16'hF018;
+localparam [15:0] HVF_TBL_DELAY_MODE = 16'hF01C;
 localparam [15:0] HVF_TBL_WINDOW = 16'hF080;
 /* verilator lint_on UNUSEDPARAM */
