@@ -17,9 +17,11 @@ Rounding a sample to 8 bits moves it by at most half a step, which for a full-sc
      - 2^-9 relative
    * - Q
      - 2^-8 relative
-   * - y = log2 F - log2 N - log2 n
+   * - y = log2 F - 8 - log2 N - log2 n
      - 2^-9 / ln 2, about 2^-8.5, absolute
-   * - w, proportional to F^2 / Q
+   * - U, proportional to Q
+     - 2^-8 relative
+   * - w, proportional to F^2 / U
      - 2^-7 relative
 
 Averaged over the samples of a subband, the random part of the rounding shrinks with the square root of their number. At full scale with the largest window and 1,024 channels it is about 2^-18 in y, the same order as the log2 error. The statistical error of y, 1 / sqrt(w), always includes it.
@@ -45,21 +47,25 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - none
      - exact
    * - log2 (hvf_log2)
-     - 21 mantissa bits after the leading one, 32 segments with quadratic interpolation, one sum rounded to nearest twice, to 16 fraction bits and, for y, to 20
-     - 0.29 x 2^-15 at 16 fraction bits, of which 2^-17 is the final rounding, and 0.059 x 2^-15 at 20
+     - inputs of up to 128 bits, a leading-one detect over the whole input, 21 mantissa bits after the leading one, 32 segments with quadratic interpolation, one sum rounded to nearest twice, to 16 fraction bits and, for y, to 20
+     - 0.28 x 2^-15 at 16 fraction bits, of which 2^-17 is the final rounding, and 0.055 x 2^-15 at 20 (``make test-tb_hvf_log2``). Inputs within 2^-17 of 2^128 round to 128, which the signed output cannot hold, so they saturate 2^-16 below it and the error there is 0.5 x 2^-15
      - 2^-16.8 against 2^-8.5 for log2 F
+   * - log2 U
+     - the 117-bit log2 core, 16 fraction bits
+     - 2^-15
+     - 2^-15 against 2^-7.5 for log2 U
    * - y
-     - 28 bits, 20 fraction bits
-     - three logarithms, at most 0.068 x 2^-15 measured
-     - 2^-18.9 against 2^-8.5
+     - 28 bits, 20 fraction bits, the 8 fraction bits of F taken off exactly
+     - three logarithms of 2^-19 each, at most 0.074 x 2^-15 measured (``make test-tb_hvf_log__narrow``)
+     - 2^-18.8 against 2^-8.5
    * - exp2 (hvf_exp2)
      - 32 segments with quadratic interpolation on 16 fraction bits, 18-bit mantissa rounded to nearest
      - 0.26 x 2^-16 relative
      - 2^-18 against 2^-7
    * - weight w
      - 18-bit mantissa, 8-bit signed exponent
-     - 2.2 x 2^-16 relative, from six logarithms, the rounded constant 2 log2 ln 2 and exp2
-     - 2^-14.9 against 2^-7
+     - at most 6.9 x 2^-16 relative from 2 log2 F, log2 U and log2 (N - 1) within 2^-15 each, the constant -1 + 2 log2 ln 2 rounded to 2^-17, and exp2. At most 1.82 x 2^-16 measured (``make test-tb_hvf_log__wide``)
+     - 2^-13.2 against 2^-7
    * - weight alignment
      - each weight shifted once to the largest exponent of the job, 32 bits (18 mantissa bits and 14 guard bits)
      - at most 2^-31 of the largest weight

@@ -8,6 +8,7 @@ bind hvf_fit hvf_fit_chk u_hvf_fit_chk (
     .log_sb_we    (log_sb_we),
     .log_sb_f     (log_sb_f),
     .log_sb_q     (log_sb_q),
+    .log_sb_p     (log_sb_p),
     .log_sb_x     (log_sb_x),
     .log_sb_count (log_sb_count),
     .log_sb_flags (log_sb_flags),

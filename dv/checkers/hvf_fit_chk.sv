@@ -8,6 +8,7 @@ module hvf_fit_chk (
     log_sb_we,
     log_sb_f,
     log_sb_q,
+    log_sb_p,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -36,8 +37,8 @@ module hvf_fit_chk (
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
 
-  localparam int IN_W = HVF_Y_W + HVF_WM_W + HVF_WE_W + HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W +
-      HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
+  localparam int IN_W = HVF_Y_W + HVF_WM_W + HVF_WE_W + HVF_F_W + HVF_Q_W + HVF_P_W + HVF_LF_W +
+      HVF_SBCH_W + HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
   localparam int RES_W = HVF_JOB_W + 5 * HVF_RES_W + 7 + HVF_FLAGS_W + HVF_REASON_W + 1;
   localparam int BUFFERS = 2;
 
@@ -50,6 +51,7 @@ module hvf_fit_chk (
   input logic [HVF_WE_W-1:0] log_sb_we;
   input logic [HVF_F_W-1:0] log_sb_f;
   input logic [HVF_Q_W-1:0] log_sb_q;
+  input logic [HVF_P_W-1:0] log_sb_p;
   input logic [HVF_LF_W-1:0] log_sb_x;
   input logic [HVF_SBCH_W-1:0] log_sb_count;
   input logic [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -88,6 +90,7 @@ module hvf_fit_chk (
         log_sb_we,
         log_sb_f,
         log_sb_q,
+        log_sb_p,
         log_sb_x,
         log_sb_count,
         log_sb_flags,
@@ -208,7 +211,7 @@ module hvf_fit_chk (
       fit_res_flags[HVF_FLAG_SINGULAR])
   else $error("%m: fewer than two subbands without SINGULAR");
 
-  // a vector follows its result at once and carries three words per subband
+  // a vector follows its result at once and carries five words per subband
   a_vector_after_result :
   assert property (@(posedge clk) disable iff (!rst_n) fit_vec_valid |-> vector_open)
   else $error("%m: vector word outside a vector");
@@ -219,11 +222,29 @@ module hvf_fit_chk (
 
   a_vector_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vec_take |-> fit_vec_last == (vector_words + 1 == 3 * vector_subbands))
+      vec_take |-> fit_vec_last == (vector_words + 1 == HVF_VEC_SB_WORDS * vector_subbands))
   else
     $error(
-        "%m: vector word %0d of %0d with last %b", vector_words, 3 * vector_subbands, fit_vec_last
+        "%m: vector word %0d of %0d with last %b",
+        vector_words,
+        HVF_VEC_SB_WORDS * vector_subbands,
+        fit_vec_last
     );
+
+  // unused bits of the subband words are 0, and F is sign-extended
+  int vector_slot;
+  assign vector_slot = vector_words % HVF_VEC_SB_WORDS;
+
+  a_vector_f_extended :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_vec_valid && vector_slot == 0 |->
+      fit_vec_data[HVF_REC_W-1:HVF_F_W-1] == '0 || &fit_vec_data[HVF_REC_W-1:HVF_F_W-1])
+  else $error("%m: F not sign-extended in the vector");
+
+  a_vector_unused_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_vec_valid |->
+      (vector_slot != 2 || fit_vec_data[HVF_VEC_FLAGS_LSB-1:HVF_VEC_COUNT_LSB+HVF_SBCH_W] == '0) &&
+      (vector_slot != 4 || fit_vec_data[HVF_REC_W-1:94-HVF_REC_W] == '0))
+  else $error("%m: vector word %0d has bits set outside its fields", vector_slot);
 
   c_both_buffers :
   cover property (@(posedge clk) disable iff (!rst_n) held_jobs == BUFFERS);

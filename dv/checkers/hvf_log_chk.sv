@@ -5,6 +5,7 @@ module hvf_log_chk (
     msk_sb_ready,
     msk_sb_f,
     msk_sb_q,
+    msk_sb_p,
     msk_sb_x,
     msk_sb_count,
     msk_sb_flags,
@@ -19,6 +20,7 @@ module hvf_log_chk (
     log_sb_we,
     log_sb_f,
     log_sb_q,
+    log_sb_p,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -32,7 +34,7 @@ module hvf_log_chk (
   `include "hvf_defs.vh"
 
   localparam int QUEUE_DEPTH = 16;
-  localparam int SIDE_W = HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
+  localparam int SIDE_W = HVF_F_W + HVF_Q_W + HVF_P_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
       HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
 
   input logic clk;
@@ -41,6 +43,7 @@ module hvf_log_chk (
   input logic msk_sb_ready;
   input logic [HVF_F_W-1:0] msk_sb_f;
   input logic [HVF_Q_W-1:0] msk_sb_q;
+  input logic [HVF_P_W-1:0] msk_sb_p;
   input logic [HVF_LF_W-1:0] msk_sb_x;
   input logic [HVF_SBCH_W-1:0] msk_sb_count;
   input logic [HVF_FLAGS_W-1:0] msk_sb_flags;
@@ -55,6 +58,7 @@ module hvf_log_chk (
   input logic [HVF_WE_W-1:0] log_sb_we;
   input logic [HVF_F_W-1:0] log_sb_f;
   input logic [HVF_Q_W-1:0] log_sb_q;
+  input logic [HVF_P_W-1:0] log_sb_p;
   input logic [HVF_LF_W-1:0] log_sb_x;
   input logic [HVF_SBCH_W-1:0] log_sb_count;
   input logic [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -74,6 +78,7 @@ module hvf_log_chk (
       .data({
         msk_sb_f,
         msk_sb_q,
+        msk_sb_p,
         msk_sb_x,
         msk_sb_count,
         msk_sb_flags,
@@ -94,6 +99,7 @@ module hvf_log_chk (
       .data({
         log_sb_f,
         log_sb_q,
+        log_sb_p,
         log_sb_x,
         log_sb_count,
         log_sb_flags,
@@ -152,8 +158,68 @@ module hvf_log_chk (
       log_sb_valid && (log_sb_flags == 0) |-> log_sb_wm[HVF_WM_W-1])
   else $error("%m: weight mantissa not normalized");
 
+  // P is at most 2^14 Q because every edge term is, and is 0 in nearest mode
+  a_p_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid |-> {14'd0, msk_sb_p} <= {msk_sb_q, 14'd0})
+  else $error("%m: P above 2^14 Q");
+
+  a_p_nearest_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid && msk_sb_job[HVF_JOB_DMODE_LSB] == HVF_DELAY_NEAREST |-> msk_sb_p == 0)
+  else $error("%m: P set in nearest mode");
+
+  // fields other than y and the weight leave unchanged and in order, NEG aside
+  logic [SIDE_W-1:0] passing[$];
+  logic [SIDE_W-1:0] in_fields;
+  logic [SIDE_W-1:0] out_fields;
+  logic [HVF_FLAGS_W-1:0] neg_mask;
+  assign neg_mask = ~(HVF_FLAGS_W'(1) << HVF_FLAG_NEG);
+  assign in_fields = {
+    msk_sb_f,
+    msk_sb_q,
+    msk_sb_p,
+    msk_sb_x,
+    msk_sb_count,
+    msk_sb_flags & neg_mask,
+    msk_sb_drop,
+    msk_sb_idx,
+    msk_sb_last,
+    msk_sb_job
+  };
+  assign out_fields = {
+    log_sb_f,
+    log_sb_q,
+    log_sb_p,
+    log_sb_x,
+    log_sb_count,
+    log_sb_flags & neg_mask,
+    log_sb_drop,
+    log_sb_idx,
+    log_sb_last,
+    log_sb_job
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passing.delete();
+    end else begin
+      if (log_sb_valid && log_sb_ready) begin
+        a_fields_pass :
+        assert (passing.size() != 0 && passing[0] == out_fields)
+        else $error("%m: side fields changed or out of order");
+        if (passing.size() != 0) void'(passing.pop_front());
+      end
+      if (msk_sb_valid && msk_sb_ready) passing.push_back(in_fields);
+    end
+  end
+
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) held == QUEUE_DEPTH);
+
+  c_linear_p :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      log_sb_valid && log_sb_flags == 0 && log_sb_p != 0);
 
   c_neg :
   cover property (@(posedge clk) disable iff (!rst_n) log_sb_valid && log_sb_flags[HVF_FLAG_NEG]);

@@ -1,5 +1,7 @@
 bind hvf_out hvf_out_chk #(
-    .JOB_W(HVF_JOB_W)
+    .JOB_W(HVF_JOB_W),
+    .VEC_SB_WORDS(HVF_VEC_SB_WORDS),
+    .DMODE_BIT(HVF_REC_W1_DMODE)
 ) u_hvf_out_chk (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -8,6 +8,7 @@ module hvf_fit (
     log_sb_we,
     log_sb_f,
     log_sb_q,
+    log_sb_p,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -52,6 +53,7 @@ module hvf_fit (
   input wire [HVF_WE_W-1:0] log_sb_we;
   input wire [HVF_F_W-1:0] log_sb_f;
   input wire [HVF_Q_W-1:0] log_sb_q;
+  input wire [HVF_P_W-1:0] log_sb_p;
   input wire [HVF_LF_W-1:0] log_sb_x;
   input wire [HVF_SBCH_W-1:0] log_sb_count;
   input wire [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -91,6 +93,9 @@ module hvf_fit (
   localparam integer SLOT_W = HVF_SB_W + 1;
   localparam integer STORE_DEPTH = 2 * HVF_SB_MAX;
   localparam integer Q_WORD_W = 80;
+  localparam integer P_WORD_W = 94;
+  localparam integer VEC_LAST_INT = HVF_VEC_SB_WORDS - 1;
+  localparam [2:0] VEC_LAST_WORD = VEC_LAST_INT[2:0];
   localparam integer DY_W = 30;
   localparam integer DX_W = 18;
   localparam integer SUM_W = 96;
@@ -105,7 +110,8 @@ module hvf_fit (
   localparam integer E_X_LSB = E_COUNT_LSB + HVF_SBCH_W;
   localparam integer E_Q_LSB = E_X_LSB + HVF_LF_W;
   localparam integer E_F_LSB = E_Q_LSB + HVF_Q_W;
-  localparam integer ENTRY_W = E_F_LSB + HVF_F_W;
+  localparam integer E_P_LSB = E_F_LSB + HVF_F_W;
+  localparam integer ENTRY_W = E_P_LSB + HVF_P_W;
 
   // control states
   localparam [3:0] ST_IDLE = 4'd0;
@@ -168,7 +174,7 @@ module hvf_fit (
   wire fit_xmax_raise = fit_first_used | ($signed(log_sb_x) > $signed(fit_buf_xmax_q[fit_wr_buf]));
 
   wire [ENTRY_W-1:0] fit_wr_entry = {
-    log_sb_f, log_sb_q, log_sb_x, log_sb_count, log_sb_flags, log_sb_y, log_sb_wm, log_sb_we
+    log_sb_p, log_sb_f, log_sb_q, log_sb_x, log_sb_count, log_sb_flags, log_sb_y, log_sb_wm, log_sb_we
   };
 
   assign log_sb_ready = fit_run_q & ~fit_full_q[fit_wr_sel_q];
@@ -179,7 +185,7 @@ module hvf_fit (
   reg fit_rd_sel_q;
   reg [COUNT_W-1:0] fit_rd_count_q;
   reg fit_rd_valid_q;
-  reg [1:0] fit_vec_word_q;
+  reg [2:0] fit_vec_word_q;
   reg [HVF_JOB_W-1:0] fit_job_q;
   reg [HVF_REASON_W-1:0] fit_drop_q;
   reg [HVF_FLAGS_W-1:0] fit_flags_q;
@@ -203,12 +209,12 @@ module hvf_fit (
   wire fit_solve_singular;
   wire fit_pass_last = (fit_rd_count_q == fit_total_q - 1'b1);
   wire fit_vec_take = fit_vec_valid & fit_vec_ready;
-  wire fit_vec_end = fit_vec_take & (fit_vec_word_q == 2'd2) & fit_pass_last;
+  wire fit_vec_end = fit_vec_take & (fit_vec_word_q == VEC_LAST_WORD) & fit_pass_last;
   wire fit_release = ((fit_state_q == ST_RESULT) & fit_res_ready & ~fit_vec_q) | fit_vec_end;
 
   // store reads: the passes, then the vector
   wire fit_pass_read = (fit_state_q == ST_PASS);
-  wire fit_vec_next = fit_vec_take & (fit_vec_word_q == 2'd2) & ~fit_pass_last;
+  wire fit_vec_next = fit_vec_take & (fit_vec_word_q == VEC_LAST_WORD) & ~fit_pass_last;
   wire fit_rd_en = fit_pass_read | (fit_state_q == ST_VEC_READ) | fit_vec_next;
   // an index stays below the build's subband count
   /* verilator lint_off UNUSEDSIGNAL */
@@ -254,7 +260,7 @@ module hvf_fit (
       fit_rd_sel_q   <= 1'b0;
       fit_rd_count_q <= {COUNT_W{1'b0}};
       fit_rd_valid_q <= 1'b0;
-      fit_vec_word_q <= 2'd0;
+      fit_vec_word_q <= 3'd0;
       fit_full_q     <= 2'b00;
       fit_wr_sel_q   <= 1'b0;
       fit_wr_count_q <= {HVF_SB_W{1'b0}};
@@ -327,13 +333,13 @@ module hvf_fit (
         end
         ST_VEC_READ: begin
           fit_rd_count_q <= {COUNT_W{1'b0}};
-          fit_vec_word_q <= 2'd0;
+          fit_vec_word_q <= 3'd0;
           fit_state_q    <= ST_VEC_SEND;
         end
         ST_VEC_SEND: begin
           if (fit_vec_take) begin
-            if (fit_vec_word_q == 2'd2) begin
-              fit_vec_word_q <= 2'd0;
+            if (fit_vec_word_q == VEC_LAST_WORD) begin
+              fit_vec_word_q <= 3'd0;
               if (fit_pass_last) begin
                 fit_state_q <= ST_IDLE;
               end else begin
@@ -494,12 +500,15 @@ module hvf_fit (
   wire [Q_WORD_W-1:0] fit_vec_q_full = {
     {(Q_WORD_W - HVF_Q_W) {1'b0}}, fit_rd_entry[E_Q_LSB+:HVF_Q_W]
   };
+  wire [P_WORD_W-1:0] fit_vec_p_full = {
+    {(P_WORD_W - HVF_P_W) {1'b0}}, fit_rd_entry[E_P_LSB+:HVF_P_W]
+  };
   reg [HVF_REC_W-1:0] fit_vec_word;
   always @(*) begin
     case (fit_vec_word_q)
-      2'd0: fit_vec_word = {{(HVF_REC_W - HVF_F_W) {fit_vec_f[HVF_F_W-1]}}, fit_vec_f};
-      2'd1: fit_vec_word = fit_vec_q_full[HVF_REC_W-1:0];
-      default:
+      3'd0: fit_vec_word = {{(HVF_REC_W - HVF_F_W) {fit_vec_f[HVF_F_W-1]}}, fit_vec_f};
+      3'd1: fit_vec_word = fit_vec_q_full[HVF_REC_W-1:0];
+      3'd2:
       fit_vec_word = {
         fit_vec_q_full[Q_WORD_W-1:HVF_REC_W],
         fit_rd_entry[E_FLAGS_LSB+:HVF_FLAGS_W],
@@ -507,11 +516,14 @@ module hvf_fit (
         fit_rd_entry[E_COUNT_LSB+:HVF_SBCH_W],
         fit_rd_entry[E_X_LSB+:HVF_LF_W]
       };
+      3'd3: fit_vec_word = fit_vec_p_full[HVF_REC_W-1:0];
+      default:
+      fit_vec_word = {{(2 * HVF_REC_W - P_WORD_W) {1'b0}}, fit_vec_p_full[P_WORD_W-1:HVF_REC_W]};
     endcase
   end
 
   assign fit_vec_valid = (fit_state_q == ST_VEC_SEND);
   assign fit_vec_data  = fit_vec_word;
-  assign fit_vec_last  = (fit_vec_word_q == 2'd2) & fit_pass_last;
+  assign fit_vec_last  = (fit_vec_word_q == VEC_LAST_WORD) & fit_pass_last;
 
 endmodule

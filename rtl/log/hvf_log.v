@@ -5,6 +5,7 @@ module hvf_log (
     msk_sb_ready,
     msk_sb_f,
     msk_sb_q,
+    msk_sb_p,
     msk_sb_x,
     msk_sb_count,
     msk_sb_flags,
@@ -19,6 +20,7 @@ module hvf_log (
     log_sb_we,
     log_sb_f,
     log_sb_q,
+    log_sb_p,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -42,6 +44,7 @@ module hvf_log (
   output wire msk_sb_ready;
   input wire [HVF_F_W-1:0] msk_sb_f;
   input wire [HVF_Q_W-1:0] msk_sb_q;
+  input wire [HVF_P_W-1:0] msk_sb_p;
   input wire [HVF_LF_W-1:0] msk_sb_x;
   input wire [HVF_SBCH_W-1:0] msk_sb_count;
   input wire [HVF_FLAGS_W-1:0] msk_sb_flags;
@@ -58,6 +61,7 @@ module hvf_log (
   output wire [HVF_WE_W-1:0] log_sb_we;
   output wire [HVF_F_W-1:0] log_sb_f;
   output wire [HVF_Q_W-1:0] log_sb_q;
+  output wire [HVF_P_W-1:0] log_sb_p;
   output wire [HVF_LF_W-1:0] log_sb_x;
   output wire [HVF_SBCH_W-1:0] log_sb_count;
   output wire [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -69,12 +73,37 @@ module hvf_log (
   localparam integer MAG_W = HVF_F_W - 1;
   localparam integer NW_W = $clog2(3 * HVF_WIN_MAX + 1);
   localparam integer ARG_W = HVF_LOG_W + 2;
+  // a subband holds its place for 15 cycles when the sink is ready, so a
+  // stage more in the datapath needs a deeper queue to keep one per cycle
   localparam integer QUEUE_DEPTH = 16;
-  // 2 log2(ln 2) in units of 2^-16
-  localparam signed [ARG_W-1:0] LOG_LN2_TWICE = -69306;
+  // -1 + 2 log2(ln 2) in units of 2^-16
+  localparam signed [ARG_W-1:0] WEIGHT_OFFSET = -134842;
+  // 8 fraction bits of F in units of 2^-20
+  localparam [HVF_Y_W-1:0] Y_OFFSET = 8 << HVF_Y_FRAC;
+
+  // U = 2^15 W (N + W) Q - N P from 16-bit slices of Q and P
+  localparam integer A_W = HVF_WIN_W + NW_W;
+  localparam integer SLICE_W = 16;
+  localparam integer Q_SLICES = (HVF_Q_W + SLICE_W - 1) / SLICE_W;
+  localparam integer P_SLICES = (HVF_P_W + SLICE_W - 1) / SLICE_W;
+  localparam integer SLICES = (Q_SLICES > P_SLICES) ? Q_SLICES : P_SLICES;
+  localparam integer PAD_W = SLICES * SLICE_W;
+  localparam integer NP_W = HVF_N_W + SLICE_W;
+  localparam integer TERM_W = A_W + SLICE_W + 15 + 1;
+  localparam integer LO_W = HVF_U_W - HVF_U_W / 2;
+  localparam integer HI_W = HVF_U_W - LO_W;
+  localparam integer LO_SUM_W = LO_W + $clog2(SLICES);
+
+  // stages from the input register to the weight exponent
+  localparam integer U_STAGES = 4;
+  localparam integer LOG2_STAGES = 5;
+  localparam integer EXP2_STAGES = 3;
+  localparam integer ARG_DELAY = U_STAGES;
+  localparam integer Y_DELAY = U_STAGES + EXP2_STAGES + 1;
+  localparam integer FLAG_DELAY = U_STAGES + LOG2_STAGES + EXP2_STAGES + 1;
 
   // side fields and results, queued in arrival order; the side fields take
-  // two queues so that neither array exceeds 4,096 bits
+  // three queues so that no array exceeds 4,096 bits
   localparam integer SIDE_W = HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
       HVF_REASON_W + HVF_SB_W + 1;
   localparam integer RES_W = HVF_Y_W + HVF_WM_W + HVF_WE_W;
@@ -112,6 +141,7 @@ module hvf_log (
   reg log_flagged_a;
   reg [MAG_W-1:0] log_f_a;
   reg [HVF_Q_W-1:0] log_q_a;
+  reg [HVF_P_W-1:0] log_p_a;
   reg [HVF_SBCH_W-1:0] log_count_a;
   reg [HVF_WIN_W-1:0] log_on_a;
   reg [HVF_N_W-1:0] log_flank_a;
@@ -130,6 +160,7 @@ module hvf_log (
     if (log_accept) begin
       log_f_a          <= msk_sb_f[MAG_W-1:0];
       log_q_a          <= msk_sb_q;
+      log_p_a          <= msk_sb_p;
       log_count_a      <= msk_sb_count;
       log_on_a         <= log_on;
       log_flank_a      <= log_flank;
@@ -139,18 +170,112 @@ module hvf_log (
     end
   end
 
+  // variance term U, valid U_STAGES cycles after the input register
+  wire [PAD_W-1:0] log_q_pad = {{(PAD_W - HVF_Q_W) {1'b0}}, log_q_a};
+  wire [PAD_W-1:0] log_p_pad = {{(PAD_W - HVF_P_W) {1'b0}}, log_p_a};
+
+  reg log_valid_ub;
+  reg log_valid_uc;
+  reg log_valid_ud;
+  reg log_valid_u;
+  reg [A_W-1:0] log_area_b;
+  reg [PAD_W-1:0] log_q_b;
+  reg [SLICES*NP_W-1:0] log_np_b;
+  reg [SLICES*TERM_W-1:0] log_term_c;
+  reg [LO_SUM_W-1:0] log_lo_d;
+  reg [SLICES*HI_W-1:0] log_hi_d;
+  reg [HVF_U_W-1:0] log_u;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_valid_ub <= 1'b0;
+      log_valid_uc <= 1'b0;
+      log_valid_ud <= 1'b0;
+      log_valid_u  <= 1'b0;
+    end else begin
+      log_valid_ub <= log_valid_a;
+      log_valid_uc <= log_valid_ub;
+      log_valid_ud <= log_valid_uc;
+      log_valid_u  <= log_valid_ud;
+    end
+  end
+
+  // each slice term is 2^15 W (N + W) Q_i - N P_i, signed
+  reg [A_W+SLICE_W-1:0] log_area_q;
+  reg [SLICES*TERM_W-1:0] log_term;
+  integer term_slice;
+
+  always @(*) begin
+    log_term = {(SLICES * TERM_W) {1'b0}};
+    for (term_slice = 0; term_slice < SLICES; term_slice = term_slice + 1) begin
+      log_area_q = log_area_b * log_q_b[term_slice*SLICE_W+:SLICE_W];
+      log_term[term_slice*TERM_W+:TERM_W] =
+          ({{(TERM_W - A_W - SLICE_W) {1'b0}}, log_area_q} << 15) -
+          {{(TERM_W - NP_W) {1'b0}}, log_np_b[term_slice*NP_W+:NP_W]};
+    end
+  end
+
+  // the sum is split at LO_W, and the low half carries into the high half a cycle later
+  // the sum is taken modulo 2^HVF_U_W, where U always lies
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [HVF_U_W+TERM_W-1:0] log_term_ext;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [HVF_U_W-1:0] log_term_wide;
+  reg [LO_SUM_W-1:0] log_lo_sum;
+  reg [SLICES*HI_W-1:0] log_hi;
+  integer sum_slice;
+
+  always @(*) begin
+    log_lo_sum = {LO_SUM_W{1'b0}};
+    log_hi = {(SLICES * HI_W) {1'b0}};
+    for (sum_slice = 0; sum_slice < SLICES; sum_slice = sum_slice + 1) begin
+      log_term_ext = {{HVF_U_W{log_term_c[sum_slice*TERM_W+TERM_W-1]}},
+                      log_term_c[sum_slice*TERM_W+:TERM_W]} << (sum_slice * SLICE_W);
+      log_term_wide = log_term_ext[HVF_U_W-1:0];
+      log_lo_sum = log_lo_sum + {{(LO_SUM_W - LO_W) {1'b0}}, log_term_wide[LO_W-1:0]};
+      log_hi[sum_slice*HI_W+:HI_W] = log_term_wide[HVF_U_W-1:LO_W];
+    end
+  end
+
+  reg [HI_W-1:0] log_hi_sum;
+  integer high_slice;
+
+  always @(*) begin
+    log_hi_sum = {{(HI_W - LO_SUM_W + LO_W) {1'b0}}, log_lo_d[LO_SUM_W-1:LO_W]};
+    for (high_slice = 0; high_slice < SLICES; high_slice = high_slice + 1) begin
+      log_hi_sum = log_hi_sum + log_hi_d[high_slice*HI_W+:HI_W];
+    end
+  end
+
+  reg [SLICES*NP_W-1:0] log_np;
+  integer np_slice;
+
+  always @(*) begin
+    for (np_slice = 0; np_slice < SLICES; np_slice = np_slice + 1) begin
+      log_np[np_slice*NP_W+:NP_W] = log_flank_a * log_p_pad[np_slice*SLICE_W+:SLICE_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    log_area_b <= log_on_a * log_flank_on_a;
+    log_q_b    <= log_q_pad;
+    log_np_b   <= log_np;
+    log_term_c <= log_term;
+    log_lo_d   <= log_lo_sum;
+    log_hi_d   <= log_hi;
+    log_u      <= {log_hi_sum, log_lo_d[LO_W-1:0]};
+  end
+
   // logarithms
-  wire log_valid_core;
+  wire log_valid_lu;
   wire [HVF_LOG_W-1:0] log_lf_core;
-  wire [HVF_LOG_W-1:0] log_lq_core;
-  wire [HVF_LOG_W-1:0] log_lon_core;
-  wire [HVF_LOG_W-1:0] log_lflank_on_core;
+  wire [HVF_LOG_W-1:0] log_lu_core;
   wire [HVF_LOG_W-1:0] log_lflank_less_core;
   wire [HVF_Y_W-1:0] log_lf_fine;
   wire [HVF_Y_W-1:0] log_ln_fine;
   wire [HVF_Y_W-1:0] log_lflank_fine;
 
-  // the other cores run in lock step with this one
+  // the cores on the input register run in lock step with the one on U
   /* verilator lint_off PINCONNECTEMPTY */
   hvf_log2 #(
       .IN_W(MAG_W)
@@ -159,21 +284,9 @@ module hvf_log (
       .rst_n    (rst_n),
       .in_valid (log_valid_a),
       .in_data  (log_f_a),
-      .out_valid(log_valid_core),
+      .out_valid(),
       .out_data (log_lf_core),
       .out_fine (log_lf_fine)
-  );
-
-  hvf_log2 #(
-      .IN_W(HVF_Q_W)
-  ) u_log2_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (log_valid_a),
-      .in_data  (log_q_a),
-      .out_valid(),
-      .out_data (log_lq_core),
-      .out_fine ()
   );
 
   hvf_log2 #(
@@ -189,18 +302,6 @@ module hvf_log (
   );
 
   hvf_log2 #(
-      .IN_W(HVF_WIN_W)
-  ) u_log2_on (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (log_valid_a),
-      .in_data  (log_on_a),
-      .out_valid(),
-      .out_data (log_lon_core),
-      .out_fine ()
-  );
-
-  hvf_log2 #(
       .IN_W(HVF_N_W)
   ) u_log2_flank (
       .clk      (clk),
@@ -210,18 +311,6 @@ module hvf_log (
       .out_valid(),
       .out_data (),
       .out_fine (log_lflank_fine)
-  );
-
-  hvf_log2 #(
-      .IN_W(NW_W)
-  ) u_log2_flank_on (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (log_valid_a),
-      .in_data  (log_flank_on_a),
-      .out_valid(),
-      .out_data (log_lflank_on_core),
-      .out_fine ()
   );
 
   hvf_log2 #(
@@ -235,45 +324,53 @@ module hvf_log (
       .out_data (log_lflank_less_core),
       .out_fine ()
   );
+
+  hvf_log2 #(
+      .IN_W(HVF_U_W)
+  ) u_log2_u (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (log_valid_u),
+      .in_data  (log_u),
+      .out_valid(log_valid_lu),
+      .out_data (log_lu_core),
+      .out_fine ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // ordinate and weight exponent
+  // ordinate, and the weight exponent without log2 U
   wire signed [ARG_W-1:0] log_lf = {2'b00, log_lf_core};
-  wire signed [ARG_W-1:0] log_lq = {2'b00, log_lq_core};
-  wire signed [ARG_W-1:0] log_lon = {2'b00, log_lon_core};
-  wire signed [ARG_W-1:0] log_lflank_on = {2'b00, log_lflank_on_core};
+  wire signed [ARG_W-1:0] log_lu = {2'b00, log_lu_core};
   wire signed [ARG_W-1:0] log_lflank_less = {2'b00, log_lflank_less_core};
-  wire [HVF_Y_W-1:0] log_y_sum = log_lf_fine - log_lflank_fine - log_ln_fine;
-  wire signed [ARG_W-1:0] log_arg_sum = (log_lf <<< 1) - log_lq - log_lon - log_lflank_on +
-      log_lflank_less + LOG_LN2_TWICE;
+  wire [HVF_Y_W-1:0] log_y_sum = log_lf_fine - log_lflank_fine - log_ln_fine - Y_OFFSET;
+  wire signed [ARG_W-1:0] log_part_sum = (log_lf <<< 1) + log_lflank_less + WEIGHT_OFFSET;
+
+  // both wait for log2 U, and y also for the exponential
+  reg [ARG_DELAY*ARG_W-1:0] log_part_d;
+  reg [Y_DELAY*HVF_Y_W-1:0] log_y_d;
+  reg [FLAG_DELAY-1:0] log_flagged_d;
+  wire [ARG_W-1:0] log_part = log_part_d[(ARG_DELAY-1)*ARG_W+:ARG_W];
+  wire [HVF_Y_W-1:0] log_y = log_y_d[(Y_DELAY-1)*HVF_Y_W+:HVF_Y_W];
+
+  always @(posedge clk) begin
+    log_part_d <= {log_part_d[(ARG_DELAY-1)*ARG_W-1:0], log_part_sum};
+    log_y_d <= {log_y_d[(Y_DELAY-1)*HVF_Y_W-1:0], log_y_sum};
+    log_flagged_d <= {log_flagged_d[FLAG_DELAY-2:0], log_flagged_a};
+  end
 
   reg log_valid_b;
   reg [ARG_W-1:0] log_arg_b;
-  reg [HVF_Y_W-1:0] log_y_b;
-  reg [HVF_Y_W-1:0] log_y_c;
-  reg [HVF_Y_W-1:0] log_y_d;
-  reg [HVF_Y_W-1:0] log_y_e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_valid_b <= 1'b0;
     end else begin
-      log_valid_b <= log_valid_core;
+      log_valid_b <= log_valid_lu;
     end
   end
 
-  // y waits for the exponential; the flag of a subband follows its operands
-  // so that a flagged result is zeroed before it is queued
-  localparam integer FLAG_DELAY = 9;
-  reg [FLAG_DELAY-1:0] log_flagged_d;
-
   always @(posedge clk) begin
-    log_flagged_d <= {log_flagged_d[FLAG_DELAY-2:0], log_flagged_a};
-    log_arg_b <= log_arg_sum;
-    log_y_b <= log_y_sum;
-    log_y_c <= log_y_b;
-    log_y_d <= log_y_c;
-    log_y_e <= log_y_d;
+    log_arg_b <= $signed(log_part) - log_lu;
   end
 
   // weight
@@ -294,11 +391,12 @@ module hvf_log (
       .out_exp  (log_we_exp)
   );
 
-  // queues; every accepted subband owns a place in both
+  // queues; every accepted subband owns a place in each
   wire [SIDE_W-1:0] log_side_in = {
     msk_sb_f, msk_sb_q, msk_sb_x, msk_sb_count, log_flags_in, msk_sb_drop, msk_sb_idx, msk_sb_last
   };
   wire [SIDE_W-1:0] log_side_out;
+  wire [HVF_P_W-1:0] log_p_out;
   wire [HVF_JOB_W-1:0] log_job_out;
   wire log_side_full;
   wire [RES_W-1:0] log_res_out;
@@ -316,6 +414,22 @@ module hvf_log (
       .pop        (log_release),
       .pop_data   (log_side_out),
       .full       (log_side_full),
+      .empty      (),
+      .almost_full(),
+      .count      ()
+  );
+
+  hvf_fifo #(
+      .WIDTH(HVF_P_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_p_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (log_accept),
+      .push_data  (msk_sb_p),
+      .pop        (log_release),
+      .pop_data   (log_p_out),
+      .full       (),
       .empty      (),
       .almost_full(),
       .count      ()
@@ -344,7 +458,7 @@ module hvf_log (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (log_valid_exp),
-      .push_data  (log_flagged_d[FLAG_DELAY-1] ? {RES_W{1'b0}} : {log_y_e, log_wm_exp, log_we_exp}),
+      .push_data  (log_flagged_d[FLAG_DELAY-1] ? {RES_W{1'b0}} : {log_y, log_wm_exp, log_we_exp}),
       .pop        (log_release),
       .pop_data   (log_res_out),
       .full       (),
@@ -359,6 +473,7 @@ module hvf_log (
   assign log_sb_valid = ~log_res_empty;
   assign {log_sb_f, log_sb_q, log_sb_x, log_sb_count, log_sb_flags, log_sb_drop, log_sb_idx,
           log_sb_last} = log_side_out;
+  assign log_sb_p = log_p_out;
   assign log_sb_job = log_job_out;
   assign log_sb_y = log_res_out[RES_W-1-:HVF_Y_W];
   assign log_sb_wm = log_res_out[HVF_WE_W+:HVF_WM_W];

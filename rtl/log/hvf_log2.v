@@ -47,6 +47,10 @@ module hvf_log2 #(
   localparam integer EXP_TOP_INT = IN_W - 1;
   localparam [EXP_W-1:0] EXP_TOP = EXP_TOP_INT[EXP_W-1:0];
   localparam integer PAD_W = IN_W + FRAC_W;
+  // inputs near 2^128 round up to 128, one past the signed range
+  localparam integer SATURATE = (IN_W >= (1 << (HVF_LOG_W - HVF_LOG_FRAC - 1))) ? 1 : 0;
+  localparam [HVF_LOG_W-1:0] RESULT_MAX = {1'b0, {(HVF_LOG_W - 1) {1'b1}}};
+  localparam [HVF_Y_W-1:0] FINE_MAX = {1'b0, {(HVF_Y_W - 1) {1'b1}}};
 
   reg                       log2_valid_s1;
   reg     [       IN_W-1:0] log2_data_s1;
@@ -140,6 +144,11 @@ module hvf_log2 #(
     {(HVF_Y_W - HVF_Y_FRAC - EXP_W) {1'b0}}, log2_exp_s4, {HVF_Y_FRAC{1'b0}}
   };
 
+  wire [HVF_LOG_W-1:0] log2_result = log2_int_out + log2_frac_out;
+  wire [HVF_Y_W-1:0] log2_fine = log2_int_fine + log2_frac_fine;
+  wire log2_over = (SATURATE != 0) & log2_result[HVF_LOG_W-1];
+  wire log2_fine_over = (SATURATE != 0) & log2_fine[HVF_Y_W-1];
+
   // valid chain
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,8 +186,8 @@ module hvf_log2 #(
     log2_p1_s4     <= log2_c1_s3 * log2_offset_s3;
     log2_p2_s4     <= log2_c2_s3 * log2_square_s3;
 
-    log2_result_s5 <= log2_int_out + log2_frac_out;
-    log2_fine_s5   <= log2_int_fine + log2_frac_fine;
+    log2_result_s5 <= log2_over ? RESULT_MAX : log2_result;
+    log2_fine_s5   <= log2_fine_over ? FINE_MAX : log2_fine;
   end
 
   assign out_valid = log2_valid_s5;

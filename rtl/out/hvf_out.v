@@ -169,6 +169,7 @@ module hvf_out (
     oe_word1[W1_REASON_LSB+:HVF_REASON_W] = oe_word_reason;
     oe_word1[W1_BEAM_LSB+:HVF_JOB_BEAM_W] = oe_job[HVF_JOB_BEAM_LSB+:HVF_JOB_BEAM_W];
     oe_word1[W1_DM_LSB+:HVF_DM_W] = oe_job[HVF_JOB_DM_LSB+:HVF_DM_W];
+    oe_word1[HVF_REC_W1_DMODE] = ~oe_as_drop & oe_job[HVF_JOB_DMODE_LSB];
   end
 
   // word sequencing

@@ -173,7 +173,7 @@ module hvf_top (
   wire                               int_slot_free;
   wire                               int_slot_free_id;
   wire                               int_fw_valid;
-  wire [             HVF_WORD_W-1:0] int_fw_data;
+  wire [            HVF_FWORD_W-1:0] int_fw_data;
   wire [               HVF_SB_W-1:0] int_fw_sb;
   wire [            HVF_SBGRP_W-1:0] int_fw_group;
   wire                               int_fw_sb_end;
@@ -194,6 +194,7 @@ module hvf_top (
   wire                               msk_sb_ready;
   wire [                HVF_F_W-1:0] msk_sb_f;
   wire [                HVF_Q_W-1:0] msk_sb_q;
+  wire [                HVF_P_W-1:0] msk_sb_p;
   wire [               HVF_LF_W-1:0] msk_sb_x;
   wire [             HVF_SBCH_W-1:0] msk_sb_count;
   wire [            HVF_FLAGS_W-1:0] msk_sb_flags;
@@ -210,6 +211,7 @@ module hvf_top (
   wire [               HVF_WE_W-1:0] log_sb_we;
   wire [                HVF_F_W-1:0] log_sb_f;
   wire [                HVF_Q_W-1:0] log_sb_q;
+  wire [                HVF_P_W-1:0] log_sb_p;
   wire [               HVF_LF_W-1:0] log_sb_x;
   wire [             HVF_SBCH_W-1:0] log_sb_count;
   wire [            HVF_FLAGS_W-1:0] log_sb_flags;
@@ -561,6 +563,7 @@ module hvf_top (
       .msk_sb_ready    (msk_sb_ready),
       .msk_sb_f        (msk_sb_f),
       .msk_sb_q        (msk_sb_q),
+      .msk_sb_p        (msk_sb_p),
       .msk_sb_x        (msk_sb_x),
       .msk_sb_count    (msk_sb_count),
       .msk_sb_flags    (msk_sb_flags),
@@ -577,6 +580,7 @@ module hvf_top (
       .msk_sb_ready(msk_sb_ready),
       .msk_sb_f    (msk_sb_f),
       .msk_sb_q    (msk_sb_q),
+      .msk_sb_p    (msk_sb_p),
       .msk_sb_x    (msk_sb_x),
       .msk_sb_count(msk_sb_count),
       .msk_sb_flags(msk_sb_flags),
@@ -591,6 +595,7 @@ module hvf_top (
       .log_sb_we   (log_sb_we),
       .log_sb_f    (log_sb_f),
       .log_sb_q    (log_sb_q),
+      .log_sb_p    (log_sb_p),
       .log_sb_x    (log_sb_x),
       .log_sb_count(log_sb_count),
       .log_sb_flags(log_sb_flags),
@@ -610,6 +615,7 @@ module hvf_top (
       .log_sb_we     (log_sb_we),
       .log_sb_f      (log_sb_f),
       .log_sb_q      (log_sb_q),
+      .log_sb_p      (log_sb_p),
       .log_sb_x      (log_sb_x),
       .log_sb_count  (log_sb_count),
       .log_sb_flags  (log_sb_flags),

@@ -23,6 +23,7 @@ module tb_hvf_fit;
   typedef struct {
     logic [HVF_F_W-1:0]      f;
     logic [HVF_Q_W-1:0]      q;
+    logic [HVF_P_W-1:0]      p;
     logic [HVF_LF_W-1:0]     x;
     logic [HVF_SBCH_W-1:0]   count;
     logic [HVF_FLAGS_W-1:0]  flags;
@@ -50,7 +51,7 @@ module tb_hvf_fit;
     real                     curv;
     real                     amp;
     real                     chi2;
-    logic [HVF_REC_W-1:0]    words[3*HVF_SB_MAX];
+    logic [HVF_REC_W-1:0]    words[HVF_VEC_SB_WORDS*HVF_SB_MAX];
   } result_t;
 
   logic                        clk = 1'b0;
@@ -88,6 +89,8 @@ module tb_hvf_fit;
   int                          fitted = 0;
   int                          singulars = 0;
   int                          vectors = 0;
+  int                          vectors_by_mode[2] = '{0, 0};
+  int                          p_high_checked = 0;
   int                          valid_percent = 100;
   int                          ready_percent = 100;
   real                         worst_index = 0.0;
@@ -110,6 +113,7 @@ module tb_hvf_fit;
       .log_sb_we     (in_sb.we),
       .log_sb_f      (in_sb.f),
       .log_sb_q      (in_sb.q),
+      .log_sb_p      (in_sb.p),
       .log_sb_x      (in_sb.x),
       .log_sb_count  (in_sb.count),
       .log_sb_flags  (in_sb.flags),
@@ -248,6 +252,36 @@ module tb_hvf_fit;
   endtask
 
   // one random job; kind 0 ordinary, 1 too few subbands, 2 equal x, 3 steep
+  // P is 0 in nearest mode and at most 2^14 Q in linear mode, with both ends taken
+  function automatic logic [HVF_P_W-1:0] random_p(input logic [HVF_Q_W-1:0] q, input logic mode);
+    logic [HVF_P_W-1:0] limit;
+    logic [HVF_P_W-1:0] value;
+    limit = HVF_P_W'(q) << 14;
+    if (mode == HVF_DELAY_NEAREST) return '0;
+    case ($urandom % 6)
+      0: return '0;
+      1: return limit;
+      2: return {HVF_P_W{1'b1}};
+      default: begin
+        for (int i = 0; i < HVF_P_W; i += 32) value[i+:32] = $urandom;
+        return value;
+      end
+    endcase
+  endfunction
+
+  // the five vector words of a subband, written from the record format
+  task automatic vector_words_of(input subband_t sb, inout result_t res, input int i);
+    logic [127:0] q;
+    logic [127:0] p;
+    q = 128'(sb.q);
+    p = 128'(sb.p);
+    res.words[HVF_VEC_SB_WORDS*i]   = HVF_REC_W'($signed(sb.f));
+    res.words[HVF_VEC_SB_WORDS*i+1] = q[63:0];
+    res.words[HVF_VEC_SB_WORDS*i+2] = {q[79:64], sb.flags, 13'd0, sb.count, sb.x};
+    res.words[HVF_VEC_SB_WORDS*i+3] = p[63:0];
+    res.words[HVF_VEC_SB_WORDS*i+4] = {34'd0, p[93:64]};
+  endtask
+
   task automatic add_job(input int subbands, input int kind);
     subband_t sb[HVF_SB_MAX];
     result_t res;
@@ -389,9 +423,8 @@ module tb_hvf_fit;
       sb[i].job  = job;
       res.flags |= sb[i].flags;
       if (i >= drop_from) res.drop = HVF_DROP_GENERATION;
-      res.words[3*i]   = HVF_REC_W'($signed(sb[i].f));
-      res.words[3*i+1] = 64'(sb[i].q);
-      res.words[3*i+2] = {16'(sb[i].q >> 64), sb[i].flags, 13'd0, sb[i].count, sb[i].x};
+      sb[i].p = random_p(sb[i].q, job[HVF_JOB_DMODE_LSB]);
+      vector_words_of(sb[i], res, i);
       stimulus.push_back(sb[i]);
     end
 
@@ -545,9 +578,8 @@ module tb_hvf_fit;
       sb[i].idx = HVF_SB_W'(i);
       sb[i].last = (i == subbands - 1);
       sb[i].job = job;
-      res.words[3*i] = HVF_REC_W'($signed(sb[i].f));
-      res.words[3*i+1] = 64'(sb[i].q);
-      res.words[3*i+2] = {16'(sb[i].q >> 64), sb[i].flags, 13'd0, sb[i].count, sb[i].x};
+      sb[i].p = random_p(sb[i].q, job[HVF_JOB_DMODE_LSB]);
+      vector_words_of(sb[i], res, i);
       stimulus.push_back(sb[i]);
     end
 
@@ -687,12 +719,15 @@ module tb_hvf_fit;
                  vector_job.words[vector_words]
                  ));
           end
+          if (vector_words % HVF_VEC_SB_WORDS == HVF_VEC_SB_WORDS - 1 && fit_vec_data != 0)
+            p_high_checked++;
           vector_words++;
-          if (fit_vec_last !== (vector_words == 3 * vector_job.subbands))
+          if (fit_vec_last !== (vector_words == HVF_VEC_SB_WORDS * vector_job.subbands))
             fail("vector last misplaced");
           if (fit_vec_last) begin
             vector_open = 1'b0;
             vectors++;
+            vectors_by_mode[vector_job.job[HVF_JOB_DMODE_LSB]]++;
           end
         end
       end
@@ -803,8 +838,12 @@ module tb_hvf_fit;
       fail($sformatf(
            "too few cases: %0d fitted, %0d singular, %0d vectors", fitted, singulars, vectors));
     end
-    $display("results %0d, fitted %0d, singular %0d, vectors %0d", results, fitted, singulars,
-             vectors);
+    if (vectors_by_mode[0] == 0 || vectors_by_mode[1] == 0 || p_high_checked == 0) begin
+      fail($sformatf("vectors per mode %0d and %0d, %0d with the top of P", vectors_by_mode[0],
+                     vectors_by_mode[1], p_high_checked));
+    end
+    $display("results %0d, fitted %0d, singular %0d, vectors %0d (nearest %0d, linear %0d)",
+             results, fitted, singulars, vectors, vectors_by_mode[0], vectors_by_mode[1]);
     $display("FIGURE fit_index_worst %0.5f", worst_index);
     $display("FIGURE fit_index_bound_case %0.5f", bound_index);
     $display("FIGURE fit_error_worst_rel %0.5f", worst_err);

@@ -8,15 +8,17 @@ module tb_hvf_log;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam real LOG_UNIT = 1.0 / 32768.0;
   localparam real WEIGHT_UNIT = 1.0 / 65536.0;
-  // y sums three logarithms of 2^-19 each; the weight exponent sums six of
+  // y sums three logarithms of 2^-19 each; the weight exponent sums four of
   // 2^-15 with 2 log2 F counted twice, a constant rounded to 2^-17, and exp2
   // adds 2^-16
   localparam real Y_LIMIT = 3.0 / 16.0;
-  localparam real W_LIMIT = (6.25 * 2.0 * 0.6931471805599453) + 1.0;
+  localparam real W_LIMIT = (4.25 * 2.0 * 0.6931471805599453) + 1.0;
+  localparam int WIDE_W = 256;
 
   typedef struct {
     logic [HVF_F_W-1:0]      f;
     logic [HVF_Q_W-1:0]      q;
+    logic [HVF_P_W-1:0]      p;
     logic [HVF_LF_W-1:0]     x;
     logic [HVF_SBCH_W-1:0]   count;
     logic [HVF_FLAGS_W-1:0]  flags;
@@ -38,6 +40,7 @@ module tb_hvf_log;
   logic     [    HVF_WE_W-1:0] log_sb_we;
   logic     [     HVF_F_W-1:0] log_sb_f;
   logic     [     HVF_Q_W-1:0] log_sb_q;
+  logic     [     HVF_P_W-1:0] log_sb_p;
   logic     [    HVF_LF_W-1:0] log_sb_x;
   logic     [  HVF_SBCH_W-1:0] log_sb_count;
   logic     [ HVF_FLAGS_W-1:0] log_sb_flags;
@@ -48,6 +51,7 @@ module tb_hvf_log;
 
   subband_t                    stimulus            [$];
   subband_t                    expected            [$];
+  logic     [     HVF_U_W-1:0] expected_u          [$];
   int                          errors = 0;
   int                          checked = 0;
   int                          weighted = 0;
@@ -57,6 +61,10 @@ module tb_hvf_log;
   int                          ready_percent = 100;
   real                         worst_y = 0.0;
   real                         worst_w = 0.0;
+  int                          u_checked = 0;
+  int                          mode_weighted       [2] = '{0, 0};
+  int                          largest_u_seen = 0;
+  int                          zero_p_seen = 0;
 
   always #5 clk = ~clk;
 
@@ -67,6 +75,7 @@ module tb_hvf_log;
       .msk_sb_ready(msk_sb_ready),
       .msk_sb_f    (in_sb.f),
       .msk_sb_q    (in_sb.q),
+      .msk_sb_p    (in_sb.p),
       .msk_sb_x    (in_sb.x),
       .msk_sb_count(in_sb.count),
       .msk_sb_flags(in_sb.flags),
@@ -81,6 +90,7 @@ module tb_hvf_log;
       .log_sb_we   (log_sb_we),
       .log_sb_f    (log_sb_f),
       .log_sb_q    (log_sb_q),
+      .log_sb_p    (log_sb_p),
       .log_sb_x    (log_sb_x),
       .log_sb_count(log_sb_count),
       .log_sb_flags(log_sb_flags),
@@ -108,13 +118,37 @@ module tb_hvf_log;
     return $ln(value) / $ln(2.0);
   endfunction
 
+  // exact U = 2^15 W (N + W) Q - N P
+  function automatic logic [WIDE_W-1:0] model_u(input subband_t sb);
+    logic [WIDE_W-1:0] on;
+    logic [WIDE_W-1:0] flank;
+    on = WIDE_W'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    flank = WIDE_W'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]) +
+        WIDE_W'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
+    return (WIDE_W'(1) << 15) * on * (flank + on) * WIDE_W'(sb.q) - flank * WIDE_W'(sb.p);
+  endfunction
+
+  function automatic logic [WIDE_W-1:0] model_largest_u();
+    return (WIDE_W'(1) << 15) * WIDE_W'(HVF_WIN_MAX) * WIDE_W'(3 * HVF_WIN_MAX) *
+        ((WIDE_W'(1) << HVF_Q_W) - 1);
+  endfunction
+
+  function automatic real wide_log2(input logic [WIDE_W-1:0] value);
+    real result;
+    result = 0.0;
+    for (int chunk = WIDE_W / 32 - 1; chunk >= 0; chunk--) begin
+      result = result * 4294967296.0 + real'(value[32*chunk+:32]);
+    end
+    return $ln(result) / $ln(2.0);
+  endfunction
+
   // reference model
   task automatic check(input subband_t sb);
     logic [HVF_FLAGS_W-1:0] flags;
     int on;
     int flank;
     real f;
-    real q;
+    logic [WIDE_W-1:0] u;
     real y_ref;
     real w_ref;
     real y_got;
@@ -123,7 +157,7 @@ module tb_hvf_log;
     real w_error;
     flags = sb.flags;
     if (sb.flags == 0 && ($signed(sb.f) <= 0 || sb.q == 0)) flags[HVF_FLAG_NEG] = 1'b1;
-    if (log_sb_f !== sb.f || log_sb_q !== sb.q || log_sb_x !== sb.x || log_sb_count !== sb.count ||
+    if (log_sb_f !== sb.f || log_sb_q !== sb.q || log_sb_p !== sb.p || log_sb_x !== sb.x || log_sb_count !== sb.count ||
         log_sb_drop !== sb.drop || log_sb_idx !== sb.idx || log_sb_last !== sb.last ||
         log_sb_job !== sb.job) begin
       fail("side fields changed");
@@ -140,10 +174,11 @@ module tb_hvf_log;
     flank = int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]) +
         int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
     f = wide_real(128'(sb.f));
-    q = wide_real(128'(sb.q));
-    y_ref = log2_real(f) - log2_real(real'(flank)) - log2_real(real'(sb.count));
-    w_ref = log2_real(f * $ln(2.0)) * 2.0 - log2_real(q) - log2_real(real'(on)) -
-        log2_real(real'(flank + on)) + log2_real(real'(flank - 1));
+    u = model_u(sb);
+    if (u == model_largest_u()) largest_u_seen++;
+    if (sb.job[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR && sb.p == 0) zero_p_seen++;
+    y_ref = log2_real(f) - 8.0 - log2_real(real'(flank)) - log2_real(real'(sb.count));
+    w_ref = log2_real(f * $ln(2.0)) * 2.0 - wide_log2(u) - 1.0 + log2_real(real'(flank - 1));
     y_got = real'($signed(log_sb_y)) / 1048576.0;
     w_got = log2_real(real'(log_sb_wm) / 131072.0) + real'($signed(log_sb_we));
     y_error = (y_got - y_ref) / LOG_UNIT;
@@ -154,6 +189,7 @@ module tb_hvf_log;
     if (y_error > worst_y) worst_y = y_error;
     if (w_error > worst_w) worst_w = w_error;
     weighted++;
+    mode_weighted[sb.job[HVF_JOB_DMODE_LSB]]++;
     if (log_sb_wm[HVF_WM_W-1] !== 1'b1) fail("weight mantissa not normalized");
     if (y_error > Y_LIMIT) fail($sformatf("y %f, expected %f", y_got, y_ref));
     if (w_error > W_LIMIT) fail($sformatf("log2 w %f, expected %f", w_got, w_ref));
@@ -168,6 +204,7 @@ module tb_hvf_log;
     end
     if (!rst_n) begin
       expected.delete();
+      expected_u.delete();
       if (log_sb_valid) fail("output valid during reset");
       if (msk_sb_ready) fail("input ready during reset");
     end else begin
@@ -175,7 +212,24 @@ module tb_hvf_log;
         if (expected.size() == 0) fail("output without input");
         else check(expected.pop_front());
       end
-      if (msk_sb_valid && msk_sb_ready) expected.push_back(in_sb);
+      if (msk_sb_valid && msk_sb_ready) begin
+        expected.push_back(in_sb);
+        expected_u.push_back(HVF_U_W'(model_u(in_sb)));
+      end
+    end
+  end
+
+  // U is checked exactly inside the unit, in arrival order, flagged subbands included
+  always @(posedge clk) begin
+    if (rst_n && dut.log_valid_u) begin
+      if (expected_u.size() == 0) begin
+        fail("U without a subband");
+      end else begin
+        logic [HVF_U_W-1:0] u;
+        u = expected_u.pop_front();
+        u_checked++;
+        if (dut.log_u !== u) fail($sformatf("U %0d, expected %0d", dut.log_u, u));
+      end
     end
   end
 
@@ -218,8 +272,50 @@ module tb_hvf_log;
     job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]   = HVF_WIN_W'(on);
     job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]  = HVF_WIN_W'(pre);
     job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
+    job[HVF_JOB_DMODE_LSB] = $urandom % 2 ? HVF_DELAY_LINEAR : HVF_DELAY_NEAREST;
     return job;
   endfunction
+
+  // P is 0 in nearest mode and at most 2^14 Q in linear mode
+  function automatic logic [HVF_P_W-1:0] random_p(input logic [HVF_Q_W-1:0] q, input logic mode);
+    logic [HVF_P_W-1:0] limit;
+    logic [HVF_P_W-1:0] value;
+    limit = HVF_P_W'(q) << 14;
+    if (mode == HVF_DELAY_NEAREST || q == 0) return '0;
+    case ($urandom % 8)
+      0: return '0;
+      1: return limit;
+      default: begin
+        for (int i = 0; i < HVF_P_W; i += 32) value[i+:32] = $urandom;
+        value = value >> $urandom_range(HVF_P_W - 1, 0);
+        return (value > limit) ? value % (limit + 1) : value;
+      end
+    endcase
+  endfunction
+
+  // the largest U of the build and edge cases of the weight, in both modes
+  task automatic add_edges();
+    subband_t sb;
+    logic [HVF_JOB_W-1:0] job;
+    for (int k = 0; k < 8; k++) begin
+      job = random_job();
+      job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(k < 4 ? HVF_WIN_MAX : 1);
+      job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(k < 4 ? HVF_WIN_MAX : 1);
+      job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(k < 4 ? HVF_WIN_MAX : 1);
+      job[HVF_JOB_DMODE_LSB] = k[0];
+      sb.f = {1'b0, {(HVF_F_W - 1) {1'b1}}};
+      sb.q = (k % 4 < 2) ? {HVF_Q_W{1'b1}} : HVF_Q_W'(1);
+      sb.p = (k[0] && k[1]) ? HVF_P_W'(sb.q) << 14 : '0;
+      sb.x = HVF_LF_W'($urandom);
+      sb.count = HVF_SBCH_W'(k < 4 ? HVF_SBCH_MAX : 1);
+      sb.flags = '0;
+      sb.drop = HVF_DROP_NONE;
+      sb.idx = HVF_SB_W'(k);
+      sb.last = (k == 7);
+      sb.job = job;
+      stimulus.push_back(sb);
+    end
+  endtask
 
   task automatic add_job(input int subbands);
     subband_t sb;
@@ -231,6 +327,7 @@ module tb_hvf_log;
       if ($urandom % 30 == 0) sb.f = '0;
       sb.q = HVF_Q_W'(random_magnitude(HVF_Q_W));
       if ($urandom % 30 == 0) sb.q = '0;
+      sb.p = random_p(sb.q, job[HVF_JOB_DMODE_LSB]);
       sb.x = HVF_LF_W'($urandom);
       sb.count = HVF_SBCH_W'($urandom_range(HVF_SBCH_MAX, 1));
       sb.flags = '0;
@@ -288,6 +385,10 @@ module tb_hvf_log;
 
     measure_stream();
     drain();
+    valid_percent = 100;
+    add_edges();
+    while (stimulus.size() != 0) @(posedge clk);
+    drain();
     run_jobs(100, 40, SUBBANDS_PER_PHASE);
     run_jobs(40, 100, SUBBANDS_PER_PHASE);
     run_jobs(80, 70, SUBBANDS_PER_PHASE);
@@ -311,7 +412,12 @@ module tb_hvf_log;
     drain();
 
     if (negatives == 0 || weighted < SUBBANDS_PER_PHASE) fail("too few cases checked");
-    $display("checked %0d, weighted %0d, negative %0d", checked, weighted, negatives);
+    if (mode_weighted[0] < SUBBANDS_PER_PHASE / 4 || mode_weighted[1] < SUBBANDS_PER_PHASE / 4)
+      fail($sformatf("weights checked per mode %0d and %0d", mode_weighted[0], mode_weighted[1]));
+    if (largest_u_seen == 0 || zero_p_seen == 0) fail("largest U or P = 0 not checked");
+    if (u_checked < checked) fail($sformatf("U checked %0d times for %0d subbands", u_checked, checked));
+    $display("checked %0d, weighted %0d (nearest %0d, linear %0d), negative %0d, U checked %0d",
+             checked, weighted, mode_weighted[0], mode_weighted[1], negatives, u_checked);
     $display("FIGURE log_y_worst_error %0.4f", worst_y);
     $display("FIGURE log_w_worst_rel %0.4f", worst_w);
     if (errors == 0) $display("TEST PASSED");

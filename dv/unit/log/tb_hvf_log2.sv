@@ -1,6 +1,6 @@
 module tb_hvf_log2;
 
-  localparam int IN_W = 96;
+  localparam int IN_W = 128;
   localparam int OUT_W = 24;
   localparam int FINE_W = 28;
   localparam int LATENCY = 5;
@@ -25,6 +25,7 @@ module tb_hvf_log2;
   int                checked = 0;
   real               worst = 0.0;
   real               worst_fine = 0.0;
+  real               worst_below_top = 0.0;
   logic [  IN_W-1:0] worst_input = '0;
   int                cycles = 0;
 
@@ -84,6 +85,7 @@ module tb_hvf_log2;
           if (error < 0.0) error = -error;
           error = error / ERROR_UNIT;
           checked++;
+          if (value[IN_W-1] == 1'b0 && error > worst_below_top) worst_below_top = error;
           if (error > worst) begin
             worst = error;
             worst_input = value;
@@ -119,7 +121,7 @@ module tb_hvf_log2;
   endtask
 
   function automatic logic [IN_W-1:0] random_wide();
-    return {$urandom, $urandom, $urandom};
+    return {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
   task automatic drain();
@@ -177,6 +179,7 @@ module tb_hvf_log2;
 
     $display("checked %0d, worst at %0d", checked, worst_input);
     $display("FIGURE log2_worst_error %0.4f", worst);
+    $display("FIGURE log2_worst_error_below_2^%0d %0.4f", IN_W - 1, worst_below_top);
     $display("FIGURE log2_fine_worst_error %0.4f", worst_fine);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -138,6 +138,7 @@ module tb_hvf_out;
   logic    [         64:0] vector_queue     [$];
   logic    [         64:0] vector_shadow    [$];
   word_t                   expect_words     [$];
+  int                      results_by_mode  [2] = '{0, 0};
 
   // traffic knobs
   int                      drop_rate = 50;
@@ -181,15 +182,18 @@ module tb_hvf_out;
     };
   endfunction
 
+  // the delay mode shows in results only
   function automatic logic [63:0] word1(input logic [HVF_JOB_W-1:0] job, input logic [3:0] reason,
-                                        input logic [7:0] flags, input logic [6:0] count);
+                                        input logic [7:0] flags, input logic [6:0] count,
+                                        input bit is_result);
     return {
       job[HVF_JOB_DM_LSB+:16],
       job[HVF_JOB_BEAM_LSB+:6],
       reason,
       flags,
       count,
-      7'd0,
+      is_result & job[HVF_JOB_DMODE_LSB],
+      6'd0,
       job[HVF_JOB_SNR_LSB+:16]
     };
   endfunction
@@ -209,20 +213,21 @@ module tb_hvf_out;
 
   task automatic expect_drop(input logic [HVF_JOB_W-1:0] job, input logic [3:0] reason);
     expect_word(word0(job, HVF_REC_DROP), 0, 0, job, 1, reason);
-    expect_word(word1(job, reason, 8'd0, 7'd0), 1, 1, job, 1, reason);
+    expect_word(word1(job, reason, 8'd0, 7'd0, 0), 1, 1, job, 1, reason);
   endtask
 
   task automatic expect_result(input result_t r);
     logic [64:0] words[$];
     if (r.vec) begin
-      for (int i = 0; i < 3 * r.subbands; i++) words.push_back(vector_shadow.pop_front());
+      for (int i = 0; i < HVF_VEC_SB_WORDS * r.subbands; i++) words.push_back(vector_shadow.pop_front());
     end
     if (r.drop != 0) begin
       expect_drop(r.job, r.drop);
       return;
     end
     expect_word(word0(r.job, HVF_REC_RESULT), 0, 0, r.job, 0, 0);
-    expect_word(word1(r.job, 4'd0, r.flags, r.count), 0, 0, r.job, 0, 0);
+    expect_word(word1(r.job, 4'd0, r.flags, r.count, 1), 0, 0, r.job, 0, 0);
+    results_by_mode[r.job[HVF_JOB_DMODE_LSB]]++;
     expect_word({r.index, r.err}, 0, 0, r.job, 0, 0);
     expect_word({r.curv, r.amp}, 0, 0, r.job, 0, 0);
     expect_word({r.chi2, 32'd0}, 1, !r.vec, r.job, 0, 0);
@@ -275,9 +280,9 @@ module tb_hvf_out;
 
         // the fit may offer the vector before its result is taken
         if (res_current.vec) begin
-          for (int i = 0; i < 3 * res_current.subbands; i++) begin
+          for (int i = 0; i < HVF_VEC_SB_WORDS * res_current.subbands; i++) begin
             logic [64:0] word;
-            word = {i == 3 * res_current.subbands - 1, $urandom, $urandom};
+            word = {i == HVF_VEC_SB_WORDS * res_current.subbands - 1, $urandom, $urandom};
             vector_queue.push_back(word);
             vector_shadow.push_back(word);
           end
@@ -453,6 +458,8 @@ module tb_hvf_out;
     check_counters();
     $display("%0d words, %0d records, %0d contested grants", words_out, retired, alternations);
     if (alternations < 50) fail("too few contested grants");
+    if (results_by_mode[0] == 0 || results_by_mode[1] == 0)
+      fail($sformatf("results per delay mode %0d and %0d", results_by_mode[0], results_by_mode[1]));
 
     // full rate sink, both sources always ready
     ready_rate  = 100;
