@@ -81,9 +81,11 @@ class Pending:
 class ReadHold:
     """Subbands of one beam whose read data the memory keeps back."""
 
-    def __init__(self, beam, subbands):
+    def __init__(self, beam, subbands, rows=None):
         self.beam = beam
         self.subbands = set(subbands)
+        # when set, only these rows of the subbands are held, one burst each
+        self.rows = None if rows is None else set(rows)
         self.seen = None  # every held burst issued, no other read open
         self.released = None
 
@@ -522,10 +524,12 @@ class Block:
 
     # held reads
 
-    def hold_reads(self, beam, subbands):
+    def hold_reads(self, beam, subbands, rows=None):
         if self.read_hold is not None and self.read_hold.released is None:
             raise ScenarioError("a read hold is already set")
-        self.read_hold = ReadHold(beam, subbands)
+        if rows is not None and self.layout.sb_channels != m.BURST_BYTES:
+            raise ScenarioError("a hold of single rows needs rows of one burst")
+        self.read_hold = ReadHold(beam, subbands, rows)
 
     def only_job(self, beam):
         self.resolve_pending()
@@ -534,7 +538,7 @@ class Block:
             raise ScenarioError("a read hold or count needs exactly one job on beam %d" % beam)
         return jobs[0]
 
-    def job_beats(self, job, subbands):
+    def job_beats(self, job, subbands, only_rows=None):
         """Read beats of these subbands of a job that is certain to be dispatched."""
         now = self.index()
         counts = set()
@@ -557,6 +561,8 @@ class Block:
                     if any(not state.readable(job.cand.beam, r) for r in rows):
                         raise ScenarioError("subband %d of tag %d may not be read"
                                             % (j, job.cand.tag))
+                if only_rows is not None:
+                    rows = [r for r in rows if r in only_rows]
                 beats += len(rows) * (bank.sb_channels // m.BEAT_BYTES)
             counts.add(beats)
         if len(counts) != 1:
@@ -568,7 +574,7 @@ class Block:
         every burst of the held subbands; return the beats it waits for."""
         hold = self.read_hold
         job = self.only_job(hold.beam)
-        beats = self.job_beats(job, hold.subbands)
+        beats = self.job_beats(job, hold.subbands, hold.rows)
         hold.seen = self.index()
         job.hold = hold
         return beats
@@ -871,7 +877,7 @@ class Block:
         if released.beams[beam].gen != v.gen:
             # a held burst returns under a later generation, however many came between
             return [late_drop(job, v)]
-        alts = [self.result_alt(job, v, self.state(a), seen, hold=(hold.subbands, released, end))]
+        alts = [self.result_alt(job, v, self.state(a), seen, hold=(hold, released, end))]
         if end.beams[beam].gen != v.gen:
             alts.append(late_drop(job, v))
         return alts
@@ -913,13 +919,20 @@ class Block:
             elif rderr == "possible":
                 sb.free_flags |= m.FLAG_RDERR
                 sb.values_free = True
-            if hold is not None and j in hold[0]:
+            held = []
+            if hold is not None and j in hold[0].subbands:
+                held = [r for r in rows if hold[0].rows is None or r in hold[0].rows]
+            if held:
                 # held bursts return between the release and the end of the test
                 _, released, end = hold
-                if raced(released.beams[beam], rows[0], layout.depth):
+                if any(raced(released.beams[beam], r, layout.depth) for r in held):
                     sb.flags |= m.FLAG_RACE
                     sb.values_free = True
-                elif any(raced(end.beams[beam], r, layout.depth) for r in rows):
+                elif any(raced(end.beams[beam], r, layout.depth) for r in held):
+                    sb.free_flags |= m.FLAG_RACE
+                    sb.values_free = True
+                others = [r for r in rows if r not in held]
+                if any(raced(state_b.beams[beam], r, layout.depth) for r in others):
                     sb.free_flags |= m.FLAG_RACE
                     sb.values_free = True
                 if gap_b or end.beams[beam].gen != v.gen:
@@ -940,6 +953,7 @@ class Block:
             "beam": cand.beam,
             "snr": cand.snr,
             "mode": bank.fit_mode,
+            "delay_mode": m.delay_mode_of(bank),
             "det_thresh": bank.det_thresh,
             "on": window.on,
             "n_off": window.n_off,

@@ -131,9 +131,14 @@ TBL_C_MAX = 0xF00C
 TBL_FIT_MODE = 0xF010
 TBL_MASK_MULT = 0xF014
 TBL_DET_THRESH = 0xF018
+TBL_DELAY_MODE = 0xF01C
 TBL_WINDOW = 0xF080
 
 CONST_FRAC = 20
+DFRAC = 8
+DELAY_NEAREST = 0
+DELAY_LINEAR = 1
+VEC_SB_WORDS = 5
 LOGFREQ_FRAC = 14
 RES_FRAC = 16
 CHI_FRAC = 8
@@ -210,6 +215,7 @@ class Bank:
         self.fit_mode = 0
         self.mask_mult = 0
         self.det_thresh = 0
+        self.delay_mode = DELAY_NEAREST
         self.window = [Window() for _ in range(WINDOW_CODES)]
         self.written = False
         self.epoch = 0
@@ -258,6 +264,7 @@ class Bank:
             TBL_FIT_MODE: "fit_mode",
             TBL_MASK_MULT: "mask_mult",
             TBL_DET_THRESH: "det_thresh",
+            TBL_DELAY_MODE: "delay_mode",
         }
         if offset in params:
             return ("param", params[offset])
@@ -273,6 +280,7 @@ class Bank:
         "fit_mode": 1,
         "mask_mult": 16,
         "det_thresh": 32,
+        "delay_mode": 1,
     }
 
     def write(self, kind, index, data):
@@ -421,15 +429,28 @@ class Candidate:
                 | (self.snr << 64) | (self.tag << 80))
 
 
-def largest_delay(dm, c_max):
+def largest_delay8(dm, c_max):
+    """D8, the largest delay in 1/256 row."""
+    return (dm * c_max + (1 << (CONST_FRAC - DFRAC - 1))) >> (CONST_FRAC - DFRAC)
+
+
+def largest_delay(dm, c_max, mode=DELAY_NEAREST):
+    if mode == DELAY_LINEAR:
+        return largest_delay8(dm, c_max) >> DFRAC
     return (dm * c_max + (1 << (CONST_FRAC - 1))) >> CONST_FRAC
 
 
-def row_range(cand, window, c_max):
+def extra_rows(mode):
+    """L, the row that linear mode adds to the window and to every span."""
+    return 1 if mode == DELAY_LINEAR else 0
+
+
+def row_range(cand, window, c_max, mode=DELAY_NEAREST):
     """First and last row of a candidate, and D."""
-    big_d = largest_delay(cand.dm, c_max)
+    big_d = largest_delay(cand.dm, c_max, mode)
     first = seq_add(cand.seq, -(window.pre + window.guard))
-    last = seq_add(cand.seq, big_d + window.on + window.guard + window.post - 1)
+    last = seq_add(cand.seq, big_d + window.on + extra_rows(mode) + window.guard
+                   + window.post - 1)
     return first, last, big_d
 
 
@@ -444,10 +465,12 @@ def admission(cand, enabled, bank, build, depth, margin, ring):
     window = bank.window[cand.wcode]
     if cand.beam >= BEAMS or not window.valid(build):
         return DROP_BAD_PARAM, 0, 0, 0
-    first, last, big_d = row_range(cand, window, bank.c_max)
+    mode = delay_mode_of(bank)
+    first, last, big_d = row_range(cand, window, bank.c_max, mode)
     if big_d >= depth or big_d >= 65536:
         return DROP_BAD_DM, first, last, big_d
-    length = big_d + window.on + window.post + window.pre + 2 * window.guard
+    length = (big_d + window.on + extra_rows(mode) + window.post + window.pre
+              + 2 * window.guard)
     if length > depth - margin:
         return DROP_TOO_LONG, first, last, big_d
     beam = ring.beams[cand.beam]
@@ -476,22 +499,61 @@ def job_ready(job, ring):
 
 # job processing
 
+def delay_mode_of(bank):
+    return getattr(bank, "delay_mode", DELAY_NEAREST)
+
+
+def channel_delays8(bank, dm):
+    """Clipped d8 of every channel in linear mode, and the TABLE condition."""
+    raw = (dm * bank.delay[:bank.channels] + (1 << (CONST_FRAC - DFRAC - 1))) >> (
+        CONST_FRAC - DFRAC)
+    big_d8 = largest_delay8(dm, bank.c_max)
+    return np.minimum(raw, big_d8), raw > big_d8
+
+
 def channel_delays(bank, dm, big_d):
+    """Whole-row delays i_k and the TABLE condition, in the bank's delay mode.
+
+    big_d is D of nearest mode. Linear mode clips d8 against the bank's D8."""
+    if delay_mode_of(bank) == DELAY_LINEAR:
+        d8, clipped = channel_delays8(bank, dm)
+        return d8 >> DFRAC, clipped
     raw = (dm * bank.delay[:bank.channels] + (1 << (CONST_FRAC - 1))) >> CONST_FRAC
     return np.minimum(raw, big_d), raw > big_d
+
+
+def channel_fractions(bank, dm):
+    """f_k of every channel, 0 in nearest mode."""
+    if delay_mode_of(bank) == DELAY_LINEAR:
+        d8, _ = channel_delays8(bank, dm)
+        return d8 & ((1 << DFRAC) - 1)
+    return np.zeros(bank.channels, dtype=np.int64)
 
 
 def subband_spans(bank, cand, window, delays):
     """Per subband: (first row, last row) as signed offsets from the sequence."""
     spans = []
     width = bank.sb_channels
+    extra = extra_rows(delay_mode_of(bank))
     for j in range(bank.subbands):
         d = delays[j * width:(j + 1) * width]
         dmin = int(d.min())
         dmax = int(d.max())
         spans.append((dmin - window.pre - window.guard,
-                      dmax + window.on + window.guard + window.post - 1))
+                      dmax + window.on + extra + window.guard + window.post - 1))
     return spans
+
+
+def on_weights(mode, on, fractions):
+    """a_k(p) for p = 0 to on + L - 1, one row per lag, one column per channel."""
+    fractions = np.asarray(fractions, dtype=np.int64)
+    full = 1 << DFRAC
+    if mode != DELAY_LINEAR:
+        return np.full((on, len(fractions)), full, dtype=np.int64)
+    weights = np.full((on + 1, len(fractions)), full, dtype=np.int64)
+    weights[0] = full - fractions
+    weights[on] = fractions
+    return weights
 
 
 def read_bursts(layout, beam, subband, slot, rows):
@@ -543,6 +605,7 @@ class SubbandResult:
     def __init__(self):
         self.f = 0
         self.q = 0
+        self.p = 0
         self.n = 0
         self.x = 0
         self.flags = 0
@@ -557,6 +620,7 @@ class SubbandResult:
         return {
             "f": str(self.f),
             "q": str(self.q),
+            "p": str(self.p),
             "n": self.n,
             "x": self.x,
             "flags": self.flags,
@@ -575,10 +639,12 @@ class SubbandResult:
             self.free_flags |= FLAG_NEG
 
 
-def integrate_subband(bank, beam, cand, window, delays, sb, rows):
-    """Exact F, Q, n, x and MASKED of one subband from the ring rows.
+def integrate_subband(bank, beam, cand, window, delays, sb, rows, fractions=None):
+    """Exact F, Q, P, n, x and MASKED of one subband from the ring rows.
 
-    rows(r) returns the samples of absolute row r as a uint8 array.
+    rows(r) returns the samples of absolute row r as a uint8 array. F has 8
+    fractional bits in both delay modes. fractions defaults to f_k of the
+    bank's delay mode at the candidate's DM.
     """
     width = bank.sb_channels
     ch0 = sb * width
@@ -586,10 +652,15 @@ def integrate_subband(bank, beam, cand, window, delays, sb, rows):
     d = delays[ch0:ch0 + width].astype(np.int64)
     big_n = window.n_off
     on = window.on
+    mode = delay_mode_of(bank)
+    extra = extra_rows(mode)
+    if fractions is None:
+        fractions = channel_fractions(bank, cand.dm)
+    frac = np.asarray(fractions[ch0:ch0 + width], dtype=np.int64)
     res = SubbandResult()
 
     span_first = int(d.min()) - window.pre - window.guard
-    span_last = int(d.max()) + on + window.guard + window.post - 1
+    span_last = int(d.max()) + on + extra + window.guard + window.post - 1
     block = np.stack([rows(seq_add(cand.seq, off)) for off in range(span_first, span_last + 1)])
     block = block[:, ch0:ch0 + width].astype(np.int64)
 
@@ -598,15 +669,17 @@ def integrate_subband(bank, beam, cand, window, delays, sb, rows):
         idx = d[None, :] + np.asarray(offsets, dtype=np.int64)[:, None] - span_first
         return block[idx, np.arange(width)[None, :]]
 
-    s_on = gather(range(0, on)).sum(axis=0)
+    s_on = (on_weights(mode, on, frac) * gather(range(0, on + extra))).sum(axis=0)
+    post = on + extra + window.guard
     off_p = list(range(-(window.guard + window.pre), -window.guard)) + list(
-        range(on + window.guard, on + window.guard + window.post))
+        range(post, post + window.post))
     off = gather(off_p)
     s_1 = off.sum(axis=0)
     s_2 = (off * off).sum(axis=0)
+    h = frac * ((1 << DFRAC) - frac)
 
     v = [int(big_n) * int(a) - int(b) * int(b) for a, b in zip(s_2, s_1)]
-    x = [int(big_n) * int(a) - int(on) * int(b) for a, b in zip(s_on, s_1)]
+    x = [int(big_n) * int(a) - (1 << DFRAC) * int(on) * int(b) for a, b in zip(s_on, s_1)]
 
     static = bank.mask[chans]
     keep = [k for k in range(width) if not static[k]]
@@ -623,6 +696,7 @@ def integrate_subband(bank, beam, cand, window, delays, sb, rows):
     gains = bank.gain[beam * bank.build.gain_groups + group]
     res.f = sum(int(gains[k]) * x[k] for k in keep)
     res.q = sum(int(gains[k]) ** 2 * v[k] for k in keep)
+    res.p = sum(int(gains[k]) ** 2 * v[k] * int(h[k]) for k in keep)
     lsum = sum(int(bank.logfreq[ch0 + k]) for k in keep)
     res.x = (2 * lsum + res.n) // (2 * res.n)
     res.neg = res.f <= 0 or res.q == 0
@@ -631,14 +705,20 @@ def integrate_subband(bank, beam, cand, window, delays, sb, rows):
 
 # fit
 
-def log_domain(sb, window):
-    """y and w of a subband from its exact F, Q, N, W and n, in float64."""
+def variance_term(q, p, window):
+    """U = 2^15 W (N + W) Q - N P, exact."""
     big_n = window.n_off
     w_on = window.on
-    y = math.log2(sb.f) - math.log2(big_n) - math.log2(sb.n)
-    var_factor = w_on * (big_n + w_on) / (big_n - 1)
-    w = (sb.f * math.log(2)) ** 2 / (var_factor * sb.q) if sb.q else 0.0
+    return (1 << 15) * w_on * (big_n + w_on) * int(q) - big_n * int(p)
+
+
+def log_domain(sb, window):
+    """y and w of a subband from its exact F, Q, P, N, W and n, in float64."""
+    big_n = window.n_off
+    u = variance_term(sb.q, getattr(sb, "p", 0), window)
+    y = math.log2(sb.f) - DFRAC - math.log2(big_n) - math.log2(sb.n)
     # large integers lose nothing worth mentioning through float here
+    w = (sb.f * math.log(2)) ** 2 * (big_n - 1) / (2.0 * u) if u > 0 else 0.0
     return y, w
 
 
@@ -758,9 +838,10 @@ def record_word0(kind, epoch, wcode, tag, seq):
         (tag & 0xFFFF) << 32) | (seq & SEQ_MASK)
 
 
-def record_word1(dm, beam, reason, flags, count, snr):
+def record_word1(dm, beam, reason, flags, count, snr, delay_mode=DELAY_NEAREST):
     return ((dm & 0xFFFF) << 48) | ((beam & 0x3F) << 42) | ((reason & 0xF) << 38) | (
-        (flags & 0xFF) << 30) | ((count & 0x7F) << 23) | (snr & 0xFFFF)
+        (flags & 0xFF) << 30) | ((count & 0x7F) << 23) | ((delay_mode & 1) << 22) | (
+        snr & 0xFFFF)
 
 
 def unpack_word1(word):
@@ -770,7 +851,8 @@ def unpack_word1(word):
         "reason": (word >> 38) & 0xF,
         "flags": (word >> 30) & 0xFF,
         "count": (word >> 23) & 0x7F,
-        "reserved": (word >> 16) & 0x7F,
+        "delay_mode": (word >> 22) & 1,
+        "reserved": (word >> 16) & 0x3F,
         "snr": word & 0xFFFF,
     }
 
@@ -800,8 +882,10 @@ def unpack_result(words):
 
 
 def unpack_vector_subband(words):
-    w0, w1, w2 = words
-    return {
+    """Fields of one subband of a vector record, from its five words (the
+    first three give everything but P)."""
+    w0, w1, w2 = words[:3]
+    out = {
         "f": to_signed(w0, 64),
         "q": w1 | (((w2 >> 48) & 0xFFFF) << 64),
         "flags": (w2 >> 40) & 0xFF,
@@ -809,6 +893,16 @@ def unpack_vector_subband(words):
         "x": to_signed(w2 & 0xFFFF, 16),
         "reserved": (w2 >> 27) & 0x1FFF,
     }
+    if len(words) >= VEC_SB_WORDS:
+        w3, w4 = words[3:VEC_SB_WORDS]
+        out["p"] = w3 | ((w4 & ((1 << 30) - 1)) << 64)
+        out["reserved"] |= w4 >> 30
+    return out
+
+
+def vector_words(subbands):
+    """Length in words of the vector record of a job with this many subbands."""
+    return 1 + VEC_SB_WORDS * subbands
 
 
 def delay_constant(freq, top, dm_unit, row_seconds):

@@ -20,6 +20,8 @@ class Session:
         self.script = []
         self.targets = {}
         self.injections = {}
+        self.injected_index = {}
+        self.captures = {}
         self.figures_expected = []
         self.notes = []
         os.makedirs(outdir, exist_ok=True)
@@ -176,6 +178,17 @@ class Session:
                                                  layout.address(beam, j, layout.depth)))
         self.block.hold_reads(beam, subbands)
 
+    def read_hold_rows(self, beam, subband, rows):
+        """Memory keeps back the read data of single rows of one subband until
+        read_release; each row of the subband must be one burst."""
+        layout = self.block.layout
+        ring = self.block.ring.beams[beam]
+        for r in rows:
+            slot = m.seq_diff(r, ring.gen_start) % layout.depth
+            addr = layout.address(beam, subband, slot)
+            self.script.append("rdhold %x %x" % (addr, addr + layout.sb_channels))
+        self.block.hold_reads(beam, [subband], rows)
+
     def wait_reads_held(self, limit=200000):
         beats = self.block.reads_held()
         self.script.append("rdwait %d %d" % (beats, limit))
@@ -236,6 +249,18 @@ class Session:
         """Ask the checker to hold the measured index to the injected one."""
         self.injections[tag] = index
 
+    def injected_only(self, tag, index):
+        """Report the measured index against the injected one, as a figure only."""
+        self.injected_index[tag] = index
+
+    def capture(self, tag, label, norm, exact=None):
+        """Report F of every subband of a vector over norm, as the figures of label,
+        and hold F to exact where it is given."""
+        if exact is None:
+            exact = [None] * len(norm)
+        self.captures[tag] = {"label": label, "norm": [float(v) for v in norm],
+                              "exact": [None if v is None else str(int(v)) for v in exact]}
+
     def target(self, name, op, value):
         self.targets[name] = (op, value)
 
@@ -272,6 +297,8 @@ class Session:
             "apb": self.block.apb_expect,
             "targets": self.targets,
             "injections": {str(k): v for k, v in self.injections.items()},
+            "injected_index": {str(k): v for k, v in self.injected_index.items()},
+            "captures": {str(k): v for k, v in self.captures.items()},
             "packets": len(self.packets_sent),
             "dram_check": dram_check,
         }

@@ -4,12 +4,14 @@ and spectrum packets."""
 import math
 
 import numpy as np
+from scipy.special import ndtr
 
 import hvf_model as m
 
 ROW_SECONDS = 131.072e-6
 BAND_LOW = 1.2
 BAND_HIGH = 1.5
+FWHM_SIGMA = 2.0 * math.sqrt(2.0 * math.log(2.0))
 
 
 class Tables:
@@ -17,7 +19,7 @@ class Tables:
 
     def __init__(self, build, subbands, sb_channels, seed=1, f_ref=None, dm_unit=1.0,
                  gain=256, gain_spread=0, mask_mult=4 * 256, det_thresh=1, fit_mode=0,
-                 c_max_scale=1.0):
+                 c_max_scale=1.0, delay_mode=m.DELAY_NEAREST):
         rng = np.random.default_rng(seed)
         self.build = build
         self.subbands = subbands
@@ -43,6 +45,7 @@ class Tables:
         self.mask_mult = mask_mult
         self.det_thresh = det_thresh
         self.fit_mode = fit_mode
+        self.delay_mode = delay_mode
         self.windows = [(0, 0, 0, 0)] * m.WINDOW_CODES
 
     def set_window(self, code, on, pre, post, guard):
@@ -78,19 +81,40 @@ class Tables:
         out.append((base + m.TBL_FIT_MODE, self.fit_mode))
         out.append((base + m.TBL_MASK_MULT, self.mask_mult))
         out.append((base + m.TBL_DET_THRESH, self.det_thresh))
+        out.append((base + m.TBL_DELAY_MODE, self.delay_mode))
         for code, (on, pre, post, guard) in enumerate(self.windows):
             out.append((base + m.TBL_WINDOW + 8 * code, on | (pre << 16)))
             out.append((base + m.TBL_WINDOW + 8 * code + 4, post | (guard << 16)))
         return out
 
+    def set_constants(self, constants):
+        """Delay constants of the host's own choosing, with C_MAX their largest."""
+        self.delay = np.asarray(constants, dtype=np.int64)
+        self.c_max = int(self.delay.max())
+
     def delays(self, dm):
-        big_d = m.largest_delay(dm, self.c_max)
+        """Whole-row delays i_k of the bank's delay mode, and D."""
+        big_d = m.largest_delay(dm, self.c_max, self.delay_mode)
+        if self.delay_mode == m.DELAY_LINEAR:
+            shift = m.CONST_FRAC - m.DFRAC
+            raw = (dm * self.delay + (1 << (shift - 1))) >> shift
+            return np.minimum(raw, m.largest_delay8(dm, self.c_max)) >> m.DFRAC, big_d
         raw = (dm * self.delay + (1 << (m.CONST_FRAC - 1))) >> m.CONST_FRAC
         return np.minimum(raw, big_d), big_d
 
+    def arrivals(self, dm):
+        """The table's delay m c_k / 2^20 of every channel, in rows."""
+        return dm * self.delay / float(1 << m.CONST_FRAC)
+
 
 class Burst:
-    def __init__(self, beam, seq, dm, window_code, amplitude, delays, on):
+    """A pulse per channel.  The row placement puts a flat pulse of on rows
+    at whole-row delays.  The box and gauss placements put the pulse at the
+    channel's exact arrival and integrate it over each row: a box of on rows,
+    or a Gaussian of the given FWHM centred on the middle of those on rows."""
+
+    def __init__(self, beam, seq, dm, window_code, amplitude, delays, on, placement="row",
+                 arrivals=None, fwhm=None):
         self.beam = beam
         self.seq = seq
         self.dm = dm
@@ -98,6 +122,27 @@ class Burst:
         self.amplitude = amplitude  # per channel, in sample units per row
         self.delays = delays
         self.on = on
+        self.placement = placement
+        self.arrivals = arrivals
+        self.fwhm = fwhm
+
+    def fluence(self):
+        """Signal of every channel summed over all rows, in sample units."""
+        return self.amplitude * self.on
+
+    def signal(self, lag):
+        """Signal of every channel in the row lag rows after the burst's sequence."""
+        if self.placement == "row":
+            p = lag - self.delays
+            return np.where((p >= 0) & (p < self.on), self.amplitude, 0.0)
+        start = self.arrivals
+        if self.placement == "box":
+            overlap = np.minimum(lag + 1.0, start + self.on) - np.maximum(float(lag), start)
+            return self.amplitude * np.clip(overlap, 0.0, 1.0)
+        sigma = self.fwhm / FWHM_SIGMA
+        centre = start + 0.5 * self.on
+        share = ndtr((lag + 1.0 - centre) / sigma) - ndtr((lag - centre) / sigma)
+        return self.fluence() * share
 
 
 class Sky:
@@ -121,9 +166,7 @@ class Sky:
         for b in self.bursts:
             if b.beam != beam:
                 continue
-            p = m.seq_diff(seq, b.seq) - b.delays
-            on = (p >= 0) & (p < b.on)
-            values = values + np.where(on, b.amplitude, 0.0)
+            values = values + b.signal(m.seq_diff(seq, b.seq))
         return np.clip(np.round(values), 0, 255).astype(np.uint8)
 
 

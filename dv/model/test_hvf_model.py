@@ -8,6 +8,7 @@ import numpy as np
 import scipy.optimize
 
 import hvf_model as m
+from hvf_stim import Burst
 
 failures = 0
 
@@ -136,9 +137,206 @@ def test_integration():
     cand = m.Candidate(1000, 0, 4, 0, 1, 1)
     delays = np.zeros(128, dtype=np.int64)
     res = m.integrate_subband(bank, 0, cand, window, delays, 0, lambda r: rows[r])
-    # per channel: S_on = 50, S_1 = 40, S_2 = 400; X = 4 * 50 - 2 * 40; V = 0
-    check(res.f == 32 * 120 and res.q == 0 and res.n == 32, "flat subband sums")
+    # per channel: S_on = 256 * 50, S_1 = 40, S_2 = 400; X = 4 * 256 * 50 - 256 * 2 * 40; V = 0
+    check(res.f == 256 * 32 * 120 and res.q == 0 and res.n == 32, "flat subband sums")
     check(res.neg and not res.flags, "Q = 0 marks NEG, set once the other flags are known")
+
+
+def test_linear_delays():
+    build = m.Build("hvf")
+    bank = m.Bank(build)
+    bank.channels, bank.subbands, bank.sb_channels = 128, 4, 32
+    bank.delay_mode = m.DELAY_LINEAR
+    # c = 5 rows plus f/256 at DM code 1, and 6 + 7.5 / 256 rows at DM code 2 rounded up
+    for f in (0, 1, 128, 255):
+        bank.delay[0] = (5 << 20) + (f << 12)
+        bank.c_max = bank.delay[0]
+        d, clipped = m.channel_delays(bank, 1, m.largest_delay(1, bank.c_max, m.DELAY_LINEAR))
+        frac = m.channel_fractions(bank, 1)
+        check(d[0] == 5 and frac[0] == f and not clipped[0], "i = 5, f = %d" % f)
+    bank.delay[0] = (3 << 20) + (15 << 10)
+    bank.c_max = bank.delay[0]
+    check(m.channel_fractions(bank, 2)[0] == 8 and m.channel_delays(bank, 2, 0)[0][0] == 6,
+          "d8 of 6 + 7.5/256 rows rounds to f = 8")
+    # TABLE: a constant above C_MAX clips d8 to D8 = 1.25 rows at DM code 1
+    bank.delay[0] = (1 << 20) + (1 << 19)
+    bank.delay[1] = (1 << 20) + (1 << 18)
+    bank.c_max = bank.delay[1]
+    d, clipped = m.channel_delays(bank, 1, 1)
+    frac = m.channel_fractions(bank, 1)
+    check(d[0] == 1 and frac[0] == 64 and clipped[0] and not clipped[1], "TABLE clip to D8")
+    bank.delay_mode = m.DELAY_NEAREST
+    d, clipped = m.channel_delays(bank, 1, m.largest_delay(1, bank.c_max))
+    check(d[0] == 1 and clipped[0] and m.channel_fractions(bank, 1)[0] == 0,
+          "nearest mode rounds 1.5 to 2, clips to D = 1 and has f = 0")
+    # D of the two modes: C_MAX = 2.75 rows gives 3 by rounding, 704 / 256 and 2 in linear mode
+    c_max = (11 << 20) // 4
+    check(m.largest_delay(1, c_max) == 3 and m.largest_delay8(1, c_max) == 704
+          and m.largest_delay(1, c_max, m.DELAY_LINEAR) == 2, "D in both modes")
+    check(m.largest_delay(0, c_max, m.DELAY_LINEAR) == 0, "DM 0")
+    check(m.largest_delay(65535, (1 << 24) - 1, m.DELAY_LINEAR)
+          == (65535 * ((1 << 24) - 1) + 2048) >> 20, "largest DM code and constant")
+
+
+def test_linear_row_range():
+    build = m.Build("hvf")
+    bank = m.Bank(build)
+    bank.channels, bank.subbands, bank.sb_channels = 128, 4, 32
+    bank.window[0] = m.Window(4, 16, 16, 2)
+    bank.c_max = (11 << 20) // 4
+    cand = m.Candidate(1050, 1, 0, 0, 100, 1)
+    # nearest: 1050 + 3 + 4 + 2 + 16 - 1; linear: 1050 + 2 + 4 + 1 + 2 + 16 - 1
+    check(m.row_range(cand, bank.window[0], bank.c_max) == (1032, 1074, 3), "nearest row range")
+    check(m.row_range(cand, bank.window[0], bank.c_max, m.DELAY_LINEAR) == (1032, 1074, 2),
+          "linear row range: one row less of D, one extra row")
+    bank.c_max = 1 << 20
+    check(m.row_range(cand, bank.window[0], bank.c_max, m.DELAY_LINEAR)[1] == 1073
+          and m.row_range(cand, bank.window[0], bank.c_max)[1] == 1072, "extra row at D = 1")
+    # TOO_LONG: 1 + 4 + 16 + 16 + 4 = 41 rows fit 57 - 16; the extra row makes 42
+    ring = m.RingState()
+    ring.beams[0].start(1000)
+    ring.beams[0].expected = ring.beams[0].issued = ring.beams[0].committed = 1100
+    check(m.admission(cand, True, bank, build, 57, 16, ring)[0] == m.DROP_NONE,
+          "41 rows admitted in nearest mode")
+    bank.delay_mode = m.DELAY_LINEAR
+    check(m.admission(cand, True, bank, build, 57, 16, ring)[0] == m.DROP_TOO_LONG,
+          "42 rows too long in linear mode")
+    # FUTURE is decided on the last row with the extra row
+    ring.beams[0].committed = 1073 - 57
+    check(m.admission(cand, True, bank, build, 57, 0, ring)[0] == m.DROP_FUTURE, "future")
+    ring.beams[0].committed += 1
+    check(m.admission(cand, True, bank, build, 57, 0, ring)[0] != m.DROP_FUTURE, "not future")
+    check(m.subband_spans(bank, cand, bank.window[0], np.zeros(128, dtype=np.int64)
+                          )[0] == (-18, 22), "span with the extra row")
+
+
+def hand_bank(mode, f):
+    build = m.Build("hvf")
+    bank = m.Bank(build)
+    bank.channels, bank.subbands, bank.sb_channels = 128, 4, 32
+    bank.mask_mult = 1 << 16
+    bank.gain[:] = 1
+    bank.delay_mode = mode
+    bank.delay[:128] = f << 12
+    bank.c_max = 1 << 20
+    return bank
+
+
+def test_linear_integration():
+    # pre rows 10, 12 at p = -2, -1; then 20, 30, 40, 14, 16 from p = 0
+    window = m.Window(2, 2, 2, 0)
+    values = {-2: 10, -1: 12, 0: 20, 1: 30, 2: 40, 3: 14, 4: 16}
+    rows = {}
+    for p in range(-4, 8):
+        rows[1000 + p] = np.full(4096, values.get(p, 0), dtype=np.uint8)
+    cand = m.Candidate(1000, 1, 0, 0, 1, 1)
+    zero = np.zeros(128, dtype=np.int64)
+    # linear: S_1 = 10 + 12 + 14 + 16 = 52, S_2 = 696, V = 4 * 696 - 52^2 = 80
+    for f in (0, 1, 64, 128, 255):
+        bank = hand_bank(m.DELAY_LINEAR, f)
+        res = m.integrate_subband(bank, 0, cand, window, zero, 1, lambda r: rows[r])
+        s_on = (256 - f) * 20 + 256 * 30 + f * 40
+        x = 4 * s_on - 256 * 2 * 52
+        h = f * (256 - f)
+        check(res.f == 32 * x and res.q == 32 * 80 and res.p == 32 * 80 * h,
+              "linear sums at f = %d: F %d Q %d P %d" % (f, res.f, res.q, res.p))
+    bank = hand_bank(m.DELAY_LINEAR, 64)
+    res = m.integrate_subband(bank, 0, cand, window, zero, 0, lambda r: rows[r])
+    check(res.f == 32 * 29696 and res.p == 32 * 80 * 12288, "f = 64 worked through")
+    # nearest: post rows are 40 and 14, S_1 = 76, S_2 = 2040, V = 2384, X = 4 * 12800 - 512 * 76
+    bank = hand_bank(m.DELAY_NEAREST, 64)
+    res = m.integrate_subband(bank, 0, cand, window, zero, 0, lambda r: rows[r])
+    check(res.f == 32 * 12288 and res.q == 32 * 2384 and res.p == 0, "nearest sums")
+    check(res.f // 256 == 32 * (4 * 50 - 2 * 76), "nearest F is 256 times the first release's")
+
+
+def test_on_one():
+    window = m.Window(1, 1, 1, 0)
+    rows = {1000 + p: np.full(4096, v, dtype=np.uint8)
+            for p, v in ((-2, 0), (-1, 10), (0, 100), (1, 200), (2, 30), (3, 0))}
+    cand = m.Candidate(1000, 1, 0, 0, 1, 1)
+    zero = np.zeros(128, dtype=np.int64)
+    for f, s_on in ((0, 256 * 100), (1, 255 * 100 + 200), (128, 128 * 300), (255, 100 + 255 * 200)):
+        bank = hand_bank(m.DELAY_LINEAR, f)
+        res = m.integrate_subband(bank, 0, cand, window, zero, 2, lambda r: rows[r])
+        # S_1 = 40, S_2 = 1000, V = 2 * 1000 - 1600; X = 2 S_on - 256 * 40
+        check(res.f == 32 * (2 * s_on - 256 * 40) and res.q == 32 * 400,
+              "on = 1, f = %d: two edge weights only" % f)
+    bank = hand_bank(m.DELAY_NEAREST, 0)
+    res = m.integrate_subband(bank, 0, cand, window, zero, 2, lambda r: rows[r])
+    # nearest: on row 100, flanks 10 and 200
+    check(res.f == 32 * (2 * 256 * 100 - 256 * 210), "on = 1 in nearest mode")
+
+
+def test_variance_and_log():
+    window = m.Window(2, 2, 2, 0)
+    sb = m.SubbandResult()
+    sb.f, sb.q, sb.p, sb.n = 32 * 29696, 32 * 80, 32 * 80 * 12288, 32
+    u = m.variance_term(sb.q, sb.p, window)
+    # 2^15 * 2 * 6 * 2560 - 4 * 2560 * 12288
+    check(u == 1006632960 - 125829120, "U worked through")
+    y, w = m.log_domain(sb, window)
+    check(abs(y - (math.log2(32 * 29696) - 8 - 2 - 5)) < 1e-12, "y with the -8")
+    check(abs(w - (32 * 29696 * math.log(2)) ** 2 * 3 / (2 * u)) < 1e-9 * w, "weight from U")
+    # nearest: P = 0 and the weight is the first release's for F / 256
+    sb.p = 0
+    _, w = m.log_domain(sb, window)
+    old = (32 * 29696 / 256 * math.log(2)) ** 2 / (2 * 6 / 3 * sb.q)
+    check(abs(w - old) < 1e-12 * old, "nearest weight unchanged")
+    check(m.variance_term(1, 1 << 14, m.Window(1, 1, 1, 0)) > 0, "U positive at the largest h")
+
+
+def box_rows(f, width, amplitude, baseline):
+    """Rows of a box at arrival 5 + f / 256 rows, as the spectrometer model writes them."""
+    burst = Burst(0, 1000, 1, 0, np.full(4096, float(amplitude)), None, width, placement="box",
+                  arrivals=np.full(4096, 5.0 + f / 256.0))
+    return lambda r: np.round(baseline + burst.signal(r - 1000)).astype(np.uint8)
+
+
+def test_box_formula():
+    window = m.Window(3, 4, 4, 1)
+    zero = np.zeros(128, dtype=np.int64)
+    cand = m.Candidate(1000, 1, 0, 0, 1, 1)
+    # A = 128: every overlap of the box with a row is a whole sample when f is even
+    for f in (0, 1, 64, 128, 200, 255):
+        phi = f / 256.0
+        for mode in (m.DELAY_LINEAR, m.DELAY_NEAREST):
+            bank = hand_bank(mode, 0)
+            bank.delay[:128] = (5 << 20) + (f << 12)
+            bank.c_max = int(bank.delay[0])
+            delays, _ = m.channel_delays(bank, 1, m.largest_delay(1, bank.c_max, mode))
+            res = m.integrate_subband(bank, 0, cand, window, delays, 0, box_rows(f, 3, 128, 40))
+            if mode == m.DELAY_LINEAR:
+                rows = 3 - f * (256 - f) / 2.0 ** 15
+            else:
+                rows = 3 - min(phi, 1 - phi)
+            got = res.f / (256.0 * 8 * 32 * 128)
+            tol = 0.0 if f % 2 == 0 else 2 * 0.5 / 128
+            check(abs(got - rows) <= tol, "box at f = %d, mode %d: %.6f rows, formula %.6f"
+                  % (f, mode, got, rows))
+
+
+def test_records():
+    w1 = m.record_word1(7, 3, 0, 0x21, 12, 900, m.DELAY_LINEAR)
+    check(w1 >> 22 & 1 == 1 and m.unpack_word1(w1)["delay_mode"] == 1
+          and m.unpack_word1(w1)["reserved"] == 0 and m.unpack_word1(w1)["count"] == 12,
+          "result word 1 bit 22")
+    check(m.vector_words(16) == 81, "vector of 16 subbands is 81 words")
+    p = (0x2ABCDEF << 64) | 0x123456789ABCDEF0
+    words = [(-5) & ((1 << 64) - 1), 7, (3 << 48) | (0x10 << 40) | (32 << 16) | 0xFFFE,
+             p & ((1 << 64) - 1), p >> 64]
+    got = m.unpack_vector_subband(words)
+    check(got["f"] == -5 and got["q"] == 7 + (3 << 64) and got["p"] == p and got["n"] == 32
+          and got["x"] == -2 and got["flags"] == 0x10 and got["reserved"] == 0,
+          "five-word vector subband")
+    check(m.unpack_vector_subband(words[:4] + [1 << 30])["reserved"] != 0, "P bits above 93")
+
+
+def test_delay_mode_register():
+    bank = m.Bank(m.Build("hvf"))
+    check(bank.decode(0xF01C) == ("param", "delay_mode"), "DELAY_MODE at 0xF01C")
+    bank.write("param", "delay_mode", 0xFFFFFFFF)
+    check(bank.read("param", "delay_mode") == 1, "DELAY_MODE holds one bit")
 
 
 def main():

@@ -49,12 +49,18 @@ class SubbandView:
     def __init__(self, exp):
         self.f = int(exp["f"])
         self.q = int(exp["q"])
+        self.p = int(exp.get("p", 0))
         self.n = exp["n"]
         self.x = exp["x"]
         self.flags = exp["flags"]
         self.free = exp["free_flags"]
         self.values_free = exp["values_free"]
         self.neg = exp["neg"]
+
+
+def vector_subband(vector, j):
+    start = 1 + m.VEC_SB_WORDS * j
+    return m.unpack_vector_subband(vector[start:start + m.VEC_SB_WORDS])
 
 
 def fit_of(subbands, included, alt):
@@ -129,6 +135,9 @@ def match_result(words, vector, alt, accuracy):
             problems.append("%s %d, expected %d" % (field, w1[field], alt[field]))
     if w1["reason"] != 0 or w1["reserved"] != 0:
         problems.append("reason or reserved bits set in a result")
+    if w1["delay_mode"] != alt.get("delay_mode", m.DELAY_NEAREST):
+        problems.append("delay mode %d in word 1, expected %d" % (w1["delay_mode"],
+                                                                 alt.get("delay_mode", 0)))
     res = m.unpack_result(words)
     res["flags"] = w1["flags"]
     if res["reserved"]:
@@ -143,7 +152,7 @@ def match_result(words, vector, alt, accuracy):
         return problems
 
     if vector is not None:
-        if len(vector) != 1 + 3 * len(subbands):
+        if len(vector) != m.vector_words(len(subbands)):
             return ["vector of %d words for %d subbands" % (len(vector), len(subbands))]
         v0 = m.unpack_word0(vector[0])
         r0 = m.unpack_word0(words[0])
@@ -152,7 +161,7 @@ def match_result(words, vector, alt, accuracy):
             problems.append("vector word 0 %016x does not match its result" % vector[0])
         choices = []
         for j, sb in enumerate(subbands):
-            got = m.unpack_vector_subband(vector[1 + 3 * j:4 + 3 * j])
+            got = vector_subband(vector, j)
             if got["reserved"]:
                 problems.append("subband %d: reserved bits set" % j)
             fixed = sb.flags & ~sb.free
@@ -165,18 +174,17 @@ def match_result(words, vector, alt, accuracy):
                 problems.append("subband %d flags %02x: NEG is for F <= 0 or Q = 0 without another "
                                 "flag" % (j, got["flags"]))
             if not sb.values_free or others == 0:
-                exp = (sb.f, sb.q, sb.n, sb.x)
+                exp = (sb.f, sb.q, sb.p, sb.n, sb.x)
                 if sb.flags & (m.FLAG_MASKED | m.FLAG_GAP):
-                    exp = (0, 0, 0, 0)
-                seen = (got["f"], got["q"], got["n"], got["x"])
+                    exp = (0, 0, 0, 0, 0)
+                seen = (got["f"], got["q"], got["p"], got["n"], got["x"])
                 if seen != exp:
-                    problems.append("subband %d F %d Q %d n %d x %d, expected F %d Q %d n %d x %d"
-                                    % ((j,) + seen + exp))
+                    problems.append("subband %d F %d Q %d P %d n %d x %d, expected F %d Q %d P %d "
+                                    "n %d x %d" % ((j,) + seen + exp))
             choices.append([clean])
         flag_union = 0
         for j in range(len(subbands)):
-            got = m.unpack_vector_subband(vector[1 + 3 * j:4 + 3 * j])
-            flag_union |= got["flags"]
+            flag_union |= vector_subband(vector, j)["flags"]
         if (res["flags"] & ~m.FLAG_SINGULAR) != flag_union:
             problems.append("result flags %02x, OR of subband flags %02x" % (res["flags"], flag_union))
         if problems:
@@ -217,7 +225,8 @@ def match_result(words, vector, alt, accuracy):
         issues = check_fit(res, fit, alt["mode"])
         if not issues:
             if not fit.singular:
-                accuracy.append((res["index"] - fit.index, res["error"], fit.error))
+                accuracy.append((res["index"] - fit.index, res["error"], fit.error,
+                                 alt.get("delay_mode", m.DELAY_NEAREST)))
             return problems
         best = issues
     return problems + (best or ["no subband outcome fits"])
@@ -248,7 +257,7 @@ def describe(alt):
     return "result epoch %d" % alt["epoch"]
 
 
-def check_records(outdir, expect, report, accuracy):
+def check_records(outdir, expect, report, accuracy, matched=None):
     lines = read_lines(os.path.join(outdir, "records.txt"), report)
     accepted = read_lines(os.path.join(outdir, "accepted.txt"), report)
     records = expect["records"]
@@ -312,6 +321,8 @@ def check_records(outdir, expect, report, accuracy):
                 problems = ["a %s was expected" % describe(alt)]
             if not problems:
                 failures = None
+                if matched is not None:
+                    matched[tag] = (words, vector, alt)
                 break
             failures.append("%s: %s" % (describe(alt), "; ".join(problems)))
         if failures is not None:
@@ -408,7 +419,54 @@ def check_dram(outdir, expect, report, figures):
     print("FIGURE lost_spectra %d" % len(lost))
 
 
-def check_figures(outdir, expect, report, accuracy, figures):
+def figure(figures, name, value):
+    figures[name] = value
+    print("FIGURE %s %.6f" % (name, value))
+
+
+MODE_NAMES = {m.DELAY_NEAREST: "nearest", m.DELAY_LINEAR: "linear"}
+
+
+def check_captures(expect, report, matched, figures):
+    """Fluence of each subband over the pulse's own, and the box formula, from the vectors."""
+    captured = {}
+    for key, spec in sorted(expect.get("captures", {}).items()):
+        if int(key) not in matched or matched[int(key)][1] is None:
+            report.error("host tag %s: no checked result with its vector" % key)
+            continue
+        vector = matched[int(key)][1]
+        for j, (norm, exact) in enumerate(zip(spec["norm"], spec["exact"])):
+            f = vector_subband(vector, j)["f"]
+            if exact is not None and f != int(exact):
+                report.error("host tag %s subband %d: F %d, the formula gives %s"
+                             % (key, j, f, exact))
+            captured.setdefault(spec["label"], []).append(f / norm)
+    for label, values in sorted(captured.items()):
+        figure(figures, "captured_%s_min" % label, min(values))
+        figure(figures, "captured_%s_max" % label, max(values))
+        figure(figures, "captured_%s_mean" % label, sum(values) / len(values))
+
+
+def index_offsets(expect, matched, figures):
+    """Fitted index against the injected one, per delay mode, as figures only."""
+    offsets = {}
+    for key, injected in expect.get("injected_index", {}).items():
+        if int(key) not in matched:
+            continue
+        words, _, alt = matched[int(key)]
+        if m.unpack_word1(words[1])["flags"] & m.FLAG_SINGULAR:
+            continue
+        offset = m.unpack_result(words)["index"] - injected
+        offsets.setdefault(MODE_NAMES[alt.get("delay_mode", 0)], []).append(offset)
+    for mode, values in sorted(offsets.items()):
+        mean = sum(values) / len(values)
+        spread = math.sqrt(sum((v - mean) ** 2 for v in values) / len(values))
+        figure(figures, "index_offset_%s_mean" % mode, mean)
+        figure(figures, "index_offset_%s_rms" % mode, spread)
+        figure(figures, "index_offset_%s_count" % mode, len(values))
+
+
+def check_figures(outdir, expect, report, accuracy, figures, matched=None):
     for fields in read_lines(os.path.join(outdir, "figures.txt"), report, required=False):
         figures[fields[0]] = float(fields[1])
     if accuracy:
@@ -418,6 +476,16 @@ def check_figures(outdir, expect, report, accuracy, figures):
         figures["error_worst_rel"] = error_worst
         print("FIGURE index_worst %.6f" % index_worst)
         print("FIGURE error_worst_rel %.6f" % error_worst)
+        modes = {a[3] for a in accuracy}
+        if len(modes) > 1:
+            for mode in sorted(modes):
+                part = [a for a in accuracy if a[3] == mode]
+                figure(figures, "index_worst_%s" % MODE_NAMES[mode], max(abs(a[0]) for a in part))
+                figure(figures, "error_worst_rel_%s" % MODE_NAMES[mode],
+                       max(abs(a[1] - a[2]) / a[2] if a[2] > 0 else 0.0 for a in part))
+    if matched is not None:
+        check_captures(expect, report, matched, figures)
+        index_offsets(expect, matched, figures)
     for name, (op, value) in expect["targets"].items():
         if name not in figures:
             report.error("figure %s was not measured" % name)
@@ -437,11 +505,12 @@ def main():
     if done and done[0][0] != "done":
         report.error("the testbench did not reach the end of its script")
     accuracy = []
-    check_records(outdir, expect, report, accuracy)
+    matched = {}
+    check_records(outdir, expect, report, accuracy, matched)
     check_apb(outdir, expect, report)
     figures = {}
     check_dram(outdir, expect, report, figures)
-    check_figures(outdir, expect, report, accuracy, figures)
+    check_figures(outdir, expect, report, accuracy, figures, matched)
     if report.errors:
         print("Error: %d mismatches" % report.errors)
         sys.exit(1)

@@ -25,23 +25,27 @@ def tables_for(s, subbands=16, sb_channels=32, seed_offset=0, **kw):
 
 
 def inject(s, sky, tables, beam, seq, dm, wcode, index=0.0, curvature=0.0, snr=30.0,
-           figure_snr=None, sign=1.0):
+           figure_snr=None, sign=1.0, placement="row"):
     """A dispersed burst in the sky and the candidate that points at it.
 
-    The rows it falls in must be generated after this call."""
+    The rows it falls in must be generated after this call. The row placement
+    puts the pulse at the nearest-mode delays, the box placement at each
+    channel's exact arrival."""
     on, pre, post, guard = tables.windows[wcode]
     delays, _ = tables.delays(dm)
     level = snr_level(tables, (on, pre, post, guard), SIGMA, index, curvature, snr,
                       tables.sb_channels)
     amplitude = sign * power_law(tables, level, index, curvature)
-    sky.add_burst(Burst(beam, seq, dm, wcode, amplitude, delays, on))
+    sky.add_burst(Burst(beam, seq, dm, wcode, amplitude, delays, on, placement=placement,
+                        arrivals=tables.arrivals(dm)))
     return s.candidate(beam, seq, dm, wcode, snr=figure_snr or int(snr * 10))
 
 
 def span(tables, seq, dm, wcode):
     on, pre, post, guard = tables.windows[wcode]
-    big_d = m.largest_delay(dm, tables.c_max)
-    return seq - pre - guard, seq + big_d + on + guard + post - 1
+    mode = tables.delay_mode
+    big_d = m.largest_delay(dm, tables.c_max, mode)
+    return seq - pre - guard, seq + big_d + on + m.extra_rows(mode) + guard + post - 1
 
 
 def fill(s, sky, beams, first, count, idle=0):
@@ -423,7 +427,8 @@ def reset(s, p):
 def throughput(s, p):
     subbands = p.get("subbands", 16)
     sb_channels = p.get("sb_channels", 32)
-    t = tables_for(s, subbands=subbands, sb_channels=sb_channels)
+    mode = p.get("delay_mode", m.DELAY_NEAREST)
+    t = tables_for(s, subbands=subbands, sb_channels=sb_channels, delay_mode=mode)
     on, pre, post, guard = p.get("window", (8, 8, 8, 2))
     t.set_window(6, on, pre, post, guard)
     short = p.get("short", False)
@@ -435,11 +440,12 @@ def throughput(s, p):
     latency = p.get("latency", 200)
     s.memory(latency, latency, 1, 1, 0, 0, 0)
     s.bring_up(t, depth, margin=margin, vector=False)
-    fixed = sum(t.windows[6]) + guard if not short else 3
+    fixed = sum(t.windows[6]) + guard + m.extra_rows(mode) if not short else 3
     if short:
         dm = 0
     else:
-        dm = max(d for d in range(0, 4096) if m.largest_delay(d, t.c_max) + fixed <= depth - margin)
+        dm = max(d for d in range(0, 4096)
+                 if m.largest_delay(d, t.c_max, mode) + fixed <= depth - margin)
     job_beams = list(range(8))
     rows = depth
     cands = []
@@ -452,7 +458,7 @@ def throughput(s, p):
         if span(t, seq, dm, 6)[1] >= START + rows:
             seq = seq0
         cands.append(inject(s, sky, t, beam, seq, dm, 6, index=float(i % 7 - 3), snr=8.0,
-                            figure_snr=1000 + i))
+                            figure_snr=1000 + i, placement=p.get("placement", "row")))
     fill(s, sky, job_beams, START, rows)
     s.wait_ingest()
     # ingest at full rate on the other beams while the jobs run

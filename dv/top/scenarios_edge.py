@@ -2,8 +2,10 @@
 models, the second review's cases and the corner cases of the
 requirements.  Each takes a Session and the parameters of its case file."""
 
+import numpy as np
+
 import hvf_model as m
-from hvf_stim import Packet, Sky
+from hvf_stim import Burst, Packet, Sky
 from scenarios import SIGMA, START, fill, inject, span, tables_for
 
 
@@ -486,6 +488,275 @@ def gen_wrap_sink(s, p):
     s.counters([m.CNT_RESTART, m.CNT_DROP_REASON0 + m.DROP_GENERATION])
 
 
+# linear delay mode
+
+def staggered(t, step, fractions):
+    """Delay constants giving subband j a delay of step * j rows plus
+    fractions[j] / 256 at DM code step, the same for all its channels.  The
+    constants hold less than 16 rows, so the DM code spreads the subbands."""
+    shift = m.CONST_FRAC - m.DFRAC - step.bit_length() + 1
+    if step & (step - 1) or shift < 0:
+        raise ValueError("step must be a power of 2 up to 2^12")
+    rows = [(j << m.CONST_FRAC) + (fractions[j] << shift) for j in range(t.subbands)]
+    t.set_constants(np.repeat(rows, t.sb_channels))
+    return step
+
+
+def mode_tables(s, **kw):
+    """Nearest-mode and linear-mode tables that differ only in DELAY_MODE."""
+    return (tables_for(s, delay_mode=m.DELAY_NEAREST, **kw),
+            tables_for(s, delay_mode=m.DELAY_LINEAR, **kw))
+
+
+def to_linear(s, lin):
+    """Load the idle bank with the linear tables and switch to it; the layout
+    is the same, so there is no generation bump."""
+    s.load_bank(1, lin)
+    if not s.switch():
+        raise m_error("switch to the linear bank refused")
+    s.wait(16)
+
+
+def m_error(text):
+    from hvf_block import ScenarioError
+    return ScenarioError(text)
+
+
+def linear_wrap(s, p):
+    """The extra row of a span in the first slot after the ring wraps, and a
+    track that straddles the wrap, in linear mode."""
+    t = tables_for(s, delay_mode=m.DELAY_LINEAR)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 128
+    s.memory(30, 90, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=True)
+    wrap = START + depth
+    on, pre, post, guard = t.windows[0]
+    tail = on + 1 + guard + post - 1
+    dm = p.get("dm", 16)
+    delays, _ = t.delays(dm)
+    dmax = int(delays[7 * 32:8 * 32].max())
+    cands = [
+        inject(s, sky, t, 0, wrap - tail, 0, 0, index=1.0, placement="box"),
+        inject(s, sky, t, 1, wrap - tail - dmax, dm, 0, index=-2.0, placement="box"),
+        inject(s, sky, t, 2, wrap - 30, 10, 1, index=3.0, placement="box"),
+    ]
+    if span(t, cands[1].seq, dm, 0)[1] <= wrap:
+        raise m_error("the DM %d track does not cross the wrap" % dm)
+    last = max(span(t, c.seq, c.dm, c.wcode)[1] for c in cands)
+    fill(s, sky, [0, 1, 2], START, last - START + 1)
+    s.wait_ingest()
+    s.candidates(cands)
+    s.wait_records()
+    s.wait_ingest()
+
+
+def linear_gap(s, p):
+    """One missing row on exactly the extra row of three subbands: GAP on
+    those three in linear mode, and no flag in nearest mode, whose spans end
+    a row earlier. Window code 2 has on = 1."""
+    near, lin = mode_tables(s)
+    fractions = [0, 1, 128, 255] * (near.subbands // 4)
+    gapped = {2: 0, 5: 1, 11: 127}
+    for j, f in gapped.items():
+        fractions[j] = f
+    step = 8
+    for t in (near, lin):
+        dm = staggered(t, step, fractions)
+    sky = Sky(near.channels, s.seed, sigma=SIGMA)
+    depth = 256
+    s.memory(20, 60, 1, 1, 0, 0, 0)
+    s.bring_up(near, depth, vector=True)
+    seq = START + 40
+    on, pre, post, guard = lin.windows[2]
+    missing = {seq + step * j + on + 1 + guard + post - 1 for j in gapped}
+    burst = inject(s, sky, lin, 0, seq, dm, 2, index=-1.0, snr=20.0, placement="box")
+    control = inject(s, sky, lin, 1, seq, dm, 2, index=2.0, snr=20.0, placement="box")
+    last = span(lin, seq, dm, 2)[1]
+    packets = [Packet(b, r, sky.row(b, r)) for r in range(START, last + 2) for b in (0, 1)
+               if not (b == 0 and r in missing)]
+    s.packets(packets)
+    s.wait_ingest()
+    s.candidates([s.candidate(0, seq, dm, 2)])
+    s.wait_records()
+    to_linear(s, lin)
+    s.candidates([burst, control])
+    s.wait_records()
+    s.counters([m.CNT_INVALID_RANGE, m.CNT_GAP])
+
+
+def linear_race(s, p):
+    """Memory holds the read of the extra row of the last subband while
+    ingest laps exactly that row: RACE on that subband alone in linear mode.
+    The nearest-mode job never reads the row, so it completes while the
+    row's block is held."""
+    near, lin = mode_tables(s, subbands=16, sb_channels=256)
+    step = 8
+    fractions = [(37 * j) % 128 for j in range(near.subbands)]
+    for t in (near, lin):
+        dm = staggered(t, step, fractions)
+    sky = Sky(near.channels, s.seed, sigma=SIGMA)
+    depth = 256
+    last_sb = near.subbands - 1
+    s.memory(20, 60, 1, 1, 0, 0, 0)
+    s.bring_up(near, depth, vector=True)
+    seq = START + 40
+    on, pre, post, guard = lin.windows[2]
+    extra = seq + step * last_sb + on + 1 + guard + post - 1
+    last = span(lin, seq, dm, 2)[1]
+    if last != extra:
+        raise m_error("the last subband's extra row is not the job's last row")
+    bursts = [inject(s, sky, lin, b, seq, dm, 2, index=1.0 - b, snr=20.0, placement="box")
+              for b in (0, 1)]
+    fill(s, sky, [0, 1], START, last - START + 1)
+    s.wait_ingest()
+
+    s.read_hold_rows(0, last_sb, [extra])
+    s.candidates([s.candidate(0, seq, dm, 2)])
+    s.wait_records()
+    s.read_release()
+
+    to_linear(s, lin)
+    s.read_hold_rows(1, last_sb, [extra])
+    s.candidates([bursts[1]])
+    s.wait_reads_held()
+    fill(s, sky, [1], last + 1, depth)
+    s.wait_ingest()
+    s.read_release()
+    s.wait_records()
+    s.counters([m.CNT_RACE, m.CNT_GAP])
+
+
+def linear_dm(s, p):
+    """DM 0 and the largest DM the ring admits in linear mode, the latter
+    across the wrap with TABLE on the channels above C_MAX, and the drops one
+    DM code above it."""
+    t = tables_for(s, delay_mode=m.DELAY_LINEAR, c_max_scale=p.get("c_max_scale", 0.97))
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 128
+    margin = 16
+    s.memory(30, 90, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, margin=margin, vector=True)
+    on, pre, post, guard = t.windows[0]
+    fixed = on + 1 + pre + post + 2 * guard
+    best = max(dm for dm in range(0, 4096)
+               if m.largest_delay(dm, t.c_max, m.DELAY_LINEAR) + fixed <= depth - margin)
+    first = START + 100
+    seq = first + pre + guard
+    big = inject(s, sky, t, 0, seq, best, 0, index=-3.0, snr=20.0, placement="box")
+    _, last = span(t, seq, best, 0)
+    if last - first + 1 < depth - margin - 1 or last - START < depth:
+        raise m_error("largest DM does not reach the ring's limit across the wrap")
+    zero = inject(s, sky, t, 1, START + 60, 0, 0, index=2.0, placement="box")
+    too_long = best + 1
+    while m.largest_delay(too_long, t.c_max, m.DELAY_LINEAR) == m.largest_delay(
+            best, t.c_max, m.DELAY_LINEAR):
+        too_long += 1
+    bad_dm = 1
+    while m.largest_delay(bad_dm, t.c_max, m.DELAY_LINEAR) < depth:
+        bad_dm += 1
+    fill(s, sky, [0], START, last - START + 1)
+    fill(s, sky, [1], START, 100)
+    s.wait_ingest()
+    s.candidates([big, zero, s.candidate(0, seq, too_long, 0), s.candidate(0, seq, bad_dm, 0),
+                  s.candidate(0, seq, 65535, 0)])
+    s.wait_records()
+    s.wait_ingest()
+
+
+def linear_onebeat_b2b(s, p):
+    """One-beat subbands, jobs on back-to-back rows of one beam, linear mode."""
+    t = tables_for(s, subbands=s.build.subbands, sb_channels=32, delay_mode=m.DELAY_LINEAR)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 64
+    s.memory(20, 40, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=True)
+    cands = [inject(s, sky, t, 0, START + 20 + i, 3 * (i % 4), 2 if i % 3 else 4,
+                    index=float(i % 5 - 2), snr=12.0, placement="box") for i in range(12)]
+    cands += [inject(s, sky, t, 1, START + 24 + i, 5, 2, index=1.0, snr=12.0, placement="box")
+              for i in range(4)]
+    last = max(span(t, c.seq, c.dm, c.wcode)[1] for c in cands)
+    fill(s, sky, [0, 1], START, last - START + 2)
+    s.wait_ingest()
+    s.candidates(cands)
+    s.wait_records()
+
+
+def phase_sweep(s, p):
+    """Noise-free pulses at 32 phases of a row, one phase per subband, in
+    both delay modes: a Gaussian of FWHM 2 rows and a box as wide as the
+    window of 3 rows. Every F is checked against the model, the box's F
+    against the fluence the specification gives, and the captured share of
+    each pulse is reported."""
+    near, lin = mode_tables(s, subbands=32, sb_channels=32)
+    phases = near.subbands
+    base = p.get("rows", 2)
+    width = 3
+    amplitude = 128
+    for t in (near, lin):
+        rows = [(base << m.CONST_FRAC) + (j << (m.CONST_FRAC - 5)) for j in range(phases)]
+        t.set_constants(np.repeat(rows, t.sb_channels))
+        t.set_window(6, width, 4, 4, 4)
+    sky = Sky(near.channels, s.seed, sigma=0.0)
+    # whole-sample baseline on the box's beam keeps every sample exact
+    sky.mean[1] = np.round(sky.mean[1])
+    flat = np.full(near.channels, float(amplitude))
+    arrivals = near.arrivals(1)
+    seq = START + 30
+    sky.add_burst(Burst(0, seq, 1, 6, flat, None, width, placement="gauss",
+                        arrivals=arrivals, fwhm=2.0))
+    sky.add_burst(Burst(1, seq, 1, 6, flat, None, width, placement="box",
+                        arrivals=arrivals))
+    depth = 64
+    s.memory(20, 40, 1, 1, 0, 0, 0)
+    s.bring_up(near, depth, vector=True)
+    fill(s, sky, [0, 1], START, 50)
+    s.wait_ingest()
+
+    _, pre, post, _ = near.windows[6]
+    big_n = pre + post
+    for t in (near, lin):
+        if t is lin:
+            to_linear(s, lin)
+        label = "nearest" if t is near else "linear"
+        gauss = s.candidate(0, seq, 1, 6)
+        box = s.candidate(1, seq, 1, 6)
+        gains = {}
+        for beam in (0, 1):
+            group = beam * t.build.gain_groups + np.arange(t.channels) // m.GAIN_GROUP
+            gains[beam] = [int(t.gain[group[j * t.sb_channels:(j + 1) * t.sb_channels]].sum())
+                           for j in range(phases)]
+        # both pulses carry amplitude * width of signal per channel
+        s.capture(gauss.tag, "gauss_" + label,
+                  [256 * big_n * g * amplitude * width for g in gains[0]])
+        exact = []
+        for j in range(phases):
+            f = 8 * j
+            if t is lin:
+                lost = amplitude * f * (256 - f) // 128
+            else:
+                lost = 256 * amplitude * min(j, phases - j) // phases
+            exact.append(big_n * gains[1][j] * (256 * amplitude * width - lost))
+        s.capture(box.tag, "box_" + label,
+                  [256 * big_n * g * amplitude for g in gains[1]], exact)
+        s.candidates([gauss, box])
+        s.wait_records()
+    check_box(s)
+
+
+def check_box(s):
+    """The model must agree with the box formula before the block is held to it."""
+    for tag, spec in s.captures.items():
+        if not spec["label"].startswith("box"):
+            continue
+        alts = s.block.expect[tag]["alts"]
+        for j, value in enumerate(spec["exact"]):
+            got = [int(a["subbands"][j]["f"]) for a in alts if a["kind"] == "result"]
+            if got != [int(value)]:
+                raise m_error("model F %s of subband %d against the box formula %s"
+                              % (got, j, value))
+
+
 EDGE_SCENARIOS = {
     "slot-reuse": slot_reuse,
     "restart-fence": restart_fence,
@@ -500,5 +771,11 @@ EDGE_SCENARIOS = {
     "lap-race": lap_race,
     "gen-wrap": gen_wrap,
     "gen-wrap-sink": gen_wrap_sink,
+    "linear-wrap": linear_wrap,
+    "linear-gap": linear_gap,
+    "linear-race": linear_race,
+    "linear-dm": linear_dm,
+    "linear-onebeat-b2b": linear_onebeat_b2b,
+    "phase-sweep": phase_sweep,
 }
 

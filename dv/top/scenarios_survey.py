@@ -28,7 +28,7 @@ def model_bank(s, tables):
 def subband_snr(bank, cand, rows):
     """S/N of every subband as the fit sees it: F over the square root of its variance."""
     window = bank.window[cand.wcode]
-    big_d = m.largest_delay(cand.dm, bank.c_max)
+    big_d = m.largest_delay(cand.dm, bank.c_max, bank.delay_mode)
     delays, _ = m.channel_delays(bank, cand.dm, big_d)
     out = []
     for j in range(bank.subbands):
@@ -42,8 +42,10 @@ def subband_snr(bank, cand, rows):
 
 
 def accuracy_survey(s, p):
-    """Bursts over the index range in both fit modes, each kept only when every
-    subband of the written data reaches the S/N floor."""
+    """Bursts over the index range in both fit modes and both delay modes, each
+    kept only when every subband of the written data reaches the S/N floor.
+    Every burst is a box of the window's width at each channel's exact
+    arrival, so rows straddle its edges in both delay modes."""
     count = p.get("count", 2000)
     beams = p.get("beams", 8)
     subbands = p.get("subbands", 16)
@@ -53,14 +55,21 @@ def accuracy_survey(s, p):
     dm_max = p.get("dm_max", 4)
     per_beam_max = p.get("chunk", 12)
     depth = p.get("depth", 256)
+    delay_modes = p.get("delay_modes", [m.DELAY_NEAREST, m.DELAY_LINEAR])
+    placement = p.get("placement", "box")
 
-    t0 = tables_for(s, subbands=subbands, sb_channels=sb_channels, fit_mode=0, det_thresh=16)
-    t1 = tables_for(s, subbands=subbands, sb_channels=sb_channels, fit_mode=1, det_thresh=1)
-    t1.gain = t0.gain.copy()
-    for t in (t0, t1):
+    phases = []
+    for mode in delay_modes:
+        for fit_mode, det_thresh in ((0, 16), (1, 1)):
+            phases.append(tables_for(s, subbands=subbands, sb_channels=sb_channels,
+                                     fit_mode=fit_mode, det_thresh=det_thresh, delay_mode=mode))
+    t0 = phases[0]
+    for t in phases:
+        t.gain = t0.gain.copy()
         t.set_window(WINDOW_CODE, 2, 4, 4, 1)
     on, pre, post, guard = t0.windows[WINDOW_CODE]
-    largest = m.largest_delay(dm_max, t0.c_max)
+    # a pulse at its exact arrival reaches one row past its whole-row delay
+    largest = max(m.largest_delay(dm_max, t0.c_max, mode) for mode in delay_modes) + 1
     # neighbours on one beam keep their on-pulses out of each other's off-pulse rows
     spacing = on + guard + max(pre, post) + largest
     lead = pre + guard + 2
@@ -75,13 +84,14 @@ def accuracy_survey(s, p):
     start = START + MARGIN
     lowest = math.inf
     rejected = 0
-    for phase, t in enumerate((t0, t1)):
+    injected = {}
+    for phase, t in enumerate(phases):
         if phase:
-            s.load_bank(1, t1)
+            s.load_bank(phase % 2, t)
             s.switch()
             s.wait(64)
         bank = model_bank(s, t)
-        wanted = count // 2 if phase == 0 else count - count // 2
+        wanted = (count * (phase + 1)) // len(phases) - (count * phase) // len(phases)
         while wanted:
             # a quarter more bursts than needed, for those below the floor
             per_beam = min(per_beam_max, math.ceil(1.25 * wanted / beams))
@@ -89,11 +99,13 @@ def accuracy_survey(s, p):
             for k in range(per_beam):
                 for beam in range(beams):
                     index = float(rng.uniform(-10.0, 10.0))
-                    curvature = float(rng.uniform(-20.0, 20.0)) if phase else 0.0
+                    curvature = float(rng.uniform(-20.0, 20.0)) if t.fit_mode else 0.0
                     snr = float(rng.uniform(snr_low, snr_high))
                     dm = int(rng.integers(0, dm_max + 1))
                     cands.append(inject(s, sky, t, beam, start + lead + spacing * k, dm,
-                                        WINDOW_CODE, index=index, curvature=curvature, snr=snr))
+                                        WINDOW_CODE, index=index, curvature=curvature, snr=snr,
+                                        placement=placement))
+                    injected[cands[-1].tag] = index
             rows = lead + spacing * per_beam + largest
             packets = s.rows(sky, range(beams), start, rows)
             s.packets(packets)
@@ -112,6 +124,7 @@ def accuracy_survey(s, p):
                     continue
                 lowest = min(lowest, snr)
                 kept.append(cand)
+                s.injected_only(cand.tag, injected[cand.tag])
             for i in range(0, len(kept), BATCH):
                 s.candidates(kept[i:i + BATCH])
                 s.wait_records()
