@@ -158,4 +158,34 @@ The findings below came up while the units, the protocol models and the tests we
      - The bump marks every job in the delay slots, and the job waiting to be taken, in the cycle after the switch, so the fetch drops them at their next issue or return check. The specification now states that a burst presented up to 4 cycles after the switch edge can still be issued, its job then dropped at the return.
      - ``top-traffic-reset``, ``top-traffic-long-a``; ``test-tb_hvf_delay`` (bump phase and random bumps)
 
+Delay interpolation
+-------------------
+
+The plan of the linear delay mode was reviewed before its design by a reviewer who had no part in it, with the requirements, the plan and the released specification. The phase figures of I1 were checked by a noise-free calculation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - I1
+     - The plan said that linear mode removes the dependence of the captured fluence on the fractional phase. It does not, because the rows are already integrated. A box pulse as wide as the window (on 1, f 64) keeps 0.625 of its fluence in linear mode against 0.75 in nearest mode, and a Gaussian of FWHM 2 rows in a window of 3 keeps 0.871 to 0.923 in both modes over a phase sweep. At low DM the fitted index moves by about 0.08 from the injected one in both modes, which a comparison with a fit of the block's own fluences cannot see.
+     - high
+     - The specification states what linear mode measures (a first-order fractional-delay filter with overlap weights, lower noise, the same phase spread and a lower capture for pulses that fill the window) and what it is for. No normalization by a pulse template is made.
+     - ``top-phase-sweep`` (32 phases in both modes, every F against the model, the box against the stated formula, captured fluence reported); ``top-accuracy`` and ``top-accuracy-short`` report the fitted index against the injected one in both modes
+   * - I2
+     - The accuracy claim for an edge weight (within 0.498 of an input step) left out the delay table's resolution. A 24-bit constant with 20 fraction bits is within 2^-21 row per DM code, so at DM code 16,000 the table's delay is 0.0076 row from the true one.
+     - medium
+     - The claim is made against the table's delay, and the table's own limit of m x 2^-21 rows is stated beside it. The constants stay at 24 bits. The spectrometer model places pulses at the table's delays.
+     - The fixed-point chapter (delay interpolation); ``top-phase-sweep`` and ``top-linear-dm``, whose pulses sit at the table's delays
+   * - I3
+     - P never reached a record, because the fluence vector is built in the fit unit from its subband store, which the plan left unchanged. P needs up to 94 bits and F 64, so three words per subband could not hold them.
+     - medium
+     - P travels with each subband through the log unit into the fit's store, and the vector carries five words per subband with the layout given in the specification.
+     - ``top-linear-wrap``, ``top-linear-gap``, ``top-linear-race``, ``top-linear-dm`` and ``top-linear-onebeat-b2b`` with vectors on, every vector word against the model; ``test-tb_hvf_fit``, ``test-tb_hvf_out`` (vector length)
+
 Fixed-point sizing is derived in the fixed-point chapter.
