@@ -1,10 +1,14 @@
 bind hvf_cand hvf_cand_chk #(
-    .JOB_W   (HVF_JOB_W),
-    .QUEUE   (HVF_QUEUE),
-    .QUEUE_W (HVF_QUEUE_W),
-    .DROP_LSB(HVF_JOB_DROP_LSB),
-    .REASON_W(HVF_REASON_W),
-    .REF_LSB (HVF_JOB_REF_LSB)
+    .JOB_W       (HVF_JOB_W),
+    .QUEUE       (HVF_QUEUE),
+    .QUEUE_W     (HVF_QUEUE_W),
+    .DROP_LSB    (HVF_JOB_DROP_LSB),
+    .REASON_W    (HVF_REASON_W),
+    .REF_LSB     (HVF_JOB_REF_LSB),
+    .BANK_LSB    (HVF_JOB_BANK_LSB),
+    .DMODE_LSB   (HVF_JOB_DMODE_LSB),
+    .BP_W        (HVF_BP_W),
+    .BP_DMODE_LSB(HVF_BP_DMODE_LSB)
 ) u_hvf_cand_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -12,6 +16,7 @@ bind hvf_cand hvf_cand_chk #(
     .s_axis_cand_tready(s_axis_cand_tready),
     .cfg_active_valid  (cfg_active_valid),
     .cfg_intake_hold   (cfg_intake_hold),
+    .cfg_bank_param    (cfg_bank_param),
     .cnd_ref_take      (cnd_ref_take),
     .cnd_job_valid     (cnd_job_valid),
     .cnd_job_ready     (cnd_job_ready),

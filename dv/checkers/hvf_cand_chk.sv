@@ -4,7 +4,11 @@ module hvf_cand_chk #(
     parameter int QUEUE_W = 6,
     parameter int DROP_LSB = 0,
     parameter int REASON_W = 4,
-    parameter int REF_LSB = 0
+    parameter int REF_LSB = 0,
+    parameter int BANK_LSB = 0,
+    parameter int DMODE_LSB = 0,
+    parameter int BP_W = 8,
+    parameter int BP_DMODE_LSB = 0
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -12,6 +16,7 @@ module hvf_cand_chk #(
     input logic                     s_axis_cand_tready,
     input logic                     cfg_active_valid,
     input logic                     cfg_intake_hold,
+    input logic [       2*BP_W-1:0] cfg_bank_param,
     input logic                     cnd_ref_take,
     input logic                     cnd_job_valid,
     input logic                     cnd_job_ready,
@@ -36,6 +41,7 @@ module hvf_cand_chk #(
 );
 
   wire cand_fire = s_axis_cand_tvalid && s_axis_cand_tready;
+  wire [1:0] bank_dmode = {cfg_bank_param[BP_W+BP_DMODE_LSB], cfg_bank_param[BP_DMODE_LSB]};
 
   hvf_hs_chk #(
       .WIDTH(JOB_W)
@@ -153,6 +159,18 @@ module hvf_cand_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cnd_drop_valid |-> cnd_drop_job[DROP_LSB+:REASON_W] != '0)
   else $error("%m: drop record without a reason");
+
+  // the delay mode is that of the referenced bank, and 0 without a reference
+  a_job_dmode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnd_job_valid |-> cnd_job[DMODE_LSB] == bank_dmode[cnd_job[BANK_LSB]])
+  else $error("%m: job delay mode differs from its bank's");
+
+  a_drop_dmode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnd_drop_valid |-> cnd_drop_job[DMODE_LSB] ==
+      (cnd_drop_job[REF_LSB] && bank_dmode[cnd_drop_job[BANK_LSB]]))
+  else $error("%m: drop record delay mode differs from its bank's");
 
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(q_count) == QUEUE);

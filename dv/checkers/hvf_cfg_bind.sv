@@ -1,4 +1,7 @@
-bind hvf_cfg hvf_cfg_chk u_hvf_cfg_chk (
+bind hvf_cfg hvf_cfg_chk #(
+    .BP_W        (HVF_BP_W),
+    .BP_DMODE_LSB(HVF_BP_DMODE_LSB)
+) u_hvf_cfg_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .psel            (psel),
@@ -16,7 +19,8 @@ bind hvf_cfg hvf_cfg_chk u_hvf_cfg_chk (
     .out_ref_bank    (out_ref_bank),
     .cfg_gen_bump    (cfg_gen_bump),
     .cfg_intake_hold (cfg_intake_hold),
-    .ing_bump_busy   (ing_bump_busy)
+    .ing_bump_busy   (ing_bump_busy),
+    .cfg_bank_param  (cfg_bank_param)
 );
 
 bind hvf_cfg_tbl hvf_cfg_tbl_chk u_hvf_cfg_tbl_chk (

@@ -1,27 +1,33 @@
-module hvf_cfg_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        psel,
-    input logic        penable,
-    input logic [17:0] paddr,
-    input logic        pready,
-    input logic        pslverr,
-    input logic        cfg_ob_wr,
-    input logic        cfg_ob_rd,
-    input logic        cfg_active_valid,
-    input logic        cfg_active_bank,
-    input logic [31:0] bank_refs,
-    input logic        cnd_ref_take,
-    input logic        out_ref_release,
-    input logic        out_ref_bank,
-    input logic        cfg_gen_bump,
-    input logic        cfg_intake_hold,
-    input logic        ing_bump_busy
+module hvf_cfg_chk #(
+    parameter int BP_W = 8,
+    parameter int BP_DMODE_LSB = 0
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              psel,
+    input logic              penable,
+    input logic [      17:0] paddr,
+    input logic              pready,
+    input logic              pslverr,
+    input logic              cfg_ob_wr,
+    input logic              cfg_ob_rd,
+    input logic              cfg_active_valid,
+    input logic              cfg_active_bank,
+    input logic [      31:0] bank_refs,
+    input logic              cnd_ref_take,
+    input logic              out_ref_release,
+    input logic              out_ref_bank,
+    input logic              cfg_gen_bump,
+    input logic              cfg_intake_hold,
+    input logic              ing_bump_busy,
+    input logic [2*BP_W-1:0] cfg_bank_param
 );
 
   logic [15:0] refs[2];
   assign refs[0] = bank_refs[15:0];
   assign refs[1] = bank_refs[31:16];
+
+  wire [1:0] bank_dmode = {cfg_bank_param[BP_W+BP_DMODE_LSB], cfg_bank_param[BP_DMODE_LSB]};
 
   // apb response
   // a reset held from time zero clears the flops only at the first edge, so skip it
@@ -82,6 +88,19 @@ module hvf_cfg_chk (
       cfg_active_bank
   )) |-> refs[cfg_active_bank] == 16'd0)
   else $error("%m: switched to a referenced bank");
+
+  // the delay mode of a bank that is active or referenced holds
+  for (genvar b = 0; b < 2; b++) begin : g_dmode
+    wire  locked = refs[b] != 16'd0 || cfg_active_valid && cfg_active_bank == b;
+    logic locked_q;
+    always_ff @(posedge clk) locked_q <= locked;
+
+    a_dmode_held :
+    assert property (@(posedge clk) disable iff (!rst_n) locked_q && locked |-> $stable(
+        bank_dmode[b]
+    ))
+    else $error("%m: delay mode of bank %0d changed while it is in use", b);
+  end
 
   // generation bump
   a_bump_pulse :

@@ -1,10 +1,22 @@
 bind hvf_delay hvf_delay_chk #(
-    .JOB_W   (HVF_JOB_W),
-    .SPAN_W  (SPAN_W),
-    .BEAM_LSB(HVF_JOB_BEAM_LSB),
-    .BEAM_W  (HVF_BEAM_W),
-    .GEN_LSB (HVF_JOB_GEN_LSB),
-    .GEN_W   (HVF_GEN_W)
+    .JOB_W    (HVF_JOB_W),
+    .SPAN_W   (SPAN_W),
+    .BEAM_LSB (HVF_JOB_BEAM_LSB),
+    .BEAM_W   (HVF_BEAM_W),
+    .GEN_LSB  (HVF_JOB_GEN_LSB),
+    .GEN_W    (HVF_GEN_W),
+    .LANES    (HVF_LANES),
+    .ENTRY_W  (HVF_DENTRY_W),
+    .FRAC_LSB (HVF_DENT_FRAC_LSB),
+    .FRAC_W   (HVF_DFRAC_W),
+    .ROWOFF_W (HVF_ROWOFF_W),
+    .DMODE_LSB(HVF_JOB_DMODE_LSB),
+    .ON_LSB   (HVF_JOB_WIN_LSB + HVF_WENT_ON_LSB),
+    .PRE_LSB  (HVF_JOB_WIN_LSB + HVF_WENT_PRE_LSB),
+    .POST_LSB (HVF_JOB_WIN_LSB + HVF_WENT_POST_LSB),
+    .GUARD_LSB(HVF_JOB_WIN_LSB + HVF_WENT_GUARD_LSB),
+    .WIN_W    (HVF_WIN_W),
+    .GUARD_W  (HVF_GUARD_W)
 ) u_hvf_delay_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -33,5 +45,11 @@ bind hvf_delay hvf_delay_chk #(
     .eng_busy        (eng_busy_q),
     .eng_slot        (eng_slot_q),
     .iss_active      (iss_active_q),
-    .ram_wen         (ram_wen)
+    .ram_wen         (ram_wen),
+    .ram_wdata       (acc_word_q),
+    .eng_linear      (eng_linear_q),
+    .eng_limit       (eng_limit_q),
+    .dly_span_first  (dly_span_first),
+    .dly_span_last   (dly_span_last),
+    .dly_span_job    (dly_span_job)
 );

@@ -1,39 +1,57 @@
 module hvf_delay_chk #(
-    parameter int JOB_W    = 8,
-    parameter int SPAN_W   = 8,
-    parameter int BEAM_LSB = 0,
-    parameter int BEAM_W   = 5,
-    parameter int GEN_LSB  = 0,
-    parameter int GEN_W    = 8
+    parameter int JOB_W     = 8,
+    parameter int SPAN_W    = 8,
+    parameter int BEAM_LSB  = 0,
+    parameter int BEAM_W    = 5,
+    parameter int GEN_LSB   = 0,
+    parameter int GEN_W     = 8,
+    parameter int LANES     = 32,
+    parameter int ENTRY_W   = 24,
+    parameter int FRAC_LSB  = 0,
+    parameter int FRAC_W    = 8,
+    parameter int ROWOFF_W  = 18,
+    parameter int DMODE_LSB = 0,
+    parameter int ON_LSB    = 0,
+    parameter int PRE_LSB   = 0,
+    parameter int POST_LSB  = 0,
+    parameter int GUARD_LSB = 0,
+    parameter int WIN_W     = 11,
+    parameter int GUARD_W   = 10
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               cnd_job_valid,
-    input logic               cnd_job_ready,
-    input logic [  JOB_W-1:0] cnd_job,
-    input logic               cnd_job_stale,
-    input logic               ing_bc_valid,
-    input logic [ BEAM_W-1:0] ing_bc_beam,
-    input logic [  GEN_W-1:0] ing_bc_gen,
-    input logic               cfg_gen_bump,
-    input logic [2*JOB_W-1:0] dly_slot_job,
-    input logic [        1:0] dly_slot_stale,
-    input logic               dly_span_valid,
-    input logic               dly_span_ready,
-    input logic [ SPAN_W-1:0] span_payload,
-    input logic               dly_span_slot,
-    input logic               dly_span_sb_last,
-    input logic               int_slot_free,
-    input logic               int_slot_free_id,
-    input logic               int_dly_rd_en,
-    input logic               int_dly_rd_slot,
-    input logic               dly_const_rd_en,
-    input logic [        1:0] slot_busy,
-    input logic               slot_next,
-    input logic               eng_busy,
-    input logic               eng_slot,
-    input logic               iss_active,
-    input logic               ram_wen
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     cnd_job_valid,
+    input logic                     cnd_job_ready,
+    input logic [        JOB_W-1:0] cnd_job,
+    input logic                     cnd_job_stale,
+    input logic                     ing_bc_valid,
+    input logic [       BEAM_W-1:0] ing_bc_beam,
+    input logic [        GEN_W-1:0] ing_bc_gen,
+    input logic                     cfg_gen_bump,
+    input logic [      2*JOB_W-1:0] dly_slot_job,
+    input logic [              1:0] dly_slot_stale,
+    input logic                     dly_span_valid,
+    input logic                     dly_span_ready,
+    input logic [       SPAN_W-1:0] span_payload,
+    input logic                     dly_span_slot,
+    input logic                     dly_span_sb_last,
+    input logic                     int_slot_free,
+    input logic                     int_slot_free_id,
+    input logic                     int_dly_rd_en,
+    input logic                     int_dly_rd_slot,
+    input logic                     dly_const_rd_en,
+    input logic [              1:0] slot_busy,
+    input logic                     slot_next,
+    input logic                     eng_busy,
+    input logic                     eng_slot,
+    input logic                     iss_active,
+    input logic                     ram_wen,
+    input logic [LANES*ENTRY_W-1:0] ram_wdata,
+    input logic                     eng_linear,
+    input logic [      ENTRY_W-1:0] eng_limit,
+    input logic [     ROWOFF_W-1:0] dly_span_first,
+    input logic [     ROWOFF_W-1:0] dly_span_last,
+    input logic [        JOB_W-1:0] dly_span_job
 );
 
   hvf_hs_chk #(
@@ -143,6 +161,48 @@ module hvf_delay_chk #(
     c_stale_while_offered :
     cover property (@(posedge clk) disable iff (!rst_n) taken_here && offered_moved);
   end
+
+  // delay entries: none beyond the job's clip limit, and whole rows in nearest mode
+  logic word_over_limit;
+  logic word_has_fraction;
+
+  always_comb begin
+    word_over_limit   = 1'b0;
+    word_has_fraction = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      word_over_limit |= ram_wdata[i*ENTRY_W+:ENTRY_W] > eng_limit;
+      word_has_fraction |= ram_wdata[i*ENTRY_W+FRAC_LSB+:FRAC_W] != '0;
+    end
+  end
+
+  a_entry_clipped :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_wen |-> !word_over_limit)
+  else $error("%m: delay entry beyond the job's clip limit");
+
+  a_nearest_whole_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_wen && !eng_linear |-> !word_has_fraction)
+  else $error("%m: fractional delay written for a nearest-mode job");
+
+  // a span covers at least the job's window, with the extra row of linear mode
+  logic [ROWOFF_W-1:0] span_rows;
+  logic [ROWOFF_W-1:0] window_rows;
+
+  always_comb begin
+    span_rows = dly_span_last - dly_span_first;
+    window_rows = ROWOFF_W'(dly_span_job[PRE_LSB+:WIN_W]) + ROWOFF_W'(dly_span_job[ON_LSB+:WIN_W]) +
+        ROWOFF_W'(dly_span_job[POST_LSB+:WIN_W]) + 2 * ROWOFF_W'(dly_span_job[GUARD_LSB+:GUARD_W]) +
+        ROWOFF_W'(dly_span_job[DMODE_LSB]) - ROWOFF_W'(1);
+  end
+
+  a_span_covers_window :
+  assert property (@(posedge clk) disable iff (!rst_n) dly_span_valid |-> span_rows >= window_rows)
+  else
+    $error("%m: span of %0d rows shorter than the window of %0d", span_rows + 1, window_rows + 1);
+
+  c_linear_span :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dly_span_valid && dly_span_ready && dly_span_job[DMODE_LSB]);
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -122,6 +122,8 @@ module hvf_cand_intake (
   localparam integer WPAD_W = WSUM_W - HVF_WIN_W;
   localparam integer GPAD_W = WSUM_W - HVF_GUARD_W;
   localparam [PROD_W-1:0] ROUND_HALF = {{(PROD_W - 1) {1'b0}}, 1'b1} << (HVF_CONST_FRAC - 1);
+  localparam integer FINE_LSB = HVF_CONST_FRAC - HVF_DFRAC_W;
+  localparam [PROD_W-1:0] ROUND_FINE = {{(PROD_W - 1) {1'b0}}, 1'b1} << (FINE_LSB - 1);
   localparam [HVF_WIN_W-1:0] WIN_MAX = HVF_WIN_MAX[HVF_WIN_W-1:0];
   localparam [1:0] GAP_CYCLES = 2'd3;
 
@@ -205,6 +207,7 @@ module hvf_cand_intake (
   // bank parameters and window entry
   wire [HVF_CONST_W-1:0] cand_cmax_s1 =
       cfg_bank_param[cand_bank_s1*HVF_BP_W+HVF_BP_CMAX_LSB+:HVF_CONST_W];
+  wire cand_linear_s1 = cfg_bank_param[cand_bank_s1*HVF_BP_W+HVF_BP_DMODE_LSB];
   wire [HVF_WENT_W-1:0] cand_win_s1 = cfg_bank_win[{cand_bank_s1, cand_wcode_s1}*HVF_WENT_W+:HVF_WENT_W];
   wire [HVF_WIN_W-1:0] cand_on_s1 = cand_win_s1[HVF_WENT_ON_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] cand_pre_s1 = cand_win_s1[HVF_WENT_PRE_LSB+:HVF_WIN_W];
@@ -225,6 +228,7 @@ module hvf_cand_intake (
   reg cand_active_s2;
   reg [HVF_REASON_W-1:0] cand_reason_s2;
   reg [HVF_CONST_W-1:0] cand_cmax_s2;
+  reg cand_linear_s2;
   reg [WSUM_W-1:0] cand_before_s2;
   reg [WSUM_W-1:0] cand_after_s2;
   reg [WSUM_W-1:0] cand_total_s2;
@@ -247,11 +251,14 @@ module hvf_cand_intake (
         cand_reason_s2 <= HVF_DROP_NONE;
       end
       cand_cmax_s2 <= cand_cmax_s1;
+      cand_linear_s2 <= cand_linear_s1;
       cand_before_s2 <= {{WPAD_W{1'b0}}, cand_pre_s1} + {{GPAD_W{1'b0}}, cand_guard_s1};
+
+      // linear mode reads one row more after the on-pulse window
       cand_after_s2 <= {{WPAD_W{1'b0}}, cand_on_s1} + {{GPAD_W{1'b0}}, cand_guard_s1} +
-          {{WPAD_W{1'b0}}, cand_post_s1} - {{(WSUM_W - 1) {1'b0}}, 1'b1};
+          {{WPAD_W{1'b0}}, cand_post_s1} - {{(WSUM_W - 1) {1'b0}}, ~cand_linear_s1};
       cand_total_s2 <= cand_flank_s1 + {{WPAD_W{1'b0}}, cand_on_s1} +
-          {{(GPAD_W - 1) {1'b0}}, cand_guard_s1, 1'b0};
+          {{(GPAD_W - 1) {1'b0}}, cand_guard_s1, cand_linear_s1};
     end
   end
 
@@ -271,6 +278,7 @@ module hvf_cand_intake (
   reg [PART_W-1:0] cand_part_low_s3;
   reg [PART_W-1:0] cand_part_mid_s3;
   reg [PART_W-1:0] cand_part_high_s3;
+  reg cand_linear_s3;
 
   always @(posedge clk) begin
     if (cand_load[3]) begin
@@ -286,13 +294,14 @@ module hvf_cand_intake (
       cand_before_s3    <= cand_before_s2;
       cand_after_s3     <= cand_after_s2;
       cand_total_s3     <= cand_total_s2;
+      cand_linear_s3    <= cand_linear_s2;
       cand_part_low_s3  <= cand_dm_s2 * cand_cmax_s2[CMAX_SPLIT-1:0];
       cand_part_mid_s3  <= cand_dm_s2 * cand_cmax_s2[2*CMAX_SPLIT-1:CMAX_SPLIT];
       cand_part_high_s3 <= cand_dm_s2 * cand_cmax_s2[HVF_CONST_W-1:2*CMAX_SPLIT];
     end
   end
 
-  // stage 4: D = (m * C_MAX + 2^19) >> 20
+  // stage 4: D = (m * C_MAX + 2^19) >> 20, or D8 >> 8 = (m * C_MAX + 2^11) >> 20 in linear mode
   reg [HVF_CAND_BEAM_W-1:0] cand_beam_s4;
   reg [HVF_SEQ_W-1:0] cand_seq_s4;
   reg [HVF_DM_W-1:0] cand_dm_s4;
@@ -311,7 +320,8 @@ module hvf_cand_intake (
   // the fraction below the rounding point is dropped
   wire [PROD_W-1:0] cand_prod_s3 = {cand_part_high_s3, {(2 * CMAX_SPLIT) {1'b0}}} +
       {{CMAX_SPLIT{1'b0}}, cand_part_mid_s3, {CMAX_SPLIT{1'b0}}} +
-      {{(PROD_W - PART_W) {1'b0}}, cand_part_low_s3} + ROUND_HALF;
+      {{(PROD_W - PART_W) {1'b0}}, cand_part_low_s3} +
+      (cand_linear_s3 ? ROUND_FINE : ROUND_HALF);
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin

@@ -35,10 +35,11 @@ module hvf_cand_pack (
   input wire [HVF_REASON_W-1:0] pack_drop;
   output wire [HVF_JOB_W-1:0] pack_job;
 
-  // the bank is referenced, so its epoch and window cannot change under the job
+  // the bank is referenced, so its epoch, window and delay mode cannot change under the job
   wire [HVF_WENT_W-1:0] pack_win = cfg_bank_win[{pack_bank, pack_wcode}*HVF_WENT_W+:HVF_WENT_W];
   wire [HVF_EPOCH_W-1:0] pack_epoch =
       cfg_bank_param[pack_bank*HVF_BP_W+HVF_BP_EPOCH_LSB+:HVF_EPOCH_W];
+  wire pack_dmode = cfg_bank_param[pack_bank*HVF_BP_W+HVF_BP_DMODE_LSB];
 
   assign pack_job[HVF_JOB_BEAM_LSB+:HVF_JOB_BEAM_W] = pack_beam;
   assign pack_job[HVF_JOB_SEQ_LSB+:HVF_SEQ_W] = pack_seq;
@@ -55,5 +56,6 @@ module hvf_cand_pack (
   assign pack_job[HVF_JOB_FLAGS_LSB+:HVF_FLAGS_W] = {HVF_FLAGS_W{1'b0}};
   assign pack_job[HVF_JOB_DROP_LSB+:HVF_REASON_W] = pack_drop;
   assign pack_job[HVF_JOB_REF_LSB] = pack_active;
+  assign pack_job[HVF_JOB_DMODE_LSB] = pack_active & pack_dmode;
 
 endmodule

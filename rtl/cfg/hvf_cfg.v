@@ -216,7 +216,7 @@ module hvf_cfg (
   wire ap_t_logfreq = (ap_offset >= HVF_TBL_LOGFREQ) && (ap_offset < LOGFREQ_END);
   wire ap_t_gain = (ap_offset >= HVF_TBL_GAIN) && (ap_offset < GAIN_END);
   wire ap_t_mask = (ap_offset >= HVF_TBL_MASK) && (ap_offset < MASK_END);
-  wire ap_t_param = (ap_offset >= HVF_TBL_CHANNELS) && (ap_offset <= HVF_TBL_DET_THRESH);
+  wire ap_t_param = (ap_offset >= HVF_TBL_CHANNELS) && (ap_offset <= HVF_TBL_DELAY_MODE);
   wire ap_t_window = (ap_offset >= HVF_TBL_WINDOW) && (ap_offset < WINDOW_END);
   wire ap_t_table = ap_t_delay | ap_t_logfreq | ap_t_gain | ap_t_mask;
   wire ap_t_any = ap_t_table | ap_t_param | ap_t_window;

@@ -37,6 +37,7 @@ module hvf_cfg_bank (
   localparam [2:0] PAR_FIT_MODE = 3'd4;
   localparam [2:0] PAR_MASK_MULT = 3'd5;
   localparam [2:0] PAR_DET_THRESH = 3'd6;
+  localparam [2:0] PAR_DELAY_MODE = 3'd7;
 
   // window field limits
   localparam [15:0] WIN_LIMIT = HVF_WIN_MAX[15:0];
@@ -74,6 +75,7 @@ module hvf_cfg_bank (
   reg     [           15:0] bk_sbch_q                                                [  0:BANKS-1];
   reg     [HVF_CONST_W-1:0] bk_cmax_q                                                [  0:BANKS-1];
   reg                       bk_mode_q                                                [  0:BANKS-1];
+  reg                       bk_dmode_q                                               [  0:BANKS-1];
   reg     [ HVF_MULT_W-1:0] bk_mult_q                                                [  0:BANKS-1];
   reg     [  HVF_DET_W-1:0] bk_det_q                                                 [  0:BANKS-1];
   reg     [      BANKS-1:0] bk_written_q;
@@ -101,6 +103,7 @@ module hvf_cfg_bank (
         bk_sbch_q[bank]     <= 16'd0;
         bk_cmax_q[bank]     <= {HVF_CONST_W{1'b0}};
         bk_mode_q[bank]     <= 1'b0;
+        bk_dmode_q[bank]    <= 1'b0;
         bk_mult_q[bank]     <= {HVF_MULT_W{1'b0}};
         bk_det_q[bank]      <= {HVF_DET_W{1'b0}};
       end
@@ -124,7 +127,7 @@ module hvf_cfg_bank (
           PAR_FIT_MODE: bk_mode_q[bank_wr_bank] <= bank_wr_data[0];
           PAR_MASK_MULT: bk_mult_q[bank_wr_bank] <= bank_wr_data[HVF_MULT_W-1:0];
           PAR_DET_THRESH: bk_det_q[bank_wr_bank] <= bank_wr_data[HVF_DET_W-1:0];
-          default: ;
+          PAR_DELAY_MODE: bk_dmode_q[bank_wr_bank] <= bank_wr_data[0];
         endcase
       end
     end
@@ -176,7 +179,7 @@ module hvf_cfg_bank (
         PAR_FIT_MODE: bank_rd_data[0] = bk_mode_q[bank_rd_bank];
         PAR_MASK_MULT: bank_rd_data[HVF_MULT_W-1:0] = bk_mult_q[bank_rd_bank];
         PAR_DET_THRESH: bank_rd_data[HVF_DET_W-1:0] = bk_det_q[bank_rd_bank];
-        default: ;
+        PAR_DELAY_MODE: bank_rd_data[0] = bk_dmode_q[bank_rd_bank];
       endcase
     end
   end
@@ -194,6 +197,7 @@ module hvf_cfg_bank (
       assign bundle[HVF_BP_SBCH_LSB+:HVF_SBCH_W] = bk_sbch_q[out_bank][HVF_SBCH_W-1:0];
       assign bundle[HVF_BP_CMAX_LSB+:HVF_CONST_W] = bk_cmax_q[out_bank];
       assign bundle[HVF_BP_MODE_LSB] = bk_mode_q[out_bank];
+      assign bundle[HVF_BP_DMODE_LSB] = bk_dmode_q[out_bank];
       assign bundle[HVF_BP_MULT_LSB+:HVF_MULT_W] = bk_mult_q[out_bank];
       assign bundle[HVF_BP_DET_LSB+:HVF_DET_W] = bk_det_q[out_bank];
       assign cfg_bank_param[out_bank*HVF_BP_W+:HVF_BP_W] = bundle;

@@ -89,20 +89,21 @@ module hvf_delay (
   localparam integer CONST_SPLIT = HVF_CONST_W / 3;
   localparam integer PART_W = HVF_DM_W + CONST_SPLIT;
   localparam integer PROD_W = HVF_DM_W + HVF_CONST_W;
-  localparam integer RAW_W = PROD_W - HVF_CONST_FRAC;
+  localparam integer FINE_LSB = HVF_CONST_FRAC - HVF_DFRAC_W;
+  localparam integer RAW_W = PROD_W - FINE_LSB;
   localparam integer SIDE_W = HVF_ROWOFF_W;
   localparam integer SPAN_DEPTH = 4;
   localparam integer CREDIT_W = $clog2(SPAN_DEPTH + 1);
   localparam integer SPAN_W = 1 + HVF_SB_W + 2 * HVF_ROWOFF_W + HVF_FLAGS_W + 1;
   localparam [PROD_W-1:0] ROUND_HALF = {{(PROD_W - 1) {1'b0}}, 1'b1} << (HVF_CONST_FRAC - 1);
+  localparam [PROD_W-1:0] ROUND_FINE = {{(PROD_W - 1) {1'b0}}, 1'b1} << (FINE_LSB - 1);
   localparam [CREDIT_W-1:0] CREDIT_FULL = SPAN_DEPTH[CREDIT_W-1:0];
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
 
   // job fields
-  wire [HVF_SEQ_W-1:0] job_seq = cnd_job[HVF_JOB_SEQ_LSB+:HVF_SEQ_W];
-  wire [HVF_SEQ_W-1:0] job_last = cnd_job[HVF_JOB_LAST_LSB+:HVF_SEQ_W];
   wire [HVF_DM_W-1:0] job_dm = cnd_job[HVF_JOB_DM_LSB+:HVF_DM_W];
   wire job_bank = cnd_job[HVF_JOB_BANK_LSB];
+  wire job_linear = cnd_job[HVF_JOB_DMODE_LSB];
   wire [HVF_WIN_W-1:0] job_on = cnd_job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] job_pre = cnd_job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] job_post = cnd_job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W];
@@ -111,17 +112,14 @@ module hvf_delay (
       cfg_bank_param[job_bank*HVF_BP_W+HVF_BP_SUBBANDS_LSB+:HVF_SBCNT_W];
   wire [HVF_SBGRPCNT_W-1:0] job_words =
       cfg_bank_param[job_bank*HVF_BP_W+HVF_BP_SBCH_LSB+5+:HVF_SBGRPCNT_W];
+  wire [HVF_CONST_W-1:0] job_cmax = cfg_bank_param[job_bank*HVF_BP_W+HVF_BP_CMAX_LSB+:HVF_CONST_W];
 
-  // window sides as row offsets: D = last - seq - (on + guard + post) + 1
+  // window sides as row offsets, the extra row of linear mode after the on-pulse
   wire [SIDE_W-1:0] job_before = {{(SIDE_W - HVF_WIN_W) {1'b0}}, job_pre} +
       {{(SIDE_W - HVF_GUARD_W) {1'b0}}, job_guard};
   wire [SIDE_W-1:0] job_after = {{(SIDE_W - HVF_WIN_W) {1'b0}}, job_on} +
       {{(SIDE_W - HVF_GUARD_W) {1'b0}}, job_guard} + {{(SIDE_W - HVF_WIN_W) {1'b0}}, job_post} -
-      {{(SIDE_W - 1) {1'b0}}, 1'b1};
-  /* verilator lint_off UNUSEDSIGNAL */
-  // an admitted job has D below 65,536, so the upper bits are zero
-  wire [HVF_SEQ_W-1:0] job_dmax = job_last - job_seq - {{(HVF_SEQ_W - SIDE_W) {1'b0}}, job_after};
-  /* verilator lint_on UNUSEDSIGNAL */
+      {{(SIDE_W - 1) {1'b0}}, ~job_linear};
 
   // slots and job intake
   reg [1:0] slot_busy_q;
@@ -135,8 +133,9 @@ module hvf_delay (
   // job being expanded
   reg eng_slot_q;
   reg eng_bank_q;
+  reg eng_linear_q;
   reg [HVF_DM_W-1:0] eng_dm_q;
-  reg [HVF_DELAY_W-1:0] eng_dmax_q;
+  reg [HVF_CONST_W-1:0] eng_cmax_q;
   reg [SIDE_W-1:0] eng_before_q;
   reg [SIDE_W-1:0] eng_after_q;
   reg [HVF_SBCNT_W-1:0] eng_subbands_q;
@@ -246,13 +245,38 @@ module hvf_delay (
       slot_job_q[slot_next_q] <= cnd_job;
       eng_slot_q              <= slot_next_q;
       eng_bank_q              <= job_bank;
+      eng_linear_q            <= job_linear;
       eng_dm_q                <= job_dm;
-      eng_dmax_q              <= job_dmax[HVF_DELAY_W-1:0];
+      eng_cmax_q              <= job_cmax;
       eng_before_q            <= job_before;
       eng_after_q             <= job_after;
       eng_subbands_q          <= job_subbands;
       eng_words_q             <= job_words;
     end
+  end
+
+  // clip limit from m * C_MAX with the rounding of the job's mode: {D, 0} or D8, ready two
+  // cycles after the take, long before the first constant comes back
+  reg [PART_W-1:0] eng_part_low_q;
+  reg [PART_W-1:0] eng_part_mid_q;
+  reg [PART_W-1:0] eng_part_high_q;
+  reg [HVF_DENTRY_W-1:0] eng_limit_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // an admitted job has D below 65,536, so only the entry bits of the product are kept
+  wire [PROD_W-1:0] eng_prod = {eng_part_high_q, {(2 * CONST_SPLIT) {1'b0}}} +
+      {{CONST_SPLIT{1'b0}}, eng_part_mid_q, {CONST_SPLIT{1'b0}}} +
+      {{(PROD_W - PART_W) {1'b0}}, eng_part_low_q} + (eng_linear_q ? ROUND_FINE : ROUND_HALF);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    eng_part_low_q <= eng_dm_q * eng_cmax_q[CONST_SPLIT-1:0];
+    eng_part_mid_q <= eng_dm_q * eng_cmax_q[2*CONST_SPLIT-1:CONST_SPLIT];
+    eng_part_high_q <= eng_dm_q * eng_cmax_q[HVF_CONST_W-1:2*CONST_SPLIT];
+    eng_limit_q <= {
+      eng_prod[FINE_LSB+HVF_DFRAC_W+:HVF_DELAY_W],
+      eng_linear_q ? eng_prod[FINE_LSB+:HVF_DFRAC_W] : {HVF_DFRAC_W{1'b0}}
+    };
   end
 
   assign dly_const_rd_en   = iss_fire;
@@ -305,7 +329,7 @@ module hvf_delay (
   reg [4*PART_W-1:0] mul_mid_s2;
   reg [4*PART_W-1:0] mul_high_s2;
   reg [4*RAW_W-1:0] mul_raw_s3;
-  reg [4*HVF_DELAY_W-1:0] mul_delay_s4;
+  reg [4*HVF_DENTRY_W-1:0] mul_entry_s4;
   reg [3:0] mul_clip_s4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -327,22 +351,29 @@ module hvf_delay (
     for (lane = 0; lane < LANES_PER_READ; lane = lane + 1) begin : g_lane
       wire [HVF_CONST_W-1:0] lane_const = mul_const_s1[lane*HVF_CONST_W+:HVF_CONST_W];
       /* verilator lint_off UNUSEDSIGNAL */
-      // the fraction below the rounding point is dropped
+      // the fraction below the finer rounding point is dropped
       wire [PROD_W-1:0] lane_prod = {mul_high_s2[lane*PART_W+:PART_W], {(2 * CONST_SPLIT) {1'b0}}} +
           {{CONST_SPLIT{1'b0}}, mul_mid_s2[lane*PART_W+:PART_W], {CONST_SPLIT{1'b0}}} +
-          {{(PROD_W - PART_W) {1'b0}}, mul_low_s2[lane*PART_W+:PART_W]} + ROUND_HALF;
+          {{(PROD_W - PART_W) {1'b0}}, mul_low_s2[lane*PART_W+:PART_W]} +
+          (eng_linear_q ? ROUND_FINE : ROUND_HALF);
       /* verilator lint_on UNUSEDSIGNAL */
+
+      // d8, or the nearest delay times 256, is the entry itself with the rows above the fraction
       wire [RAW_W-1:0] lane_raw = mul_raw_s3[lane*RAW_W+:RAW_W];
-      wire lane_clip = lane_raw > {{(RAW_W - HVF_DELAY_W) {1'b0}}, eng_dmax_q};
+      wire [RAW_W-1:0] lane_value = {
+        lane_raw[RAW_W-1:HVF_DFRAC_W],
+        eng_linear_q ? lane_raw[HVF_DFRAC_W-1:0] : {HVF_DFRAC_W{1'b0}}
+      };
+      wire lane_clip = lane_value > {{(RAW_W - HVF_DENTRY_W) {1'b0}}, eng_limit_q};
+      wire [HVF_DENTRY_W-1:0] lane_entry = lane_clip ? eng_limit_q : lane_value[HVF_DENTRY_W-1:0];
 
       always @(posedge clk) begin
         mul_low_s2[lane*PART_W+:PART_W] <= eng_dm_q * lane_const[CONST_SPLIT-1:0];
         mul_mid_s2[lane*PART_W+:PART_W] <= eng_dm_q * lane_const[2*CONST_SPLIT-1:CONST_SPLIT];
         mul_high_s2[lane*PART_W+:PART_W] <= eng_dm_q * lane_const[HVF_CONST_W-1:2*CONST_SPLIT];
-        mul_raw_s3[lane*RAW_W+:RAW_W] <= lane_prod[PROD_W-1:HVF_CONST_FRAC];
+        mul_raw_s3[lane*RAW_W+:RAW_W] <= lane_prod[PROD_W-1:FINE_LSB];
         mul_clip_s4[lane] <= lane_clip;
-        mul_delay_s4[lane*HVF_DELAY_W+:HVF_DELAY_W] <=
-            lane_clip ? eng_dmax_q : lane_raw[HVF_DELAY_W-1:0];
+        mul_entry_s4[lane*HVF_DENTRY_W+:HVF_DENTRY_W] <= lane_entry;
       end
     end
   endgenerate
@@ -366,10 +397,10 @@ module hvf_delay (
   reg [HVF_DELAY_W-1:0] acc_quad_max_s5;
   reg acc_quad_clip_s5;
 
-  wire [HVF_DELAY_W-1:0] acc_d0 = mul_delay_s4[0*HVF_DELAY_W+:HVF_DELAY_W];
-  wire [HVF_DELAY_W-1:0] acc_d1 = mul_delay_s4[1*HVF_DELAY_W+:HVF_DELAY_W];
-  wire [HVF_DELAY_W-1:0] acc_d2 = mul_delay_s4[2*HVF_DELAY_W+:HVF_DELAY_W];
-  wire [HVF_DELAY_W-1:0] acc_d3 = mul_delay_s4[3*HVF_DELAY_W+:HVF_DELAY_W];
+  wire [HVF_DELAY_W-1:0] acc_d0 = mul_entry_s4[0*HVF_DENTRY_W+HVF_DENT_ROWS_LSB+:HVF_DELAY_W];
+  wire [HVF_DELAY_W-1:0] acc_d1 = mul_entry_s4[1*HVF_DENTRY_W+HVF_DENT_ROWS_LSB+:HVF_DELAY_W];
+  wire [HVF_DELAY_W-1:0] acc_d2 = mul_entry_s4[2*HVF_DENTRY_W+HVF_DENT_ROWS_LSB+:HVF_DELAY_W];
+  wire [HVF_DELAY_W-1:0] acc_d3 = mul_entry_s4[3*HVF_DENTRY_W+HVF_DENT_ROWS_LSB+:HVF_DELAY_W];
   wire [HVF_DELAY_W-1:0] acc_min01 = (acc_d1 < acc_d0) ? acc_d1 : acc_d0;
   wire [HVF_DELAY_W-1:0] acc_min23 = (acc_d3 < acc_d2) ? acc_d3 : acc_d2;
   wire [HVF_DELAY_W-1:0] acc_max01 = (acc_d1 > acc_d0) ? acc_d1 : acc_d0;
@@ -389,7 +420,8 @@ module hvf_delay (
     acc_quad_max_s5  <= (acc_max23 > acc_max01) ? acc_max23 : acc_max01;
     acc_quad_clip_s5 <= |mul_clip_s4;
     if (mul_valid_s4) begin
-      acc_word_q[mul_lane_s4*LANES_PER_READ*HVF_DELAY_W+:LANES_PER_READ*HVF_DELAY_W] <= mul_delay_s4;
+      acc_word_q[mul_lane_s4*LANES_PER_READ*HVF_DENTRY_W+:LANES_PER_READ*HVF_DENTRY_W] <=
+          mul_entry_s4;
     end
   end
 

@@ -114,6 +114,7 @@ module tb_hvf_cand;
   // banks: C_MAX, epoch and window entries
   int bank_cmax[2];
   int bank_epoch[2];
+  bit bank_linear[2];
   int win_on[2][HVF_WCODES];
   int win_pre[2][HVF_WCODES];
   int win_post[2][HVF_WCODES];
@@ -126,6 +127,7 @@ module tb_hvf_cand;
       cfg_bank_param[b*HVF_BP_W+HVF_BP_VALID_LSB] = 1'b1;
       cfg_bank_param[b*HVF_BP_W+HVF_BP_EPOCH_LSB+:HVF_EPOCH_W] = HVF_EPOCH_W'(bank_epoch[b]);
       cfg_bank_param[b*HVF_BP_W+HVF_BP_CMAX_LSB+:HVF_CONST_W] = HVF_CONST_W'(bank_cmax[b]);
+      cfg_bank_param[b*HVF_BP_W+HVF_BP_DMODE_LSB] = bank_linear[b];
       for (int w = 0; w < HVF_WCODES; w++) begin
         int base;
         base = (b * HVF_WCODES + w) * HVF_WENT_W;
@@ -168,6 +170,7 @@ module tb_hvf_cand;
     int bank;
     bit active;
     bit enable;
+    bit linear;
     int epoch;
     int intake;
     logic [3:0] static_reason;
@@ -206,14 +209,16 @@ module tb_hvf_cand;
     logic [31:0] ahead;
     if (!c.enable || !c.active) return HVF_DROP_DISABLED;
     if (c.beam >= 32 || !window_ok(c.bank, c.wcode)) return HVF_DROP_BAD_PARAM;
-    product = longint'(c.dm) * longint'(bank_cmax[c.bank]) + (64'd1 << 19);
-    dmax = int'(product >> 20);
+    // linear mode: D = D8 >> 8 with D8 rounded to 1/256 row, and one row more
+    product = longint'(c.dm) * longint'(bank_cmax[c.bank]);
+    if (c.linear) dmax = int'(((product + (64'd1 << 11)) >> 12) >> 8);
+    else dmax = int'((product + (64'd1 << 19)) >> 20);
     c.first = c.seq - 32'(win_pre[c.bank][c.wcode] + win_guard[c.bank][c.wcode]);
-    c.last = c.seq + 32'(dmax + win_on[c.bank][c.wcode] + win_guard[c.bank][c.wcode] +
-                         win_post[c.bank][c.wcode] - 1);
+    c.last = c.seq + 32'(dmax + win_on[c.bank][c.wcode] + int'(c.linear) +
+                         win_guard[c.bank][c.wcode] + win_post[c.bank][c.wcode] - 1);
     if (dmax >= int'(cfg_ring_depth) || dmax >= 65536) return HVF_DROP_BAD_DM;
-    span = dmax + win_on[c.bank][c.wcode] + win_pre[c.bank][c.wcode] + win_post[c.bank][c.wcode] +
-        2 * win_guard[c.bank][c.wcode];
+    span = dmax + win_on[c.bank][c.wcode] + int'(c.linear) + win_pre[c.bank][c.wcode] +
+        win_post[c.bank][c.wcode] + 2 * win_guard[c.bank][c.wcode];
     if (span > int'(cfg_ring_depth) - int'(cfg_margin)) return HVF_DROP_TOO_LONG;
     return HVF_DROP_NONE;
   endfunction
@@ -278,6 +283,7 @@ module tb_hvf_cand;
     c.bank = int'(cfg_active_bank);
     c.active = cfg_active_valid;
     c.enable = cfg_enable;
+    c.linear = bank_linear[c.bank];
     c.epoch = cfg_active_valid ? bank_epoch[c.bank] : 0;
     c.intake = cycle;
     c.win = cfg_bank_win[(c.bank*HVF_WCODES+c.wcode)*HVF_WENT_W+:HVF_WENT_W];
@@ -409,6 +415,8 @@ module tb_hvf_cand;
       fail($sformatf(
            "%s: epoch %0d, expected %0d", who, desc[HVF_JOB_EPOCH_LSB+:HVF_EPOCH_W], c.epoch));
     if (desc[HVF_JOB_REF_LSB] !== c.active) fail({who, ": REF bit"});
+    if (desc[HVF_JOB_DMODE_LSB] !== (c.active && c.linear))
+      fail($sformatf("%s: delay mode %b, bank's %b", who, desc[HVF_JOB_DMODE_LSB], c.linear));
     if (c.active && desc[HVF_JOB_BANK_LSB] !== 1'(c.bank)) fail({who, ": bank"});
     if (desc[HVF_JOB_FLAGS_LSB+:HVF_FLAGS_W] !== '0) fail({who, ": flags set"});
     if (is_job) begin
@@ -1071,6 +1079,55 @@ module tb_hvf_cand;
     if (stale_jobs == stale_before) fail("no job left marked stale in the restart sweep");
   endtask
 
+  // linear delay mode: the extra row at every check that uses last, and the finer rounding of D
+  task automatic phase_linear();
+    int tags[$];
+    int late;
+    bank_linear[0] = 1'b1;
+    bank_linear[1] = 1'b1;
+    job_ready_percent = 100;
+    standard_beams();
+
+    // C_MAX of one row per DM code: D = m as in nearest mode, the span one row longer
+    send(1, 32'd2000, DEPTH - 64 - MARGIN, 0, 100);
+    send(1, 32'd2000, DEPTH - 65 - MARGIN, 0, 100);
+    send(1, 32'd2000, 65535, 0, 100);
+    send(1, 32'd2000, DEPTH, 0, 100);
+    send(2, 32'd3000, 0, 7, 100);
+    send(2, 32'd4996, 0, 7, 100);
+    send(2, 32'd9093, 0, 7, 100);
+    send(2, 32'd9092, 0, 7, 100);
+    wait_sent(400);
+
+    // on = 1 at DM 0 ends at s + 3, so s = 4997 is not ready at committed 5000
+    send(3, 32'd4997, 0, 7, 100);
+    wait_sent(200);
+    late = cand_order[cand_order.size()-1];
+    repeat (200) @(posedge clk);
+    if (cands[late].done) fail("job whose extra row is not committed left the queue");
+
+    // C_MAX just below one row: the linear D rounds down where the nearest D rounds up
+    bank_cmax[0] = (1 << 20) - 1;
+    send(4, 32'd2000, DEPTH, 0, 100);
+    send(4, 32'd2000, DEPTH - 64 - MARGIN, 0, 100);
+    send(4, 32'd2000, DEPTH - 63 - MARGIN, 0, 100);
+    send(4, 32'd2000, 2049, 0, 100);
+    send(4, 32'd2000, 2048, 0, 100);
+    send(4, 32'd2000, 65535, 0, 100);
+    wait_sent(400);
+    for (int b = 1; b <= 4; b++) begin
+      beam_committed[b] = 32'd20000;
+      announce(b);
+    end
+    wait_done(2000);
+    check_admission(1'b1);
+
+    bank_cmax[0] = 1 << 20;
+    bank_linear[0] = 1'b0;
+    bank_linear[1] = 1'b0;
+    standard_beams();
+  endtask
+
   task automatic phase_reset();
     valid_percent = 100;
     job_ready_percent = 30;
@@ -1120,7 +1177,13 @@ module tb_hvf_cand;
     phase_queue_drops();
     phase_margin();
     phase_stale();
+    phase_linear();
     for (int i = 0; i < 3; i++) phase_random(3000);
+    bank_linear[0] = 1'b1;
+    bank_linear[1] = 1'b1;
+    phase_random(3000);
+    bank_linear[0] = 1'b0;
+    bank_linear[1] = 1'b0;
     repeat (4) @(posedge clk);
     check_events();
     $display("before the reset: candidates %0d jobs %0d drops %0d", intakes, jobs_out.size(),

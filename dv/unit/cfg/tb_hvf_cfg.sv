@@ -319,7 +319,7 @@ module tb_hvf_cfg;
   bit                     sh_gain_ok [2] [GAIN_ENTRIES];
   logic [           31:0] sh_mask    [2] [  MASK_WORDS];
   bit                     sh_mask_ok [2] [  MASK_WORDS];
-  logic [           31:0] sh_param   [2] [           7];
+  logic [           31:0] sh_param   [2] [           8];
   logic [           31:0] sh_win     [2] [2*HVF_WCODES];
   bit                     sh_written [2];
   int                     sh_epoch   [2];
@@ -330,7 +330,7 @@ module tb_hvf_cfg;
 
   task automatic shadow_reset();
     for (int b = 0; b < 2; b++) begin
-      for (int i = 0; i < 7; i++) sh_param[b][i] = 0;
+      for (int i = 0; i < 8; i++) sh_param[b][i] = 0;
       for (int i = 0; i < 2 * HVF_WCODES; i++) sh_win[b][i] = 0;
       sh_written[b] = 0;
       sh_epoch[b]   = 0;
@@ -376,7 +376,7 @@ module tb_hvf_cfg;
       0, 2: mask = 32'h0000_FFFF;
       1: mask = 32'h0000_00FF;
       3: mask = 32'h00FF_FFFF;
-      4: mask = 32'h0000_0001;
+      4, 7: mask = 32'h0000_0001;
       5: mask = 32'h0000_FFFF;
       default: mask = 32'hFFFF_FFFF;
     endcase
@@ -425,6 +425,7 @@ module tb_hvf_cfg;
       expect_bp[HVF_BP_SBCH_LSB+:HVF_SBCH_W] = HVF_SBCH_W'(sh_param[b][2]);
       expect_bp[HVF_BP_CMAX_LSB+:HVF_CONST_W] = HVF_CONST_W'(sh_param[b][3]);
       expect_bp[HVF_BP_MODE_LSB] = sh_param[b][4][0];
+      expect_bp[HVF_BP_DMODE_LSB] = sh_param[b][7][0];
       expect_bp[HVF_BP_MULT_LSB+:HVF_MULT_W] = HVF_MULT_W'(sh_param[b][5]);
       expect_bp[HVF_BP_DET_LSB+:HVF_DET_W] = HVF_DET_W'(sh_param[b][6]);
       got_bp = cfg_bank_param[b*HVF_BP_W+:HVF_BP_W];
@@ -665,6 +666,7 @@ module tb_hvf_cfg;
     param_write(bank, 4, $urandom);
     param_write(bank, 5, $urandom);
     param_write(bank, 6, $urandom);
+    param_write(bank, 7, $urandom);
     for (int w = 0; w < HVF_WCODES; w++) begin
       if (w % 5 == 4) begin
         // out-of-range fields, one at a time
@@ -679,7 +681,7 @@ module tb_hvf_cfg;
                      $urandom_range(0, HVF_WIN_MAX), $urandom_range(0, GUARD_MAX));
       end
     end
-    for (int p = 0; p < 7; p++)
+    for (int p = 0; p < 8; p++)
       rd_expect(bank_addr(bank, HVF_TBL_CHANNELS + 4 * p), sh_param[bank][p]);
     for (int w = 0; w < 2 * HVF_WCODES; w++)
       rd_expect(bank_addr(bank, HVF_TBL_WINDOW + 4 * w), sh_win[bank][w]);
@@ -980,7 +982,7 @@ module tb_hvf_cfg;
   end
 
   int fixed_offsets[] = '{
-      32'hF01C,
+      32'hF020,
       32'hF07C,
       32'hF100,
       32'hF104,
@@ -1054,6 +1056,44 @@ module tb_hvf_cfg;
     end
   endtask
 
+  // DELAY_MODE keeps the access rules of the other bank parameters, and a switch between banks
+  // that differ only in it keeps the generation
+  task automatic delay_mode_switches();
+    int idle;
+    int busy;
+    for (int round = 0; round < 4; round++) begin
+      idle = !ex_active_bank;
+      busy = ex_active_bank;
+      param_write(idle, 7, (round % 2 == 0) ? 32'hFFFF_FFFF : 32'hFFFF_FFFE);
+      rd_expect(bank_addr(idle, HVF_TBL_DELAY_MODE), sh_param[idle][7]);
+      check_exports();
+      if (cfg_bank_param[idle*HVF_BP_W+HVF_BP_DMODE_LSB] !== sh_param[idle][7][0])
+        fail($sformatf("bank %0d delay mode not in its bundle", idle));
+      wr_refused(bank_addr(busy, HVF_TBL_DELAY_MODE), 32'h0);
+      rd_refused(bank_addr(busy, HVF_TBL_DELAY_MODE));
+      switch_expect(1, 0, 1);
+      if (cfg_bank_param[ex_active_bank*HVF_BP_W+HVF_BP_DMODE_LSB] !== sh_param[idle][7][0])
+        fail("active bank shows another delay mode");
+      check_exports();
+    end
+
+    // a referenced bank refuses the register after the switch away from it
+    take_refs(2);
+    busy = ex_active_bank;
+    switch_expect(1, 0, 0);
+    wr_refused(bank_addr(busy, HVF_TBL_DELAY_MODE), 32'h1);
+    rd_refused(bank_addr(busy, HVF_TBL_DELAY_MODE));
+    release_refs(busy, 2);
+    ex_switch_done++;
+    param_write(busy, 7, 32'h1);
+    rd_expect(bank_addr(busy, HVF_TBL_DELAY_MODE), 32'h1);
+    param_write(busy, 7, 32'h0);
+    rd_expect(bank_addr(busy, HVF_TBL_DELAY_MODE), 32'h0);
+    check_exports();
+    switch_expect(1, 0, 1);
+    check_registers();
+  endtask
+
   task automatic test_switching();
     logic [31:0] data;
     int          start;
@@ -1078,6 +1118,10 @@ module tb_hvf_cfg;
     switch_expect(1, 0, 1);
     switch_expect(1, 0, 1);
     check_registers();
+
+    // delay mode alone: no bump, and the mode follows the switch
+    $display("delay mode");
+    delay_mode_switches();
 
     // layout change bumps
     layout_write(1, CH_B, SUB_B, SBCH_A);

@@ -136,11 +136,26 @@ module tb_hvf_delay;
     end
   end
 
-  // reference delays
+  // reference delays: whole rows, and 1/256 rows for linear mode
   function automatic longint unsigned raw_delay(input int m, input int c);
     longint unsigned product;
     product = longint'(m) * longint'(c) + (64'd1 << (HVF_CONST_FRAC - 1));
     return product >> HVF_CONST_FRAC;
+  endfunction
+
+  function automatic longint unsigned raw_delay8(input int m, input int c);
+    longint unsigned product;
+    product = longint'(m) * longint'(c) + (64'd1 << (HVF_CONST_FRAC - HVF_DFRAC_W - 1));
+    return product >> (HVF_CONST_FRAC - HVF_DFRAC_W);
+  endfunction
+
+  function automatic logic [HVF_DENTRY_W-1:0] entry(input longint unsigned rows,
+                                                    input longint unsigned frac);
+    logic [HVF_DENTRY_W-1:0] packed_entry;
+    packed_entry = '0;
+    packed_entry[HVF_DENT_ROWS_LSB+:HVF_DELAY_W] = HVF_DELAY_W'(rows);
+    packed_entry[HVF_DENT_FRAC_LSB+:HVF_DFRAC_W] = HVF_DFRAC_W'(frac);
+    return packed_entry;
   endfunction
 
   // jobs in flight
@@ -148,7 +163,9 @@ module tb_hvf_delay;
     logic [HVF_JOB_W-1:0] desc;
     int bank;
     int m;
+    bit linear;
     int dmax;
+    longint d8max;
     int rows_before;
     int rows_after;
     int subbands;
@@ -165,6 +182,10 @@ module tb_hvf_delay;
   int sent_jobs = 0;
   int checked_spans = 0;
   int checked_words = 0;
+  int linear_words = 0;
+  int linear_spans = 0;
+  int linear_clipped_spans = 0;
+  bit fractions_seen[256];
   int clipped_spans = 0;
   int jobs_done = 0;
 
@@ -185,15 +206,17 @@ module tb_hvf_delay;
 
   function automatic job_t make_job(input int bank, input int m, input logic [31:0] seq,
                                     input int on, input int pre, input int post, input int guard,
-                                    input int beam);
+                                    input int beam, input bit linear = 0);
     job_t job;
     logic [HVF_WENT_W-1:0] win;
     logic [31:0] last;
     job.bank = bank;
     job.m = m;
-    job.dmax = int'(raw_delay(m, bank_cmax[bank]));
+    job.linear = linear;
+    job.d8max = raw_delay8(m, bank_cmax[bank]);
+    job.dmax = linear ? int'(job.d8max >> HVF_DFRAC_W) : int'(raw_delay(m, bank_cmax[bank]));
     job.rows_before = pre + guard;
-    job.rows_after = on + guard + post - 1;
+    job.rows_after = on + int'(linear) + guard + post - 1;
     job.subbands = bank_subbands[bank];
     job.sbch = bank_sbch[bank];
     job.slot = -1;
@@ -221,14 +244,29 @@ module tb_hvf_delay;
     job.desc[HVF_JOB_FIRST_LSB+:HVF_SEQ_W] = seq - 32'(job.rows_before);
     job.desc[HVF_JOB_LAST_LSB+:HVF_SEQ_W] = last;
     job.desc[HVF_JOB_REF_LSB] = 1'b1;
+    job.desc[HVF_JOB_DMODE_LSB] = linear;
     return job;
   endfunction
 
-  function automatic int job_delay(input job_t job, input int channel, output bit clipped);
+  // delay entry of a channel, clipped to D (nearest) or D8 (linear)
+  function automatic logic [HVF_DENTRY_W-1:0] job_entry(input job_t job, input int channel,
+                                                        output bit clipped);
     longint unsigned raw;
+    if (job.linear) begin
+      raw = raw_delay8(job.m, int'(const_tbl[job.bank][channel]));
+      clipped = raw > job.d8max;
+      if (clipped) raw = job.d8max;
+      return entry(raw >> HVF_DFRAC_W, raw % 256);
+    end
     raw = raw_delay(job.m, int'(const_tbl[job.bank][channel]));
     clipped = raw > longint'(job.dmax);
-    return clipped ? job.dmax : int'(raw);
+    return entry(clipped ? job.dmax : raw, 0);
+  endfunction
+
+  function automatic int job_delay(input job_t job, input int channel, output bit clipped);
+    logic [HVF_DENTRY_W-1:0] value;
+    value = job_entry(job, channel, clipped);
+    return int'(value[HVF_DENT_ROWS_LSB+:HVF_DELAY_W]);
   endfunction
 
   // job source
@@ -344,6 +382,10 @@ module tb_hvf_delay;
       fail($sformatf("job %0d subband %0d flags %b, expected %b", index, sb, dly_span_flags, flags
            ));
     clipped_spans += table_flag;
+    if (accepted[index].linear) begin
+      linear_spans++;
+      linear_clipped_spans += table_flag;
+    end
     accepted[index].spans++;
     checked_spans++;
   endtask
@@ -412,20 +454,27 @@ module tb_hvf_delay;
   task automatic check_word(input int index, input int group);
     for (int i = 0; i < HVF_LANES; i++) begin
       bit clipped;
-      int d;
-      d = job_delay(accepted[index], group * HVF_LANES + i, clipped);
-      if (dly_rd_data[i*HVF_DELAY_W+:HVF_DELAY_W] !== HVF_DELAY_W'(d)) begin
+      logic [HVF_DENTRY_W-1:0] expected;
+      logic [HVF_DENTRY_W-1:0] got;
+      expected = job_entry(accepted[index], group * HVF_LANES + i, clipped);
+      got = dly_rd_data[i*HVF_DENTRY_W+:HVF_DENTRY_W];
+      if (got !== expected) begin
         fail($sformatf(
-             "job %0d channel %0d delay %0d, expected %0d",
+             "job %0d channel %0d delay %0d + %0d/256, expected %0d + %0d/256",
              index,
              group * HVF_LANES + i,
-             dly_rd_data[i*HVF_DELAY_W+:HVF_DELAY_W],
-             d
+             got[HVF_DENT_ROWS_LSB+:HVF_DELAY_W],
+             got[HVF_DENT_FRAC_LSB+:HVF_DFRAC_W],
+             expected[HVF_DENT_ROWS_LSB+:HVF_DELAY_W],
+             expected[HVF_DENT_FRAC_LSB+:HVF_DFRAC_W]
              ));
         break;
       end
+      if (accepted[index].linear)
+        fractions_seen[int'(expected[HVF_DENT_FRAC_LSB+:HVF_DFRAC_W])] = 1;
     end
     checked_words++;
+    if (accepted[index].linear) linear_words++;
   endtask
 
   // ring broadcast: queued ones first, otherwise random ones when enabled, a tenth of them
@@ -593,7 +642,10 @@ module tb_hvf_delay;
     return HVF_WIN_MAX;
   endfunction
 
-  task automatic queue_job(input int bank, input int m);
+  int linear_percent = 0;
+
+  task automatic queue_job(input int bank, input int m, input int linear_choice = -1);
+    bit linear;
     int on;
     int pre;
     int post;
@@ -604,7 +656,9 @@ module tb_hvf_delay;
     post = $urandom_range((pre >= 2) ? 0 : 2 - pre, window_max());
     guard = $urandom_range(0, 1023);
     seq = ($urandom % 4 == 0) ? 32'hFFFF_FF00 + 32'($urandom_range(0, 511)) : 32'($urandom);
-    to_send.push_back(make_job(bank, m, seq, on, pre, post, guard, $urandom_range(0, 31)));
+    linear = (linear_choice < 0) ? ($urandom % 100) < linear_percent : linear_choice != 0;
+    if ($urandom % 8 == 0) on = 1;
+    to_send.push_back(make_job(bank, m, seq, on, pre, post, guard, $urandom_range(0, 31), linear));
   endtask
 
   // largest DM code whose D stays below 65,536 for this C_MAX
@@ -614,6 +668,44 @@ module tb_hvf_delay;
     while (m > 0 && raw_delay(m, cmax) >= 65536) m = m - 1;
     return m;
   endfunction
+
+  // the same in linear mode, where D = D8 >> 8
+  function automatic int dm_limit8(input int cmax);
+    int m;
+    m = 65535;
+    while (m > 0 && (raw_delay8(m, cmax) >> HVF_DFRAC_W) >= 65536) m = m - 1;
+    return m;
+  endfunction
+
+  function automatic int dm_limit_both(input int cmax);
+    return (dm_limit8(cmax) < dm_limit(cmax)) ? dm_limit8(cmax) : dm_limit(cmax);
+  endfunction
+
+  // constants that give chosen d8 values at DM code 1: fractions 0, 1, 128 and 255 among random
+  // ones, with the rounding edges at 2,047 and 2,048 above a multiple of 4,096
+  task automatic set_bank_fractions(input int bank, input int subbands, input int sbch);
+    int fractions[4] = '{0, 1, 128, 255};
+    int largest;
+    largest = 0;
+    bank_subbands[bank] = subbands;
+    bank_sbch[bank] = sbch;
+    bank_epoch[bank] = (bank_epoch[bank] % 255) + 1;
+    for (int k = 0; k < HVF_CH_MAX; k++) begin
+      int d8;
+      int c;
+      d8 = 256 * $urandom_range(0, 14) + ((k % 8 < 4) ? fractions[k%4] : $urandom_range(0, 255));
+      case ($urandom % 4)
+        0: c = 4096 * d8;
+        1: c = 4096 * d8 + 2047;
+        2: c = (d8 > 0) ? 4096 * d8 - 2048 : 0;
+        default: c = 4096 * d8 + $urandom_range(0, 2047);
+      endcase
+      const_tbl[bank][k] = HVF_CONST_W'(c);
+      if (c > largest) largest = c;
+    end
+    bank_cmax[bank] = largest;
+    bank_param_q[bank] = bank_bundle(bank);
+  endtask
 
   task automatic drain(input int limit);
     int waited;
@@ -658,6 +750,32 @@ module tb_hvf_delay;
     set_bank(1, 4, HVF_CH_MAX / 4 > HVF_SBCH_MAX ? HVF_SBCH_MAX : HVF_CH_MAX / 4, 700000, 10);
     for (int i = 0; i < 4; i++) queue_job(1, $urandom_range(0, dm_limit(700000)));
     queue_job(1, dm_limit(700000));
+    drain(40000);
+
+    // linear mode at DM code 1: chosen fractions, rounding edges and on = 1, then DM 0 and the
+    // largest DM of the table
+    read_gap_percent = 20;
+    free_delay_max   = 20;
+    set_bank_fractions(0, 4, HVF_CH_MAX / 4 > HVF_SBCH_MAX ? HVF_SBCH_MAX : HVF_CH_MAX / 4);
+    to_send.push_back(make_job(0, 1, 32'd7000, 1, 3, 2, 5, 3, 1'b1));
+    to_send.push_back(make_job(0, 1, 32'd7000, 1, 0, 2, 0, 3, 1'b1));
+    to_send.push_back(make_job(0, 1, 32'd7000, 1, 3, 2, 5, 3, 1'b0));
+    queue_job(0, 1, 1);
+    queue_job(0, 0, 1);
+    queue_job(0, dm_limit8(bank_cmax[0]), 1);
+    queue_job(0, $urandom_range(2, dm_limit8(bank_cmax[0])), 1);
+    drain(40000);
+
+    // linear TABLE clip: at DM code 1, C_MAX + 1 stays at D8 unclipped, while 1,001 x 4,096
+    // clips in linear mode but not against the nearest D
+    set_bank(1, 4, HVF_CH_MAX / 4 > HVF_SBCH_MAX ? HVF_SBCH_MAX : HVF_CH_MAX / 4, 1000 * 4096, 8);
+    const_tbl[1][3] = HVF_CONST_W'(1000 * 4096 + 1);
+    const_tbl[1][bank_sbch[1]+5] = HVF_CONST_W'(1001 * 4096);
+    to_send.push_back(make_job(1, 1, 32'd9000, 1, 2, 2, 0, 4, 1'b1));
+    to_send.push_back(make_job(1, 1, 32'd9000, 1, 2, 2, 0, 4, 1'b0));
+    queue_job(1, dm_limit8(1000 * 4096), 1);
+    queue_job(1, dm_limit(1000 * 4096), 0);
+    for (int i = 0; i < 3; i++) queue_job(1, $urandom_range(0, dm_limit8(1000 * 4096)), 1);
     drain(40000);
 
     // back-to-back short jobs on four wide subbands, slots freed at once
@@ -733,6 +851,24 @@ module tb_hvf_delay;
       drain(200000);
     end
 
+    // the same in both delay modes
+    linear_percent = 50;
+    for (int phase = 0; phase < 3; phase++) begin
+      random_layout(0, $urandom_range(1, 1 << 20), $urandom_range(0, 5));
+      random_layout(1, $urandom_range(1, (1 << HVF_CONST_W) - 1), $urandom_range(0, 5));
+      valid_percent = $urandom_range(30, 100);
+      ready_percent = $urandom_range(20, 100);
+      read_gap_percent = $urandom_range(0, 60);
+      free_delay_max = $urandom_range(1, 300);
+      for (int i = 0; i < 6; i++) begin
+        int bank;
+        bank = $urandom_range(0, 1);
+        queue_job(bank, $urandom_range(0, dm_limit_both(bank_cmax[bank])));
+      end
+      drain(200000);
+    end
+    linear_percent = 0;
+
     // reset with jobs in flight, a job offered in the first cycle after it
     valid_percent = 100;
     ready_percent = 60;
@@ -755,12 +891,21 @@ module tb_hvf_delay;
     if (checked_spans < 60) fail($sformatf("only %0d spans checked", checked_spans));
     if (checked_words < 200) fail($sformatf("only %0d delay words checked", checked_words));
     if (clipped_spans == 0) fail("no clipped subband was seen");
+    if (linear_clipped_spans == 0) fail("no clipped subband was seen in linear mode");
+    if (linear_words < 50)
+      fail($sformatf("only %0d delay words of linear jobs checked", linear_words));
+    foreach (fractions_seen[f]) begin
+      if ((f == 0 || f == 1 || f == 128 || f == 255) && !fractions_seen[f])
+        fail($sformatf("fraction %0d never seen", f));
+    end
     if (stale_marked == 0 || stale_marked == stale_checks)
       fail($sformatf("stale marks %0d of %0d checks, both values needed", stale_marked, stale_checks
            ));
     $display("stale mark checked %0d times, %0d of them set", stale_checks, stale_marked);
     $display("jobs %0d spans %0d words %0d clipped %0d", sent_jobs, checked_spans, checked_words,
              clipped_spans);
+    $display("linear mode: spans %0d words %0d clipped %0d", linear_spans, linear_words,
+             linear_clipped_spans);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
