@@ -2,32 +2,49 @@ module hvf_integ_chk #(
     parameter int SB_W      = 4,
     parameter int SBGRP_W   = 5,
     parameter int SBGRP_MAX = 32,
-    parameter int WORD_W    = 2048
+    parameter int WORD_W    = 2784,
+    parameter int LANES     = 32,
+    parameter int LANE_W    = 87,
+    parameter int STATE_W   = 72,
+    parameter int ONS_W     = 26,
+    parameter int H_W       = 15,
+    parameter int DFRAC_W   = 8,
+    parameter int SAMPLE_W  = 8,
+    parameter int DENTRY_W  = 24,
+    parameter int FRAC_LSB  = 0,
+    parameter int WIN_W     = 11,
+    parameter int JOB_W     = 256,
+    parameter int ON_LSB    = 0,
+    parameter int DMODE_LSB = 0
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               fch_bt_valid,
-    input logic               fch_bt_slot,
-    input logic [SBGRP_W-1:0] fch_bt_group,
-    input logic               fch_bt_first,
-    input logic               fch_bt_last,
-    input logic               fch_bt_sb_end,
-    input logic               fch_bt_token,
-    input logic               fch_bt_job_end,
-    input logic               int_dly_rd_en,
-    input logic               int_slot_free,
-    input logic               int_fw_valid,
-    input logic [ WORD_W-1:0] int_fw_data,
-    input logic [SBGRP_W-1:0] int_fw_group,
-    input logic               int_fw_sb_end,
-    input logic               int_fw_token,
-    input logic               int_fw_job_end,
-    input logic               ram_wen,
-    input logic               ram_ren,
-    input logic [SBGRP_W-1:0] ram_raddr,
-    input logic [SBGRP_W-1:0] ram_waddr,
-    input logic               fwd1,
-    input logic               fwd2
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      fch_bt_valid,
+    input logic                      fch_bt_slot,
+    input logic [       SBGRP_W-1:0] fch_bt_group,
+    input logic                      fch_bt_first,
+    input logic                      fch_bt_last,
+    input logic                      fch_bt_sb_end,
+    input logic                      fch_bt_token,
+    input logic                      fch_bt_job_end,
+    input logic                      int_dly_rd_en,
+    input logic                      int_dly_rd_slot,
+    input logic [       2*JOB_W-1:0] dly_slot_job,
+    input logic [LANES*DENTRY_W-1:0] dly_rd_data,
+    input logic                      int_slot_free,
+    input logic                      int_fw_valid,
+    input logic [        WORD_W-1:0] int_fw_data,
+    input logic [       SBGRP_W-1:0] int_fw_group,
+    input logic                      int_fw_sb_end,
+    input logic                      int_fw_token,
+    input logic                      int_fw_job_end,
+    input logic [         JOB_W-1:0] int_fw_job,
+    input logic                      ram_wen,
+    input logic                      ram_ren,
+    input logic [       SBGRP_W-1:0] ram_raddr,
+    input logic [       SBGRP_W-1:0] ram_waddr,
+    input logic                      fwd1,
+    input logic                      fwd2
 );
 
   // beat protocol
@@ -149,6 +166,82 @@ module hvf_integ_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       int_fw_valid && int_fw_job_end |-> int_slot_free)
   else $error("%m: job-end word left without freeing its slot");
+
+  // delay modes: a nearest-mode job reads whole-row delays and sends no edge term
+  logic rd_valid_q;
+  logic rd_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      rd_slot_q  <= 1'b0;
+    end else begin
+      rd_valid_q <= int_dly_rd_en;
+      rd_slot_q  <= int_dly_rd_slot;
+    end
+  end
+
+  function automatic bit fractions_zero(input logic [LANES*DENTRY_W-1:0] entries);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (entries[lane*DENTRY_W+FRAC_LSB+:DFRAC_W] != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit edge_terms_zero(input logic [WORD_W-1:0] data);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (data[lane*LANE_W+STATE_W+:H_W] != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // h = f (256 - f) peaks at f = 128
+  function automatic bit edge_terms_in_range(input logic [WORD_W-1:0] data);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (data[lane*LANE_W+STATE_W+:H_W] > (1 << (2 * DFRAC_W - 2))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // the on-pulse weights of a channel add up to 256 per row of the window in either mode
+  function automatic bit on_sums_in_range(input logic [WORD_W-1:0] data, input int on);
+    longint limit = longint'((1 << SAMPLE_W) - 1) * (1 << DFRAC_W) * on;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (longint'(data[lane*LANE_W+:ONS_W]) > limit) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  wire rd_linear = rd_slot_q ? dly_slot_job[JOB_W+DMODE_LSB] : dly_slot_job[DMODE_LSB];
+  wire fw_linear = int_fw_job[DMODE_LSB];
+
+  a_nearest_whole_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid_q && !rd_linear |-> fractions_zero(
+      dly_rd_data
+  ))
+  else $error("%m: nearest-mode job read a delay entry with a fraction");
+
+  a_nearest_no_edge_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && !fw_linear |-> edge_terms_zero(
+      int_fw_data
+  ))
+  else $error("%m: nearest-mode word carries an edge term");
+
+  a_edge_term_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid |-> edge_terms_in_range(
+      int_fw_data
+  ))
+  else $error("%m: edge term above 2^14");
+
+  a_on_sum_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid |-> on_sums_in_range(
+      int_fw_data, int'(int_fw_job[ON_LSB+:WIN_W])
+  ))
+  else $error("%m: on-pulse sum above 255 x 256 x on");
+
+  c_linear_word :
+  cover property (@(posedge clk) disable iff (!rst_n) int_fw_valid && !int_fw_token && fw_linear);
 
   c_forward_1 :
   cover property (@(posedge clk) disable iff (!rst_n) fwd1);

@@ -7,7 +7,14 @@ bind hvf_mask hvf_mask_chk #(
     .CNT_W(HVF_SBCH_W),
     .F_W(HVF_F_W),
     .Q_W(HVF_Q_W),
-    .OUT_W     (HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W + HVF_REASON_W +
+    .P_W(HVF_P_W),
+    .LANES(HVF_LANES),
+    .LANE_W(HVF_FW_LANE_W),
+    .H_LSB(HVF_STATE_W),
+    .H_W(HVF_H_W),
+    .JOB_W(HVF_JOB_W),
+    .DMODE_LSB(HVF_JOB_DMODE_LSB),
+    .OUT_W     (HVF_F_W + HVF_Q_W + HVF_P_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W + HVF_REASON_W +
                 HVF_SB_W + 1 + HVF_JOB_W),
     .MID_DEPTH(MID_DEPTH),
     .RES_DEPTH(RES_DEPTH)
@@ -18,6 +25,8 @@ bind hvf_mask hvf_mask_chk #(
     .int_fw_token(int_fw_token),
     .int_fw_sb_end(int_fw_sb_end),
     .int_fw_group(int_fw_group),
+    .int_fw_data(int_fw_data),
+    .int_fw_job(int_fw_job),
     .msk_credit_valid(msk_credit_valid),
     .msk_credit_words(msk_credit_words),
     .msk_sb_valid(msk_sb_valid),
@@ -25,6 +34,7 @@ bind hvf_mask hvf_mask_chk #(
     .msk_sb_payload({
       msk_sb_f,
       msk_sb_q,
+      msk_sb_p,
       msk_sb_x,
       msk_sb_count,
       msk_sb_flags,
@@ -36,6 +46,8 @@ bind hvf_mask hvf_mask_chk #(
     .msk_sb_count(msk_sb_count),
     .msk_sb_f(msk_sb_f),
     .msk_sb_q(msk_sb_q),
+    .msk_sb_p(msk_sb_p),
+    .msk_sb_job(msk_sb_job),
     .pool_wen(msk_pool_wen),
     .pool_waddr(msk_pool_waddr),
     .p1_ren(msk_p1_ren),

@@ -7,43 +7,54 @@ module hvf_mask_chk #(
     parameter int CNT_W      = 11,
     parameter int F_W        = 56,
     parameter int Q_W        = 80,
+    parameter int P_W        = 94,
+    parameter int LANES      = 32,
+    parameter int LANE_W     = 87,
+    parameter int H_LSB      = 72,
+    parameter int H_W        = 15,
+    parameter int JOB_W      = 256,
+    parameter int DMODE_LSB  = 0,
     parameter int OUT_W      = 400,
     parameter int MID_DEPTH  = 4,
     parameter int RES_DEPTH  = 4
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  int_fw_valid,
-    input logic                  int_fw_token,
-    input logic                  int_fw_sb_end,
-    input logic [   SBGRP_W-1:0] int_fw_group,
-    input logic                  msk_credit_valid,
-    input logic [ POOLCNT_W-1:0] msk_credit_words,
-    input logic                  msk_sb_valid,
-    input logic                  msk_sb_ready,
-    input logic [     OUT_W-1:0] msk_sb_payload,
-    input logic [     CNT_W-1:0] msk_sb_count,
-    input logic [       F_W-1:0] msk_sb_f,
-    input logic [       Q_W-1:0] msk_sb_q,
-    input logic                  pool_wen,
-    input logic [    POOL_W-1:0] pool_waddr,
-    input logic                  p1_ren,
-    input logic [    POOL_W-1:0] p1_word,
-    input logic [           1:0] p1_quarter,
-    input logic                  p2_read,
-    input logic [    POOL_W-1:0] p2_word,
-    input logic [           1:0] p2_quarter,
-    input logic [    POOL_W-1:0] p2_base,
-    input logic [SBGRPCNT_W-1:0] p2_words,
-    input logic                  p2_token,
-    input logic                  desc_push,
-    input logic                  desc_full,
-    input logic                  job_push,
-    input logic                  job_full,
-    input logic                  ctx2_empty,
-    input logic                  job_empty,
-    input int                    mid_cnt,
-    input int                    res_cnt
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    int_fw_valid,
+    input logic                    int_fw_token,
+    input logic                    int_fw_sb_end,
+    input logic [     SBGRP_W-1:0] int_fw_group,
+    input logic [LANES*LANE_W-1:0] int_fw_data,
+    input logic [       JOB_W-1:0] int_fw_job,
+    input logic                    msk_credit_valid,
+    input logic [   POOLCNT_W-1:0] msk_credit_words,
+    input logic                    msk_sb_valid,
+    input logic                    msk_sb_ready,
+    input logic [       OUT_W-1:0] msk_sb_payload,
+    input logic [       CNT_W-1:0] msk_sb_count,
+    input logic [         F_W-1:0] msk_sb_f,
+    input logic [         Q_W-1:0] msk_sb_q,
+    input logic [         P_W-1:0] msk_sb_p,
+    input logic [       JOB_W-1:0] msk_sb_job,
+    input logic                    pool_wen,
+    input logic [      POOL_W-1:0] pool_waddr,
+    input logic                    p1_ren,
+    input logic [      POOL_W-1:0] p1_word,
+    input logic [             1:0] p1_quarter,
+    input logic                    p2_read,
+    input logic [      POOL_W-1:0] p2_word,
+    input logic [             1:0] p2_quarter,
+    input logic [      POOL_W-1:0] p2_base,
+    input logic [  SBGRPCNT_W-1:0] p2_words,
+    input logic                    p2_token,
+    input logic                    desc_push,
+    input logic                    desc_full,
+    input logic                    job_push,
+    input logic                    job_full,
+    input logic                    ctx2_empty,
+    input logic                    job_empty,
+    input int                      mid_cnt,
+    input int                      res_cnt
 );
 
   hvf_hs_chk #(
@@ -168,8 +179,36 @@ module hvf_mask_chk #(
 
   a_empty_subband_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msk_sb_valid && msk_sb_count == '0 |-> msk_sb_f == '0 && msk_sb_q == '0)
-  else $error("%m: subband without unmasked channels has F or Q");
+      msk_sb_valid && msk_sb_count == '0 |-> msk_sb_f == '0 && msk_sb_q == '0 && msk_sb_p == '0)
+  else $error("%m: subband without unmasked channels has F, Q or P");
+
+  // edge terms: none in nearest mode, and h <= 2^14 bounds P by Q
+  function automatic bit edge_terms_zero(input logic [LANES*LANE_W-1:0] data);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (data[lane*LANE_W+H_LSB+:H_W] != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_nearest_input_no_edge_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && !int_fw_token && !int_fw_job[DMODE_LSB] |-> edge_terms_zero(
+      int_fw_data
+  ))
+  else $error("%m: nearest-mode word carries an edge term");
+
+  a_nearest_p_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid && !msk_sb_job[DMODE_LSB] |-> msk_sb_p == '0)
+  else $error("%m: nearest-mode subband has P");
+
+  a_p_within_q :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid |-> msk_sb_p <= {msk_sb_q, 14'd0})
+  else $error("%m: P above 2^14 Q");
+
+  c_linear_p :
+  cover property (@(posedge clk) disable iff (!rst_n) msk_sb_valid && msk_sb_p != '0);
 
   c_pool_full :
   cover property (@(posedge clk) disable iff (!rst_n) occupancy_q == POOL_WORDS);

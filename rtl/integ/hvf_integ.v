@@ -44,6 +44,8 @@ module hvf_integ (
   localparam integer OFFSET_W = ((HVF_WIN_W > HVF_GUARD_W) ? HVF_WIN_W : HVF_GUARD_W) + 2;
   localparam integer BOUND_W = HVF_ROWOFF_W + 2;
   localparam integer SQ_W = 2 * HVF_SAMPLE_W;
+  localparam integer ON_ADD_W = HVF_SAMPLE_W + HVF_WEIGHT_W;
+  localparam integer PROD_W = HVF_DFRAC_W + HVF_WEIGHT_W;
   localparam integer ONS_LSB = 0;
   localparam integer OFS_LSB = HVF_ONS_W;
   localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
@@ -72,7 +74,7 @@ module hvf_integ (
   output wire int_slot_free;
   output wire int_slot_free_id;
   output wire int_fw_valid;
-  output wire [HVF_WORD_W-1:0] int_fw_data;
+  output wire [HVF_FWORD_W-1:0] int_fw_data;
   output wire [HVF_SB_W-1:0] int_fw_sb;
   output wire [HVF_SBGRP_W-1:0] int_fw_group;
   output wire int_fw_sb_end;
@@ -125,10 +127,11 @@ module hvf_integ (
   assign int_dly_rd_slot  = int_ctl_s1[CTL_SLOT];
   assign int_dly_rd_group = int_chgroup_s1;
 
-  // window of the beat's job
-  wire [HVF_WENT_W-1:0] int_win_s1 = int_ctl_s1[CTL_SLOT] ?
-      dly_slot_job[HVF_JOB_W+HVF_JOB_WIN_LSB+:HVF_WENT_W] :
-      dly_slot_job[HVF_JOB_WIN_LSB+:HVF_WENT_W];
+  // window and delay mode of the beat's job
+  wire [HVF_JOB_W-1:0] int_job_s1 = int_ctl_s1[CTL_SLOT] ? dly_slot_job[HVF_JOB_W+:HVF_JOB_W] :
+      dly_slot_job[0+:HVF_JOB_W];
+  wire [HVF_WENT_W-1:0] int_win_s1 = int_job_s1[HVF_JOB_WIN_LSB+:HVF_WENT_W];
+  wire int_linear_s1 = (int_job_s1[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR);
   wire [OFFSET_W-1:0] int_on_s1 = {
     {(OFFSET_W - HVF_WIN_W) {1'b0}}, int_win_s1[HVF_WENT_ON_LSB+:HVF_WIN_W]
   };
@@ -142,17 +145,22 @@ module hvf_integ (
     {(OFFSET_W - HVF_GUARD_W) {1'b0}}, int_win_s1[HVF_WENT_GUARD_LSB+:HVF_GUARD_W]
   };
 
+  // linear mode keeps one more row on-pulse and moves the post-flank with it
+  wire [OFFSET_W-1:0] int_span_s1 = int_on_s1 + {{(OFFSET_W - 1) {1'b0}}, int_linear_s1};
+
   // stage 2: window offsets, delay word arrives
   reg int_valid_s2;
   reg [CTL_W-1:0] int_ctl_s2;
   reg [TAG_W-1:0] int_tag_s2;
   reg [HVF_ROWOFF_W-1:0] int_row_s2;
   reg [HVF_BEAT_W-1:0] int_data_s2;
+  reg int_linear_s2;
   reg [OFFSET_W-1:0] int_on_s2;
+  reg [OFFSET_W-1:0] int_span_s2;
   reg [OFFSET_W-1:0] int_guard_s2;
   reg [OFFSET_W-1:0] int_guard_pre_s2;
-  reg [OFFSET_W-1:0] int_on_guard_s2;
-  reg [OFFSET_W-1:0] int_on_guard_post_s2;
+  reg [OFFSET_W-1:0] int_span_guard_s2;
+  reg [OFFSET_W-1:0] int_span_guard_post_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,15 +171,17 @@ module hvf_integ (
   end
 
   always @(posedge clk) begin
-    int_ctl_s2           <= int_ctl_s1;
-    int_tag_s2           <= int_tag_s1;
-    int_row_s2           <= int_row_s1;
-    int_data_s2          <= int_data_s1;
-    int_on_s2            <= int_on_s1;
-    int_guard_s2         <= int_guard_s1;
-    int_guard_pre_s2     <= int_guard_s1 + int_pre_s1;
-    int_on_guard_s2      <= int_on_s1 + int_guard_s1;
-    int_on_guard_post_s2 <= int_on_s1 + int_guard_s1 + int_post_s1;
+    int_ctl_s2             <= int_ctl_s1;
+    int_tag_s2             <= int_tag_s1;
+    int_row_s2             <= int_row_s1;
+    int_data_s2            <= int_data_s1;
+    int_linear_s2          <= int_linear_s1;
+    int_on_s2              <= int_on_s1;
+    int_span_s2            <= int_span_s1;
+    int_guard_s2           <= int_guard_s1;
+    int_guard_pre_s2       <= int_guard_s1 + int_pre_s1;
+    int_span_guard_s2      <= int_span_s1 + int_guard_s1;
+    int_span_guard_post_s2 <= int_span_s1 + int_guard_s1 + int_post_s1;
   end
 
   // row bounds on the delay: on-pulse when on_lo < d <= on_hi, likewise for both flanks
@@ -179,13 +189,16 @@ module hvf_integ (
     {(BOUND_W - HVF_ROWOFF_W) {int_row_s2[HVF_ROWOFF_W-1]}}, int_row_s2
   };
   wire signed [BOUND_W-1:0] int_on_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_on_s2};
+  wire signed [BOUND_W-1:0] int_span_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_span_s2};
   wire signed [BOUND_W-1:0] int_guard_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_guard_s2};
   wire signed [BOUND_W-1:0] int_guard_pre_ext_s2 = {
     {(BOUND_W - OFFSET_W) {1'b0}}, int_guard_pre_s2
   };
-  wire signed [BOUND_W-1:0] int_on_guard_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_on_guard_s2};
-  wire signed [BOUND_W-1:0] int_on_guard_post_ext_s2 = {
-    {(BOUND_W - OFFSET_W) {1'b0}}, int_on_guard_post_s2
+  wire signed [BOUND_W-1:0] int_span_guard_ext_s2 = {
+    {(BOUND_W - OFFSET_W) {1'b0}}, int_span_guard_s2
+  };
+  wire signed [BOUND_W-1:0] int_span_guard_post_ext_s2 = {
+    {(BOUND_W - OFFSET_W) {1'b0}}, int_span_guard_post_s2
   };
 
   // stage 3: bounds and delays registered
@@ -194,8 +207,10 @@ module hvf_integ (
   reg [TAG_W-1:0] int_tag_s3;
   reg [HVF_BEAT_W-1:0] int_data_s3;
   reg [HVF_DWORD_W-1:0] int_delay_s3;
+  reg int_linear_s3;
   reg signed [BOUND_W-1:0] int_on_hi_s3;
   reg signed [BOUND_W-1:0] int_on_lo_s3;
+  reg signed [BOUND_W-1:0] int_on_end_s3;
   reg signed [BOUND_W-1:0] int_pre_hi_s3;
   reg signed [BOUND_W-1:0] int_pre_lo_s3;
   reg signed [BOUND_W-1:0] int_post_hi_s3;
@@ -214,35 +229,63 @@ module hvf_integ (
     int_tag_s3     <= int_tag_s2;
     int_data_s3    <= int_data_s2;
     int_delay_s3   <= dly_rd_data;
+    int_linear_s3  <= int_linear_s2;
     int_on_hi_s3   <= int_row_ext_s2;
-    int_on_lo_s3   <= int_row_ext_s2 - int_on_ext_s2;
+    int_on_lo_s3   <= int_row_ext_s2 - int_span_ext_s2;
+    int_on_end_s3  <= int_row_ext_s2 - int_on_ext_s2;
     int_pre_hi_s3  <= int_row_ext_s2 + int_guard_pre_ext_s2;
     int_pre_lo_s3  <= int_row_ext_s2 + int_guard_ext_s2;
-    int_post_hi_s3 <= int_row_ext_s2 - int_on_guard_ext_s2;
-    int_post_lo_s3 <= int_row_ext_s2 - int_on_guard_post_ext_s2;
+    int_post_hi_s3 <= int_row_ext_s2 - int_span_guard_ext_s2;
+    int_post_lo_s3 <= int_row_ext_s2 - int_span_guard_post_ext_s2;
   end
 
-  // stage 4: lane classes, state read
-  reg                    int_valid_s4;
-  reg  [      CTL_W-1:0] int_ctl_s4;
-  reg  [      TAG_W-1:0] int_tag_s4;
-  reg  [ HVF_BEAT_W-1:0] int_data_s4;
-  reg  [  HVF_LANES-1:0] int_on_s4;
-  reg  [  HVF_LANES-1:0] int_off_s4;
-  wire [  HVF_LANES-1:0] int_on_s3;
-  wire [  HVF_LANES-1:0] int_off_s3;
+  // stage 4: lane weights, state read
+  reg int_valid_s4;
+  reg [CTL_W-1:0] int_ctl_s4;
+  reg [TAG_W-1:0] int_tag_s4;
+  reg [HVF_BEAT_W-1:0] int_data_s4;
+  reg [HVF_LANES*HVF_WEIGHT_W-1:0] int_weight_s4;
+  reg [HVF_LANES*HVF_DFRAC_W-1:0] int_frac_s4;
+  reg [HVF_LANES-1:0] int_off_s4;
+  wire [HVF_LANES*HVF_WEIGHT_W-1:0] int_weight_s3;
+  wire [HVF_LANES*HVF_DFRAC_W-1:0] int_frac_s3;
+  wire [HVF_LANES-1:0] int_off_s3;
   wire [HVF_SBGRP_W-1:0] int_group_s4 = int_tag_s4[HVF_FLAGS_W+HVF_REASON_W+:HVF_SBGRP_W];
 
   genvar lane;
   generate
     for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_class
+      wire [HVF_DENTRY_W-1:0] int_entry_s3 = int_delay_s3[lane*HVF_DENTRY_W+:HVF_DENTRY_W];
       wire signed [BOUND_W-1:0] int_d_s3 = {
-        {(BOUND_W - HVF_DELAY_W) {1'b0}}, int_delay_s3[lane*HVF_DELAY_W+:HVF_DELAY_W]
+        {(BOUND_W - HVF_DELAY_W) {1'b0}}, int_entry_s3[HVF_DENT_ROWS_LSB+:HVF_DELAY_W]
       };
+      // a fraction in a nearest-mode job is ignored, so its weights and h stay those of f = 0
+      wire [HVF_DFRAC_W-1:0] int_f_s3 = int_linear_s3 ?
+          int_entry_s3[HVF_DENT_FRAC_LSB+:HVF_DFRAC_W] : {HVF_DFRAC_W{1'b0}};
+      wire [HVF_WEIGHT_W-1:0] int_f_ext_s3 = {1'b0, int_f_s3};
+      wire [HVF_WEIGHT_W-1:0] int_full_s3 = {1'b1, {HVF_DFRAC_W{1'b0}}};
       wire int_in_on_s3 = (int_d_s3 <= int_on_hi_s3) & (int_d_s3 > int_on_lo_s3);
+      wire int_at_start_s3 = (int_d_s3 == int_on_hi_s3);
+      wire int_at_end_s3 = (int_d_s3 == int_on_end_s3);
       wire int_in_pre_s3 = (int_d_s3 <= int_pre_hi_s3) & (int_d_s3 > int_pre_lo_s3);
       wire int_in_post_s3 = (int_d_s3 <= int_post_hi_s3) & (int_d_s3 > int_post_lo_s3);
-      assign int_on_s3[lane]  = int_in_on_s3;
+      reg [HVF_WEIGHT_W-1:0] int_w_s3;
+
+      // edge weights
+      always @(*) begin
+        if (!int_in_on_s3) begin
+          int_w_s3 = {HVF_WEIGHT_W{1'b0}};
+        end else if (int_at_start_s3) begin
+          int_w_s3 = int_full_s3 - int_f_ext_s3;
+        end else if (int_at_end_s3) begin
+          int_w_s3 = int_f_ext_s3;
+        end else begin
+          int_w_s3 = int_full_s3;
+        end
+      end
+
+      assign int_weight_s3[lane*HVF_WEIGHT_W+:HVF_WEIGHT_W] = int_w_s3;
+      assign int_frac_s3[lane*HVF_DFRAC_W+:HVF_DFRAC_W] = int_f_s3;
       assign int_off_s3[lane] = int_in_pre_s3 | int_in_post_s3;
     end
   endgenerate
@@ -256,33 +299,36 @@ module hvf_integ (
   end
 
   always @(posedge clk) begin
-    int_ctl_s4  <= int_ctl_s3;
-    int_tag_s4  <= int_tag_s3;
-    int_data_s4 <= int_data_s3;
-    int_on_s4   <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_on_s3;
-    int_off_s4  <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_off_s3;
+    int_ctl_s4    <= int_ctl_s3;
+    int_tag_s4    <= int_tag_s3;
+    int_data_s4   <= int_data_s3;
+    int_weight_s4 <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_WEIGHT_W) {1'b0}} : int_weight_s3;
+    int_frac_s4   <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_DFRAC_W) {1'b0}} : int_frac_s3;
+    int_off_s4    <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_off_s3;
   end
 
   // stage 5: lane increments and forwarding selects
   reg int_valid_s5;
   reg [CTL_W-1:0] int_ctl_s5;
   reg [TAG_W-1:0] int_tag_s5;
-  reg [HVF_LANES*HVF_SAMPLE_W-1:0] int_on_add_s5;
+  reg [HVF_LANES*ON_ADD_W-1:0] int_on_add_s5;
   reg [HVF_LANES*HVF_SAMPLE_W-1:0] int_off_add_s5;
   reg [HVF_LANES*SQ_W-1:0] int_sq_add_s5;
+  reg [HVF_LANES*HVF_DFRAC_W-1:0] int_frac_s5;
   reg int_fwd1_s5;
   reg int_fwd2_s5;
-  wire [HVF_LANES*HVF_SAMPLE_W-1:0] int_on_add_s4;
+  wire [HVF_LANES*ON_ADD_W-1:0] int_on_add_s4;
   wire [HVF_LANES*HVF_SAMPLE_W-1:0] int_off_add_s4;
   wire [HVF_LANES*SQ_W-1:0] int_sq_add_s4;
   wire [HVF_SBGRP_W-1:0] int_group_s5 = int_tag_s5[HVF_FLAGS_W+HVF_REASON_W+:HVF_SBGRP_W];
 
+  // the weight multiply stays ahead of the read-modify-write, so forwarding keeps its one cycle
   generate
     for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_incr
       wire [HVF_SAMPLE_W-1:0] int_x_s4 = int_data_s4[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W];
+      wire [HVF_WEIGHT_W-1:0] int_w_s4 = int_weight_s4[lane*HVF_WEIGHT_W+:HVF_WEIGHT_W];
       wire [SQ_W-1:0] int_sq_s4 = int_x_s4 * int_x_s4;
-      assign int_on_add_s4[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W] = int_on_s4[lane] ? int_x_s4 :
-          {HVF_SAMPLE_W{1'b0}};
+      assign int_on_add_s4[lane*ON_ADD_W+:ON_ADD_W] = int_x_s4 * int_w_s4;
       assign int_off_add_s4[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W] = int_off_s4[lane] ? int_x_s4 :
           {HVF_SAMPLE_W{1'b0}};
       assign int_sq_add_s4[lane*SQ_W+:SQ_W] = int_off_s4[lane] ? int_sq_s4 : {SQ_W{1'b0}};
@@ -333,6 +379,7 @@ module hvf_integ (
     int_on_add_s5  <= int_on_add_s4;
     int_off_add_s5 <= int_off_add_s4;
     int_sq_add_s5  <= int_sq_add_s4;
+    int_frac_s5    <= int_frac_s4;
   end
 
   // stage 5: read, update
@@ -354,7 +401,7 @@ module hvf_integ (
     for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_update
       wire [HVF_STATE_W-1:0] int_old_s5 = int_base_s5[lane*HVF_STATE_W+:HVF_STATE_W];
       wire [HVF_ONS_W-1:0] int_ons_s5 = int_old_s5[ONS_LSB+:HVF_ONS_W] + {
-        {(HVF_ONS_W - HVF_SAMPLE_W) {1'b0}}, int_on_add_s5[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W]
+        {(HVF_ONS_W - ON_ADD_W) {1'b0}}, int_on_add_s5[lane*ON_ADD_W+:ON_ADD_W]
       };
       wire [HVF_OFS_W-1:0] int_ofs_s5 = int_old_s5[OFS_LSB+:HVF_OFS_W] + {
         {(HVF_OFS_W - HVF_SAMPLE_W) {1'b0}}, int_off_add_s5[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W]
@@ -363,6 +410,19 @@ module hvf_integ (
         {(HVF_SQS_W - SQ_W) {1'b0}}, int_sq_add_s5[lane*SQ_W+:SQ_W]
       };
       assign int_state_s5[lane*HVF_STATE_W+:HVF_STATE_W] = {int_sqs_s5, int_ofs_s5, int_ons_s5};
+    end
+  endgenerate
+
+  // edge term h = f (256 - f), at most 2^14, so the top bits of the product are zero
+  wire [HVF_LANES*HVF_H_W-1:0] int_h_s5;
+  generate
+    for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_edge
+      wire [HVF_DFRAC_W-1:0] int_f_s5 = int_frac_s5[lane*HVF_DFRAC_W+:HVF_DFRAC_W];
+      wire [HVF_WEIGHT_W-1:0] int_rest_s5 = {1'b1, {HVF_DFRAC_W{1'b0}}} - {1'b0, int_f_s5};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PROD_W-1:0] int_prod_s5 = int_f_s5 * int_rest_s5;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign int_h_s5[lane*HVF_H_W+:HVF_H_W] = int_prod_s5[HVF_H_W-1:0];
     end
   endgenerate
 
@@ -390,6 +450,7 @@ module hvf_integ (
 
   // stage 6: write back or send
   reg [HVF_JOB_W-1:0] int_job_s6;
+  reg [HVF_LANES*HVF_H_W-1:0] int_h_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,10 +468,19 @@ module hvf_integ (
     int_state_s6 <= int_state_s5;
     int_state_s7 <= int_state_s6;
     int_job_s6 <= int_job_s5;
+    int_h_s6 <= int_h_s5;
   end
 
+  // each lane of a final word is {h, S_2, S_1, S_on}
+  generate
+    for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_final
+      assign int_fw_data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W] = {
+        int_h_s6[lane*HVF_H_W+:HVF_H_W], int_state_s6[lane*HVF_STATE_W+:HVF_STATE_W]
+      };
+    end
+  endgenerate
+
   assign int_fw_valid     = int_valid_s6 & (int_ctl_s6[CTL_LAST] | int_ctl_s6[CTL_TOKEN]);
-  assign int_fw_data      = int_state_s6;
   assign int_fw_sb        = int_tag_s6[HVF_SBGRP_W+HVF_FLAGS_W+HVF_REASON_W+:HVF_SB_W];
   assign int_fw_group     = int_group_s6;
   assign int_fw_sb_end    = int_ctl_s6[CTL_SB_END];

@@ -25,6 +25,7 @@ module hvf_mask (
     msk_sb_ready,
     msk_sb_f,
     msk_sb_q,
+    msk_sb_p,
     msk_sb_x,
     msk_sb_count,
     msk_sb_flags,
@@ -42,7 +43,7 @@ module hvf_mask (
 
   localparam integer ROW_LANES = 8;
   localparam integer QUARTERS = HVF_LANES / ROW_LANES;
-  localparam integer QUARTER_W = ROW_LANES * HVF_STATE_W;
+  localparam integer QUARTER_W = ROW_LANES * HVF_FW_LANE_W;
   localparam integer TBL_AW = HVF_CH_W - 3;
   localparam integer SIDE_AW = HVF_POOL_W + 2;
   localparam integer SIDE_W = ROW_LANES * HVF_LF_W + ROW_LANES + HVF_GAIN_W;
@@ -66,7 +67,7 @@ module hvf_mask (
   input wire clk;
   input wire rst_n;
   input wire int_fw_valid;
-  input wire [HVF_WORD_W-1:0] int_fw_data;
+  input wire [HVF_FWORD_W-1:0] int_fw_data;
   input wire [HVF_SB_W-1:0] int_fw_sb;
   input wire [HVF_SBGRP_W-1:0] int_fw_group;
   input wire int_fw_sb_end;
@@ -92,6 +93,7 @@ module hvf_mask (
   input wire msk_sb_ready;
   output wire [HVF_F_W-1:0] msk_sb_f;
   output wire [HVF_Q_W-1:0] msk_sb_q;
+  output wire [HVF_P_W-1:0] msk_sb_p;
   output wire [HVF_LF_W-1:0] msk_sb_x;
   output wire [HVF_SBCH_W-1:0] msk_sb_count;
   output wire [HVF_FLAGS_W-1:0] msk_sb_flags;
@@ -102,7 +104,7 @@ module hvf_mask (
 
   // final words registered
   reg                    msk_in_valid_q;
-  reg [  HVF_WORD_W-1:0] msk_in_data_q;
+  reg [ HVF_FWORD_W-1:0] msk_in_data_q;
   reg [    HVF_SB_W-1:0] msk_in_sb_q;
   reg [ HVF_SBGRP_W-1:0] msk_in_group_q;
   reg                    msk_in_sb_end_q;
@@ -408,6 +410,7 @@ module hvf_mask (
   wire [ CTX2_W-1:0] msk_ctx2_head;
   wire [HVF_F_W-1:0] msk_p2_f;
   wire [HVF_Q_W-1:0] msk_p2_q;
+  wire [HVF_P_W-1:0] msk_p2_p;
   wire [  SUM_W-1:0] msk_p2_sum;
   wire [  CNT_W-1:0] msk_p2_count;
   wire               msk_p2_token;
@@ -460,13 +463,18 @@ module hvf_mask (
       .p2_res_token   (msk_p2_token),
       .p2_res_f       (msk_p2_f),
       .p2_res_q       (msk_p2_q),
+      .p2_res_p       (msk_p2_p),
       .p2_res_sum     (msk_p2_sum),
       .p2_res_count   (msk_p2_count)
   );
 
-  // mean log-frequency
-  localparam integer DIV_IN_W = HVF_F_W + HVF_Q_W + SUM_W + CNT_W + 1;
-  localparam integer PAY_W = HVF_F_W + HVF_Q_W + CNT_W + 1;
+  // mean log-frequency; the results ride along as {token, count, P, Q, F}
+  localparam integer PAY_Q = HVF_F_W;
+  localparam integer PAY_P = PAY_Q + HVF_Q_W;
+  localparam integer PAY_COUNT = PAY_P + HVF_P_W;
+  localparam integer PAY_TOKEN = PAY_COUNT + CNT_W;
+  localparam integer PAY_W = PAY_TOKEN + 1;
+  localparam integer DIV_IN_W = SUM_W + PAY_W;
   wire [DIV_IN_W-1:0] msk_div_head;
   wire                msk_div_empty;
   wire                msk_div_ready;
@@ -482,7 +490,7 @@ module hvf_mask (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (msk_p2_res_valid),
-      .push_data  ({msk_p2_token, msk_p2_count, msk_p2_sum, msk_p2_q, msk_p2_f}),
+      .push_data  ({msk_p2_sum, msk_p2_token, msk_p2_count, msk_p2_p, msk_p2_q, msk_p2_f}),
       .pop        (msk_div_take),
       .pop_data   (msk_div_head),
       .full       (),
@@ -494,20 +502,16 @@ module hvf_mask (
   hvf_mask_div #(
       .PAY_W(PAY_W)
   ) u_div (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(msk_div_take),
-      .in_ready(msk_div_ready),
-      .in_sum(msk_div_head[HVF_F_W+HVF_Q_W+:SUM_W]),
-      .in_count(msk_div_head[HVF_F_W+HVF_Q_W+SUM_W+:CNT_W]),
-      .in_skip(msk_div_head[DIV_IN_W-1]),
-      .in_payload({
-        msk_div_head[DIV_IN_W-1],
-        msk_div_head[HVF_F_W+HVF_Q_W+SUM_W+:CNT_W],
-        msk_div_head[0+:HVF_F_W+HVF_Q_W]
-      }),
-      .out_valid(msk_div_valid),
-      .out_x(msk_div_x),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (msk_div_take),
+      .in_ready   (msk_div_ready),
+      .in_sum     (msk_div_head[PAY_W+:SUM_W]),
+      .in_count   (msk_div_head[PAY_COUNT+:CNT_W]),
+      .in_skip    (msk_div_head[PAY_TOKEN]),
+      .in_payload (msk_div_head[0+:PAY_W]),
+      .out_valid  (msk_div_valid),
+      .out_x      (msk_div_x),
       .out_payload(msk_div_payload)
   );
 
@@ -533,8 +537,8 @@ module hvf_mask (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire                   msk_res_token = msk_res_head[PAY_W-1];
-  wire [      CNT_W-1:0] msk_res_count = msk_res_head[HVF_F_W+HVF_Q_W+:CNT_W];
+  wire                   msk_res_token = msk_res_head[PAY_TOKEN];
+  wire [      CNT_W-1:0] msk_res_count = msk_res_head[PAY_COUNT+:CNT_W];
   wire                   msk_res_masked = ~msk_res_token & (msk_res_count == {CNT_W{1'b0}});
   reg  [HVF_FLAGS_W-1:0] msk_masked_flag;
 
@@ -546,7 +550,8 @@ module hvf_mask (
   // a token subband has no sums, its accumulators were never loaded
   assign msk_sb_valid = ~msk_res_empty;
   assign msk_sb_f     = msk_res_token ? {HVF_F_W{1'b0}} : msk_res_head[0+:HVF_F_W];
-  assign msk_sb_q     = msk_res_token ? {HVF_Q_W{1'b0}} : msk_res_head[HVF_F_W+:HVF_Q_W];
+  assign msk_sb_q     = msk_res_token ? {HVF_Q_W{1'b0}} : msk_res_head[PAY_Q+:HVF_Q_W];
+  assign msk_sb_p     = msk_res_token ? {HVF_P_W{1'b0}} : msk_res_head[PAY_P+:HVF_P_W];
   assign msk_sb_x     = msk_res_token ? {HVF_LF_W{1'b0}} : msk_res_head[PAY_W+:HVF_LF_W];
   assign msk_sb_count = msk_res_token ? {CNT_W{1'b0}} : msk_res_count;
   assign msk_sb_flags = msk_ctx2_head[C_FLAGS+:HVF_FLAGS_W] | msk_masked_flag;

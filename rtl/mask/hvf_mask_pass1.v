@@ -37,7 +37,7 @@ module hvf_mask_pass1 (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ROW_LANES = 8;
-  localparam integer QUARTER_W = ROW_LANES * HVF_STATE_W;
+  localparam integer QUARTER_W = ROW_LANES * HVF_FW_LANE_W;
   localparam integer ROW_W = $clog2(HVF_SBCH_MAX / ROW_LANES);
   localparam integer TBL_AW = HVF_CH_W - 3;
   localparam integer SIDE_AW = HVF_POOL_W + 2;
@@ -193,7 +193,7 @@ module hvf_mask_pass1 (
   // stage d1: row data registered, table values kept for pass two
   reg                          p1_valid_d1;
   reg [             CTL_W-1:0] p1_ctl_d1;
-  // the on-sums are not used in pass one
+  // the on-sums and edge terms are not used in pass one
   /* verilator lint_off UNUSEDSIGNAL */
   reg [         QUARTER_W-1:0] p1_pool_d1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -229,8 +229,8 @@ module hvf_mask_pass1 (
       hvf_mask_var u_var (
           .clk  (clk),
           .n_in (p1_ctl_d1[CTL_N+:HVF_N_W]),
-          .s2_in(p1_pool_d1[lane*HVF_STATE_W+SQS_LSB+:HVF_SQS_W]),
-          .s1_in(p1_pool_d1[lane*HVF_STATE_W+OFS_LSB+:HVF_OFS_W]),
+          .s2_in(p1_pool_d1[lane*HVF_FW_LANE_W+SQS_LSB+:HVF_SQS_W]),
+          .s1_in(p1_pool_d1[lane*HVF_FW_LANE_W+OFS_LSB+:HVF_OFS_W]),
           .v_out(p1_v_d5[lane*HVF_V_W+:HVF_V_W])
       );
     end

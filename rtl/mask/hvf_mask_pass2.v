@@ -24,6 +24,7 @@ module hvf_mask_pass2 (
     p2_res_token,
     p2_res_f,
     p2_res_q,
+    p2_res_p,
     p2_res_sum,
     p2_res_count
 );
@@ -35,7 +36,7 @@ module hvf_mask_pass2 (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ROW_LANES = 8;
-  localparam integer QUARTER_W = ROW_LANES * HVF_STATE_W;
+  localparam integer QUARTER_W = ROW_LANES * HVF_FW_LANE_W;
   localparam integer ROW_W = $clog2(HVF_SBCH_MAX / ROW_LANES);
   localparam integer SIDE_AW = HVF_POOL_W + 2;
   localparam integer SIDE_W = ROW_LANES * HVF_LF_W + ROW_LANES + HVF_GAIN_W;
@@ -45,6 +46,8 @@ module hvf_mask_pass2 (
   localparam integer SUM_W = HVF_LF_W + $clog2(HVF_SBCH_MAX);
   localparam integer VAR_LAT = 4;
   localparam integer TREE_LAT = 4;
+  localparam integer MUL_LAT = 3;
+  localparam integer H_LSB = HVF_STATE_W;
   localparam integer ONS_LSB = 0;
   localparam integer OFS_LSB = HVF_ONS_W;
   localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
@@ -57,6 +60,13 @@ module hvf_mask_pass2 (
   localparam integer GRP_SON_W = HVF_ONS_W + 6;
   localparam integer GRP_S1_W = HVF_OFS_W + 6;
   localparam integer GRP_V_W = HVF_V_W + 6;
+
+  // V h of one channel is below 2^(V_W + 14), as h is at most 2^14
+  localparam integer VH_PIECE_W = (HVF_V_W + 3) / 4;
+  localparam integer VH_FULL_W = HVF_H_W + HVF_V_W;
+  localparam integer VH_W = HVF_V_W + HVF_H_W - 1;
+  localparam integer ROW_VH_W = VH_W + 3;
+  localparam integer GRP_VH_W = VH_W + 6;
   localparam integer CMP_W = ((HVF_V_W + 8) > THR_W) ? (HVF_V_W + 8) : THR_W;
   localparam integer CMP_LO_W = CMP_W / 2;
 
@@ -85,6 +95,7 @@ module hvf_mask_pass2 (
   output wire p2_res_token;
   output wire [HVF_F_W-1:0] p2_res_f;
   output wire [HVF_Q_W-1:0] p2_res_q;
+  output wire [HVF_P_W-1:0] p2_res_p;
   output wire [SUM_W-1:0] p2_res_sum;
   output wire [CNT_W-1:0] p2_res_count;
 
@@ -202,26 +213,30 @@ module hvf_mask_pass2 (
   wire [  ROW_LANES*HVF_V_W-1:0] p2_v_e6;
   wire [ROW_LANES*HVF_ONS_W-1:0] p2_son_e2;
   wire [ROW_LANES*HVF_OFS_W-1:0] p2_s1_e2;
+  wire [  ROW_LANES*HVF_H_W-1:0] p2_h_e2;
   genvar lane;
   generate
     for (lane = 0; lane < ROW_LANES; lane = lane + 1) begin : g_var
-      assign p2_son_e2[lane*HVF_ONS_W+:HVF_ONS_W] = p2_pool_e2[lane*HVF_STATE_W+ONS_LSB+:HVF_ONS_W];
-      assign p2_s1_e2[lane*HVF_OFS_W+:HVF_OFS_W] = p2_pool_e2[lane*HVF_STATE_W+OFS_LSB+:HVF_OFS_W];
+      wire [HVF_FW_LANE_W-1:0] p2_lane_e2 = p2_pool_e2[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W];
+      assign p2_son_e2[lane*HVF_ONS_W+:HVF_ONS_W] = p2_lane_e2[ONS_LSB+:HVF_ONS_W];
+      assign p2_s1_e2[lane*HVF_OFS_W+:HVF_OFS_W] = p2_lane_e2[OFS_LSB+:HVF_OFS_W];
+      assign p2_h_e2[lane*HVF_H_W+:HVF_H_W] = p2_lane_e2[H_LSB+:HVF_H_W];
       hvf_mask_var u_var (
           .clk  (clk),
           .n_in (p2_ctl_e2[CTL_N+:HVF_N_W]),
-          .s2_in(p2_pool_e2[lane*HVF_STATE_W+SQS_LSB+:HVF_SQS_W]),
-          .s1_in(p2_pool_e2[lane*HVF_STATE_W+OFS_LSB+:HVF_OFS_W]),
+          .s2_in(p2_lane_e2[SQS_LSB+:HVF_SQS_W]),
+          .s1_in(p2_lane_e2[OFS_LSB+:HVF_OFS_W]),
           .v_out(p2_v_e6[lane*HVF_V_W+:HVF_V_W])
       );
     end
   endgenerate
 
-  localparam integer CARRY_W = CTL_W + ROW_LANES * (HVF_ONS_W + HVF_OFS_W) + SIDE_W;
+  localparam integer CARRY_W = CTL_W + ROW_LANES * (HVF_ONS_W + HVF_OFS_W + HVF_H_W) + SIDE_W;
   wire                           p2_valid_e6;
   wire [              CTL_W-1:0] p2_ctl_e6;
   wire [ROW_LANES*HVF_ONS_W-1:0] p2_son_e6;
   wire [ROW_LANES*HVF_OFS_W-1:0] p2_s1_e6;
+  wire [  ROW_LANES*HVF_H_W-1:0] p2_h_e6;
   wire [             SIDE_W-1:0] p2_side_e6;
 
   hvf_mask_delay #(
@@ -242,9 +257,29 @@ module hvf_mask_pass2 (
   ) u_carry_e6 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({p2_ctl_e2, p2_son_e2, p2_s1_e2, p2_side_e2}),
-      .q    ({p2_ctl_e6, p2_son_e6, p2_s1_e6, p2_side_e6})
+      .d    ({p2_ctl_e2, p2_son_e2, p2_s1_e2, p2_h_e2, p2_side_e2}),
+      .q    ({p2_ctl_e6, p2_son_e6, p2_s1_e6, p2_h_e6, p2_side_e6})
   );
+
+  // V h per channel, ready three cycles after the compare
+  // the top bit of each product stays zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ROW_LANES*VH_FULL_W-1:0] p2_vh_e9;
+  /* verilator lint_on UNUSEDSIGNAL */
+  generate
+    for (lane = 0; lane < ROW_LANES; lane = lane + 1) begin : g_vh
+      hvf_mask_mul #(
+          .A_W    (HVF_H_W),
+          .B_W    (HVF_V_W),
+          .PIECE_W(VH_PIECE_W)
+      ) u_vh (
+          .clk(clk),
+          .a  (p2_h_e6[lane*HVF_H_W+:HVF_H_W]),
+          .b  (p2_v_e6[lane*HVF_V_W+:HVF_V_W]),
+          .p  (p2_vh_e9[lane*VH_FULL_W+:VH_FULL_W])
+      );
+    end
+  endgenerate
 
   // threshold compare, split in halves
   reg p2_valid_e7;
@@ -321,6 +356,28 @@ module hvf_mask_pass2 (
     end
   end
 
+  // the edge-term sum runs two cycles behind the others, after its multiply
+  wire [ROW_LANES-1:0] p2_keep_e9;
+  reg [ROW_LANES*ROW_VH_W-1:0] p2_vh_e10;
+
+  hvf_mask_delay #(
+      .WIDTH (ROW_LANES),
+      .STAGES(MUL_LAT - 1),
+      .RESET (0)
+  ) u_keep_e9 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (p2_keep_e7),
+      .q    (p2_keep_e9)
+  );
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < ROW_LANES; slot = slot + 1) begin
+      p2_vh_e10[slot*ROW_VH_W+:ROW_VH_W] <= p2_keep_e9[slot] ?
+          {3'd0, p2_vh_e9[slot*VH_FULL_W+:VH_W]} : {ROW_VH_W{1'b0}};
+    end
+  end
+
   // row sums: three levels of pairs, each split in halves
   wire [ROW_SON_W-1:0] p2_son_row_e12;
   wire [ROW_S1_W-1:0] p2_s1_row_e12;
@@ -366,6 +423,16 @@ module hvf_mask_pass2 (
       .clk(clk),
       .in (p2_cnt_e8),
       .sum(p2_cnt_row_e12)
+  );
+
+  wire [ROW_VH_W-1:0] p2_vh_row_e14;
+
+  hvf_mask_tree #(
+      .WIDTH(ROW_VH_W)
+  ) u_tree_vh (
+      .clk(clk),
+      .in (p2_vh_e10),
+      .sum(p2_vh_row_e14)
   );
 
   wire                  p2_valid_e12;
@@ -422,6 +489,50 @@ module hvf_mask_pass2 (
       p2_count_q <= p2_count_next;
     end
   end
+
+  // edge-term group sums in three parts, leaving four cycles behind the others
+  wire p2_valid_e14;
+  wire [1:0] p2_gends_e14;
+  wire [GRP_VH_W-1:0] p2_g_vh_e17;
+
+  hvf_mask_delay #(
+      .WIDTH (1),
+      .STAGES(MUL_LAT - 1),
+      .RESET (1)
+  ) u_valid_e14 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (p2_valid_e12),
+      .q    (p2_valid_e14)
+  );
+
+  hvf_mask_delay #(
+      .WIDTH (2),
+      .STAGES(MUL_LAT - 1),
+      .RESET (0)
+  ) u_gends_e14 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({p2_ctl_e12[CTL_CLOSE], p2_gfirst_e12}),
+      .q    (p2_gends_e14)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hvf_mask_acc #(
+      .WIDTH(GRP_VH_W),
+      .LO_W (GRP_VH_W / 3),
+      .MID_W(GRP_VH_W / 3)
+  ) u_acc_vh (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (p2_valid_e14),
+      .in_first (p2_gends_e14[0]),
+      .in_last  (p2_gends_e14[1]),
+      .in_data  ({3'd0, p2_vh_row_e14}),
+      .out_valid(),
+      .out_data (p2_g_vh_e17)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // one gain group leaves at its last row
   localparam integer GCTL_SBFIRST = 0;
@@ -483,10 +594,12 @@ module hvf_mask_pass2 (
       .sum_g_s1     (p2_g_s1_e13),
       .sum_g_v      (p2_g_v_e13),
       .sum_g_gain   (p2_g_gain_e13),
+      .sum_g_vh     (p2_g_vh_e17),
       .sum_res_valid(p2_res_valid),
       .sum_res_token(p2_res_token),
       .sum_res_f    (p2_res_f),
       .sum_res_q    (p2_res_q),
+      .sum_res_p    (p2_res_p),
       .sum_res_sum  (p2_res_sum),
       .sum_res_count(p2_res_count)
   );

@@ -13,10 +13,12 @@ module hvf_mask_sum (
     sum_g_s1,
     sum_g_v,
     sum_g_gain,
+    sum_g_vh,
     sum_res_valid,
     sum_res_token,
     sum_res_f,
     sum_res_q,
+    sum_res_p,
     sum_res_sum,
     sum_res_count
 );
@@ -37,11 +39,16 @@ module hvf_mask_sum (
   localparam integer GS1_W = HVF_GAIN_W + GRP_S1_W;
   localparam integer GV_W = HVF_GAIN_W + GRP_V_W;
   localparam integer GGV_W = HVF_GAIN_W + GV_W;
+  localparam integer GRP_VH_W = HVF_V_W + HVF_H_W + 5;
+  localparam integer GVH_W = HVF_GAIN_W + GRP_VH_W;
+  localparam integer GGVH_W = HVF_GAIN_W + GVH_W;
+  localparam integer GVH_PIECE_W = (GVH_W + 3) / 4;
   localparam integer SB_SON_W = HVF_GAIN_W + HVF_ONS_W + $clog2(HVF_SBCH_MAX);
   localparam integer SB_S1_W = HVF_GAIN_W + HVF_OFS_W + $clog2(HVF_SBCH_MAX);
   localparam integer NA_W = HVF_N_W + SB_SON_W;
   localparam integer WB_W = HVF_WIN_W + SB_S1_W;
-  localparam integer DIFF_W = ((NA_W > WB_W) ? NA_W : WB_W) + 1;
+  localparam integer WB_SCALED_W = WB_W + HVF_DFRAC_W;
+  localparam integer DIFF_W = ((NA_W > WB_SCALED_W) ? NA_W : WB_SCALED_W) + 1;
   localparam integer DIFF_LO_W = DIFF_W / 2;
   localparam integer DIFF_HI_W = DIFF_W - DIFF_LO_W;
 
@@ -59,10 +66,13 @@ module hvf_mask_sum (
   input wire [GRP_S1_W-1:0] sum_g_s1;
   input wire [GRP_V_W-1:0] sum_g_v;
   input wire [HVF_GAIN_W-1:0] sum_g_gain;
+  // four cycles behind the other group inputs
+  input wire [GRP_VH_W-1:0] sum_g_vh;
   output wire sum_res_valid;
   output wire sum_res_token;
   output wire [HVF_F_W-1:0] sum_res_f;
   output wire [HVF_Q_W-1:0] sum_res_q;
+  output wire [HVF_P_W-1:0] sum_res_p;
   output wire [SUM_W-1:0] sum_res_sum;
   output wire [CNT_W-1:0] sum_res_count;
 
@@ -251,7 +261,106 @@ module hvf_mask_sum (
       .q    (sum_sb_ctl_e22)
   );
 
-  // F = N * sum(g S_on) - W * sum(g S_1)
+  // P: the edge-term group sums times the gain twice, four cycles behind Q
+  localparam integer VH_LAG = 4;
+  wire [HVF_GAIN_W-1:0] sum_gain_e17;
+  wire [HVF_GAIN_W-1:0] sum_gain_e20;
+  wire [GVH_W-1:0] sum_gvh_e20;
+  wire [GGVH_W-1:0] sum_ggvh_e23;
+
+  hvf_mask_delay #(
+      .WIDTH (HVF_GAIN_W),
+      .STAGES(VH_LAG),
+      .RESET (0)
+  ) u_gain_e17 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (sum_g_gain_e13),
+      .q    (sum_gain_e17)
+  );
+
+  hvf_mask_mul #(
+      .A_W(HVF_GAIN_W),
+      .B_W(GRP_VH_W)
+  ) u_mul_vh (
+      .clk(clk),
+      .a  (sum_gain_e17),
+      .b  (sum_g_vh),
+      .p  (sum_gvh_e20)
+  );
+
+  hvf_mask_delay #(
+      .WIDTH (HVF_GAIN_W),
+      .STAGES(MUL_LAT),
+      .RESET (0)
+  ) u_gain_e20 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (sum_gain_e17),
+      .q    (sum_gain_e20)
+  );
+
+  hvf_mask_mul #(
+      .A_W    (HVF_GAIN_W),
+      .B_W    (GVH_W),
+      .PIECE_W(GVH_PIECE_W)
+  ) u_mul_gvh (
+      .clk(clk),
+      .a  (sum_gain_e20),
+      .b  (sum_gvh_e20),
+      .p  (sum_ggvh_e23)
+  );
+
+  wire sum_g_valid_e23;
+  wire [1:0] sum_g_ends_e23;
+  wire [HVF_P_W-1:0] sum_sb_p_e26;
+
+  hvf_mask_delay #(
+      .WIDTH (1),
+      .STAGES(VH_LAG),
+      .RESET (1)
+  ) u_g_valid_e23 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (sum_g_valid_e19),
+      .q    (sum_g_valid_e23)
+  );
+
+  hvf_mask_delay #(
+      .WIDTH (2),
+      .STAGES(VH_LAG),
+      .RESET (0)
+  ) u_g_ends_e23 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({sum_sblast_e19, sum_sbfirst_e19}),
+      .q    (sum_g_ends_e23)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hvf_mask_acc #(
+      .WIDTH(HVF_P_W),
+      .LO_W (HVF_P_W / 3),
+      .MID_W(HVF_P_W / 3)
+  ) u_acc_p (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sum_g_valid_e23),
+      .in_first (sum_g_ends_e23[0]),
+      .in_last  (sum_g_ends_e23[1]),
+      .in_data  ({{(HVF_P_W - GGVH_W) {1'b0}}, sum_ggvh_e23}),
+      .out_valid(),
+      .out_data (sum_sb_p_e26)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  reg [HVF_P_W-1:0] sum_p_e27;
+
+  always @(posedge clk) begin
+    sum_p_e27 <= sum_sb_p_e26;
+  end
+
+  // F = N * sum(g S_on) - 256 * W * sum(g S_1)
   wire [NA_W-1:0] sum_na_e25;
   wire [WB_W-1:0] sum_wb_e25;
 
@@ -302,7 +411,7 @@ module hvf_mask_sum (
   );
 
   wire [DIFF_W-1:0] sum_na_ext = {{(DIFF_W - NA_W) {1'b0}}, sum_na_e25};
-  wire [DIFF_W-1:0] sum_wb_ext = {{(DIFF_W - WB_W) {1'b0}}, sum_wb_e25};
+  wire [DIFF_W-1:0] sum_wb_ext = {{(DIFF_W - WB_SCALED_W) {1'b0}}, sum_wb_e25, {HVF_DFRAC_W{1'b0}}};
   wire [DIFF_LO_W:0] sum_diff_lo = {1'b0, sum_na_ext[DIFF_LO_W-1:0]} -
       {1'b0, sum_wb_ext[DIFF_LO_W-1:0]};
   reg [DIFF_LO_W-1:0] sum_diff_lo_e26;
@@ -350,6 +459,7 @@ module hvf_mask_sum (
   assign sum_res_token = sum_ctl_e27[GCTL_TOKEN];
   assign sum_res_f     = sum_f_e27;
   assign sum_res_q     = sum_q_e27;
+  assign sum_res_p     = sum_p_e27;
   assign sum_res_sum   = sum_ctl_e27[GCTL_SUM+:SUM_W];
   assign sum_res_count = sum_ctl_e27[GCTL_COUNT+:CNT_W];
 

@@ -27,7 +27,7 @@ module tb_hvf_integ;
   } beat_t;
 
   typedef struct {
-    logic [HVF_WORD_W-1:0]   data;
+    logic [HVF_FWORD_W-1:0]  data;
     logic [HVF_SB_W-1:0]     sb;
     logic [HVF_SBGRP_W-1:0]  group;
     logic                    sb_end;
@@ -42,6 +42,7 @@ module tb_hvf_integ;
   typedef struct {
     logic [HVF_JOB_W-1:0] desc;
     int                   delay[HVF_CH_MAX];
+    int                   frac[HVF_CH_MAX];
     logic                 slot;
   } job_t;
 
@@ -70,7 +71,7 @@ module tb_hvf_integ;
   wire                     int_slot_free;
   wire                     int_slot_free_id;
   wire                     int_fw_valid;
-  wire  [  HVF_WORD_W-1:0] int_fw_data;
+  wire  [ HVF_FWORD_W-1:0] int_fw_data;
   wire  [    HVF_SB_W-1:0] int_fw_sb;
   wire  [ HVF_SBGRP_W-1:0] int_fw_group;
   wire                     int_fw_sb_end;
@@ -130,7 +131,21 @@ module tb_hvf_integ;
   job_t  jobs[int];
   logic  slot_busy[2] = '{1'b0, 1'b0};
   int    slot_delay[2][HVF_CH_MAX];
+  int    slot_frac[2][HVF_CH_MAX];
   logic  in_reset = 1'b0;
+
+  // linear-mode cases reached by the data: edge samples at f = 0, 1, 128 and 255 (lag 0 and lag
+  // on), on = 1, first row of the moved post-flank, and h on every lane
+  int    edge_hits[4][2] = '{default: 0};
+  int    on_one_words = 0;
+  int    post_moved = 0;
+  int    linear_words = 0;
+  int    nearest_words = 0;
+  logic  h_lane_seen[HVF_LANES] = '{default: 1'b0};
+
+  // every word leaves a fixed time after the beat that ends it, so the integrator never stalls
+  longint word_due[$];
+  longint latency_first = -1;
 
   // watchdog
   always @(posedge clk) begin
@@ -146,8 +161,11 @@ module tb_hvf_integ;
   always @(posedge clk) begin
     if (int_dly_rd_en) begin
       for (int lane = 0; lane < HVF_LANES; lane++) begin
-        dly_rd_data[lane*HVF_DELAY_W+:HVF_DELAY_W] <=
-            HVF_DELAY_W'(slot_delay[int_dly_rd_slot][int'(int_dly_rd_group)*HVF_LANES+lane]);
+        automatic int ch = int'(int_dly_rd_group) * HVF_LANES + lane;
+        dly_rd_data[lane*HVF_DENTRY_W+HVF_DENT_ROWS_LSB+:HVF_DELAY_W] <=
+            HVF_DELAY_W'(slot_delay[int_dly_rd_slot][ch]);
+        dly_rd_data[lane*HVF_DENTRY_W+HVF_DENT_FRAC_LSB+:HVF_DFRAC_W] <=
+            HVF_DFRAC_W'(slot_frac[int_dly_rd_slot][ch]);
       end
     end else begin
       for (int part = 0; part < HVF_DWORD_W / 32; part++) dly_rd_data[part*32+:32] <= $urandom;
@@ -160,12 +178,32 @@ module tb_hvf_integ;
     return bits[HVF_JOB_W-1:0];
   endfunction
 
+  // fractions of a linear-mode job
+  localparam int FRAC_RANDOM = 0;
+  localparam int FRAC_EDGES = 1;
+  localparam int FRAC_EDGE_VALUES[4] = '{0, 1, 128, 255};
+
+  // edge values by lane, turning with the job so every lane sees each of them
+  function automatic int pick_frac(input int kind, input int ch, input int index);
+    if (kind == FRAC_EDGES) return FRAC_EDGE_VALUES[(ch+index)%4];
+    if (($urandom % 4) == 0) return FRAC_EDGE_VALUES[$urandom%4];
+    return int'($urandom % 256);
+  endfunction
+
+  function automatic void note_edge(input int f, input bit at_end);
+    foreach (FRAC_EDGE_VALUES[value]) begin
+      if (f == FRAC_EDGE_VALUES[value]) edge_hits[value][at_end]++;
+    end
+  endfunction
+
   // one job of beats as the fetch releases them, and its expected words
   task automatic make_job(input int groups_per_sb, input int subbands, input int on, input int pre,
                           input int post, input int guard, input int delay_base,
                           input int delay_spread, input int token_pct, input int drop_at,
-                          input int flag_pct, input bit full_scale);
+                          input int flag_pct, input bit full_scale, input bit linear = 1'b0,
+                          input int frac_kind = FRAC_RANDOM);
     job_t                    job;
+    int                      span = on + (linear ? 1 : 0);
     int                      index = jobs_made;
     logic [  HVF_WENT_W-1:0] win;
     logic [ HVF_FLAGS_W-1:0] sb_flags;
@@ -180,14 +218,17 @@ module tb_hvf_integ;
     win[HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
     win[HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = HVF_GUARD_W'(guard);
     job.desc[HVF_JOB_WIN_LSB+:HVF_WENT_W] = win;
+    job.desc[HVF_JOB_DMODE_LSB] = linear ? HVF_DELAY_LINEAR : HVF_DELAY_NEAREST;
     for (int ch = 0; ch < HVF_CH_MAX; ch++) begin
       job.delay[ch] = delay_base + ((delay_spread > 0) ? int'($urandom % (delay_spread + 1)) : 0);
+      job.frac[ch]  = linear ? pick_frac(frac_kind, ch, index) : 0;
     end
     drop_seen = '0;
     for (int sb = 0; sb < subbands; sb++) begin
       longint son            [HVF_SBGRP_MAX][HVF_LANES];
       longint s1             [HVF_SBGRP_MAX][HVF_LANES];
       longint s2             [HVF_SBGRP_MAX][HVF_LANES];
+      longint h              [HVF_SBGRP_MAX][HVF_LANES];
       int     dmin = 1 << 30;
       int     dmax = 0;
       int     first_row;
@@ -199,15 +240,17 @@ module tb_hvf_integ;
       for (int g = 0; g < groups_per_sb; g++) begin
         for (int lane = 0; lane < HVF_LANES; lane++) begin
           int d = job.delay[(sb*groups_per_sb+g)*HVF_LANES+lane];
+          int f = job.frac[(sb*groups_per_sb+g)*HVF_LANES+lane];
           son[g][lane] = 0;
           s1[g][lane]  = 0;
           s2[g][lane]  = 0;
+          h[g][lane]   = longint'(f) * (256 - f);
           if (d < dmin) dmin = d;
           if (d > dmax) dmax = d;
         end
       end
       first_row = dmin - pre - guard;
-      last_row  = dmax + on + guard + post - 1;
+      last_row  = dmax + span + guard + post - 1;
       if (token) begin
         beat_t b;
         word_t w;
@@ -263,22 +306,33 @@ module tb_hvf_integ;
           if (drop_seen == '0) drop_seen = b.drop;
           for (int lane = 0; lane < HVF_LANES; lane++) begin
             int d = job.delay[(sb*groups_per_sb+g)*HVF_LANES+lane];
+            int f = job.frac[(sb*groups_per_sb+g)*HVF_LANES+lane];
             int p = row - d;
             longint x = longint'(b.data[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W]);
-            if (p >= 0 && p < on) son[g][lane] += x;
-            else if ((p >= -(guard + pre) && p < -guard) ||
-                     (p >= on + guard && p < on + guard + post)) begin
+            if (p >= 0 && p < span) begin
+              int weight = 256;
+              if (linear && p == 0) weight = 256 - f;
+              else if (linear && p == on) weight = f;
+              son[g][lane] += x * weight;
+              if (linear && (p == 0 || p == on)) note_edge(f, p == on);
+            end else if ((p >= -(guard + pre) && p < -guard) ||
+                         (p >= span + guard && p < span + guard + post)) begin
               s1[g][lane] += x;
               s2[g][lane] += x * x;
+              if (linear && p == span + guard) post_moved++;
             end
           end
           if (b.last) begin
             word_t w;
             for (int lane = 0; lane < HVF_LANES; lane++) begin
-              w.data[lane*HVF_STATE_W+:HVF_STATE_W] = {
-                HVF_SQS_W'(s2[g][lane]), HVF_OFS_W'(s1[g][lane]), HVF_ONS_W'(son[g][lane])
+              w.data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W] = {
+                HVF_H_W'(h[g][lane]),
+                HVF_SQS_W'(s2[g][lane]),
+                HVF_OFS_W'(s1[g][lane]),
+                HVF_ONS_W'(son[g][lane])
               };
             end
+            if (linear && on == 1) on_one_words++;
             w.sb = b.sb;
             w.group = b.group;
             w.sb_end = b.sb_end;
@@ -312,7 +366,8 @@ module tb_hvf_integ;
     if (($urandom % 8) == 0) drop_at = int'($urandom % subbands);
     // a far delay now and then, to reach the top of the row range
     if (($urandom % 10) == 0) base = 60000 + int'($urandom % 5000);
-    make_job(groups, subbands, on, pre, post, guard, base, spread, token_pct, drop_at, 30, 1'b0);
+    make_job(groups, subbands, on, pre, post, guard, base, spread, token_pct, drop_at, 30, 1'b0,
+             $urandom % 2);
   endtask
 
   // driver: waits for the slot of each job, then releases its beats with random gaps
@@ -340,6 +395,8 @@ module tb_hvf_integ;
     fch_bt_drop    <= b.drop;
     fch_bt_job_end <= b.job_end;
     fch_bt_data    <= b.data;
+    // the rising edge that samples the beat, whether it is driven at a rising or a falling edge
+    if (b.last) word_due.push_back(($time - 5) / 10 * 10 + 15);
   endtask
 
   // a slot's descriptor and delays hold from the job's first beat until its slot is freed
@@ -348,7 +405,10 @@ module tb_hvf_integ;
     if (slot_busy[slot]) return 1'b0;
     slot_busy[slot] = 1'b1;
     dly_slot_job[slot*HVF_JOB_W+:HVF_JOB_W] = jobs[index].desc;
-    for (int ch = 0; ch < HVF_CH_MAX; ch++) slot_delay[slot][ch] = jobs[index].delay[ch];
+    for (int ch = 0; ch < HVF_CH_MAX; ch++) begin
+      slot_delay[slot][ch] = jobs[index].delay[ch];
+      slot_frac[slot][ch]  = jobs[index].frac[ch];
+    end
     return 1'b1;
   endfunction
 
@@ -397,15 +457,24 @@ module tb_hvf_integ;
           w = expected.pop_front();
           words_checked++;
           if (w.token) tokens_checked++;
+          else if (w.job[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR) linear_words++;
+          else nearest_words++;
+          check_latency();
+          for (int lane = 0; lane < HVF_LANES; lane++) begin
+            if (w.data[lane*HVF_FW_LANE_W+HVF_STATE_W+:HVF_H_W] != '0 &&
+                int_fw_data === w.data) begin
+              h_lane_seen[lane] = 1'b1;
+            end
+          end
           if (int_fw_data !== w.data) begin
             errors++;
             $error("word sb %0d group %0d: data differs", w.sb, w.group);
             for (int lane = 0; lane < HVF_LANES; lane++) begin
-              if (int_fw_data[lane*HVF_STATE_W+:HVF_STATE_W] !==
-                  w.data[lane*HVF_STATE_W+:HVF_STATE_W]) begin
+              if (int_fw_data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W] !==
+                  w.data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W]) begin
                 $display("  lane %0d: got %h expected %h", lane,
-                         int_fw_data[lane*HVF_STATE_W+:HVF_STATE_W],
-                         w.data[lane*HVF_STATE_W+:HVF_STATE_W]);
+                         int_fw_data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W],
+                         w.data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W]);
               end
             end
           end
@@ -435,6 +504,22 @@ module tb_hvf_integ;
     end
   end
 
+  task automatic check_latency();
+    longint latency;
+    if (word_due.size() == 0) begin
+      errors++;
+      $error("word with no beat that ends it");
+      return;
+    end
+    latency = ($time - word_due.pop_front()) / 10;
+    if (latency_first < 0) latency_first = latency;
+    if (latency != latency_first) begin
+      errors++;
+      $error("word left %0d cycles after its last beat, the first word took %0d", latency,
+             latency_first);
+    end
+  endtask
+
   // back-to-back hits on one state word
   always @(posedge clk) begin
     if (dut.int_fwd1_s5 || dut.int_fwd2_s5) forwards_near++;
@@ -462,6 +547,24 @@ module tb_hvf_integ;
     end
     wait_drained(200000);
 
+    // linear mode, the same widths back to back, edge fractions by lane, on = 1 and on = 3
+    for (int index = 0; index < 3; index++) begin
+      make_job(groups_choice[index], 3, 1, 2, 2, 1, 5, 3, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
+      make_job(groups_choice[index], 2, 3, 1, 2, 0, 7, 2, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
+    end
+    // one-beat subbands with one delay: every row updates the same word on the next cycle
+    for (int index = 0; index < 4; index++) begin
+      make_job(1, 4, 1 + index, 2, 3, index, 9, 0, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
+    end
+    // the largest whole-row delay, and delay 0
+    make_job(2, 2, 2, 2, 2, 1, 65535 - 3, 3, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
+    make_job(1, 2, 1, 1, 2, 0, 0, 0, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
+    // nearest and linear jobs alternating on the two slots
+    for (int index = 0; index < 4; index++) begin
+      make_job(1, 2, 2, 1, 1, 1, 3, 2, 0, -1, 0, 1'b0, index[0], FRAC_RANDOM);
+    end
+    wait_drained(200000);
+
     // random streams, before a reset in mid-traffic
     idle_pct = 20;
     for (int index = 0; index < JOBS_BEFORE_RESET; index++) begin
@@ -476,6 +579,7 @@ module tb_hvf_integ;
     @(negedge clk);
     beats.delete();
     expected.delete();
+    word_due.delete();
     slot_busy   = '{1'b0, 1'b0};
     current_job = -1;
     // the first beat after reset is sampled at the first edge with rst_n high
@@ -495,6 +599,10 @@ module tb_hvf_integ;
     idle_pct = 0;
     make_job(1, 2, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 3, 10, 4, 0, -1, 0, 1'b1);
     make_job(2, 1, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 0, 0, 0, 0, -1, 0, 1'b1);
+    make_job(1, 2, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 2, 10, 4, 0, -1, 0, 1'b1, 1'b1,
+             FRAC_EDGES);
+    make_job(2, 1, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 0, 0, 0, 0, -1, 0, 1'b1, 1'b1,
+             FRAC_RANDOM);
     wait_drained(1000000);
 
     if (beats.size() != 0 || expected.size() != 0) begin
@@ -506,8 +614,28 @@ module tb_hvf_integ;
       $error("coverage hole: %0d tokens, %0d forwarded reads, %0d slot frees", tokens_checked,
              forwards_near, frees_seen);
     end
+    foreach (FRAC_EDGE_VALUES[value]) begin
+      if (edge_hits[value][0] == 0 || edge_hits[value][1] == 0) begin
+        errors++;
+        $error("coverage hole: f = %0d at lag 0 %0d times, at lag on %0d times",
+               FRAC_EDGE_VALUES[value], edge_hits[value][0], edge_hits[value][1]);
+      end
+    end
+    foreach (h_lane_seen[lane]) begin
+      if (!h_lane_seen[lane]) begin
+        errors++;
+        $error("coverage hole: no nonzero h checked on lane %0d", lane);
+      end
+    end
+    if (on_one_words == 0 || post_moved == 0 || linear_words == 0 || nearest_words == 0) begin
+      errors++;
+      $error("coverage hole: %0d on = 1 words, %0d moved post-flank samples, %0d and %0d words",
+             on_one_words, post_moved, linear_words, nearest_words);
+    end
     $display("%0d words checked, %0d tokens, %0d forwarded reads, %0d jobs", words_checked,
              tokens_checked, forwards_near, jobs_made);
+    $display("%0d linear and %0d nearest words, latency %0d cycles for every word", linear_words,
+             nearest_words, latency_first);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -13,7 +13,7 @@ module tb_hvf_mask;
   localparam int AFTER_CREDIT_MAX = 4;
 
   typedef struct {
-    logic [HVF_WORD_W-1:0]   data;
+    logic [HVF_FWORD_W-1:0]  data;
     logic [HVF_SB_W-1:0]     sb;
     logic [HVF_SBGRP_W-1:0]  group;
     logic                    sb_end;
@@ -26,8 +26,9 @@ module tb_hvf_mask;
   } word_t;
 
   typedef struct {
-    longint                  f;
+    logic signed [127:0]     f;
     logic [127:0]            q;
+    logic [127:0]            p;
     int                      x;
     int                      count;
     logic [HVF_FLAGS_W-1:0]  flags;
@@ -41,7 +42,7 @@ module tb_hvf_mask;
   logic                          clk = 1'b0;
   logic                          rst_n = 1'b1;
   logic                          int_fw_valid = 1'b0;
-  logic [        HVF_WORD_W-1:0] int_fw_data = '0;
+  logic [       HVF_FWORD_W-1:0] int_fw_data = '0;
   logic [          HVF_SB_W-1:0] int_fw_sb = '0;
   logic [       HVF_SBGRP_W-1:0] int_fw_group = '0;
   logic                          int_fw_sb_end = 1'b0;
@@ -64,6 +65,7 @@ module tb_hvf_mask;
   logic                          msk_sb_ready = 1'b0;
   wire  [           HVF_F_W-1:0] msk_sb_f;
   wire  [           HVF_Q_W-1:0] msk_sb_q;
+  wire  [           HVF_P_W-1:0] msk_sb_p;
   wire  [          HVF_LF_W-1:0] msk_sb_x;
   wire  [        HVF_SBCH_W-1:0] msk_sb_count;
   wire  [       HVF_FLAGS_W-1:0] msk_sb_flags;
@@ -99,6 +101,7 @@ module tb_hvf_mask;
       .msk_sb_ready    (msk_sb_ready),
       .msk_sb_f        (msk_sb_f),
       .msk_sb_q        (msk_sb_q),
+      .msk_sb_p        (msk_sb_p),
       .msk_sb_x        (msk_sb_x),
       .msk_sb_count    (msk_sb_count),
       .msk_sb_flags    (msk_sb_flags),
@@ -128,6 +131,11 @@ module tb_hvf_mask;
   int                           thresh_masked = 0;
   int                           negative_x = 0;
   int                           stalls_with_pool_full = 0;
+  int                           linear_pct = 50;
+  int                           linear_results = 0;
+  int                           p_nonzero = 0;
+  int                           p_masked_h = 0;
+  int                           h_peak_kept = 0;
   int                           ready_pct = 80;
   int                           idle_pct = 10;
   logic                         in_reset = 1'b0;
@@ -245,10 +253,17 @@ module tb_hvf_mask;
     sum_sq = longint'(k) * a * a + longint'(count - k) * b * b;
   endfunction
 
+  // edge fractions come up often, so h = 0, 255 and 2^14 are all seen
+  function automatic int pick_frac();
+    int edge_values[4] = '{0, 1, 128, 255};
+    if (($urandom % 3) == 0) return edge_values[$urandom%4];
+    return int'($urandom % 256);
+  endfunction
+
   task automatic make_subband(input logic [HVF_JOB_W-1:0] job, input int sb, input int sb_ch,
                               input bit token, input logic [HVF_FLAGS_W-1:0] flags,
                               input logic [HVF_REASON_W-1:0] drop, input bit job_end,
-                              input int noisy_pct, input int full_pct);
+                              input int noisy_pct, input int full_pct, input bit linear);
     int      bank = int'(job[HVF_JOB_BANK_LSB]);
     int      beam = int'(job[HVF_JOB_BEAM_LSB+:HVF_BEAM_W]);
     int      on = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
@@ -261,6 +276,7 @@ module tb_hvf_mask;
     longint  s1                                                             [];
     longint  s2                                                             [];
     longint  v                                                              [];
+    longint  h                                                              [];
     int      hist                                                           [HVF_HIST_BINS];
     int      n0 = 0;
     int      target;
@@ -270,8 +286,9 @@ module tb_hvf_mask;
     longint  threshold;
     result_t r;
     longint  lsum = 0;
-    r.f = 0;
+    r.f = '0;
     r.q = '0;
+    r.p = '0;
     r.x = 0;
     r.count = 0;
     r.flags = flags;
@@ -300,6 +317,7 @@ module tb_hvf_mask;
     s1  = new[sb_ch];
     s2  = new[sb_ch];
     v   = new[sb_ch];
+    h   = new[sb_ch];
     foreach (hist[bin]) hist[bin] = 0;
     for (int ch = 0; ch < sb_ch; ch++) begin
       int     kind = (int'($urandom % 100) < noisy_pct) ? 2 : 1;
@@ -307,8 +325,21 @@ module tb_hvf_mask;
       if (int'($urandom % 100) < full_pct) kind = 3;
       if (($urandom % 20) == 0) kind = 0;
       make_sums(n_off, kind, s1[ch], s2[ch]);
-      make_sums(on, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
-      if (kind == 3) son[ch] = longint'(on) * 255;
+      h[ch] = 0;
+      if (linear) begin
+        // the first row of the window at weight 256 - f, the rows inside at 256, one more at f
+        int     f = pick_frac();
+        longint first_x = (kind == 3) ? 255 : longint'($urandom % 256);
+        longint next_x = (kind == 3) ? 255 : longint'($urandom % 256);
+        make_sums(on - 1, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
+        if (kind == 3) son[ch] = longint'(on - 1) * 255;
+        son[ch] = longint'(256 - f) * first_x + 256 * son[ch] + longint'(f) * next_x;
+        h[ch]   = longint'(f) * (256 - f);
+      end else begin
+        make_sums(on, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
+        if (kind == 3) son[ch] = longint'(on) * 255;
+        son[ch] = 256 * son[ch];
+      end
       v[ch] = longint'(n_off) * s2[ch] - s1[ch] * s1[ch];
       if (!tbl_mask[bank][ch0+ch]) begin
         n0++;
@@ -327,15 +358,23 @@ module tb_hvf_mask;
     threshold = longint'(bank_mult[bank]) * m_value;
     for (int ch = 0; ch < sb_ch; ch++) begin
       longint gain = longint'(tbl_gain[bank][beam*GAIN_GROUPS+(ch0+ch)/HVF_GAIN_GRP]);
-      longint x = longint'(n_off) * son[ch] - longint'(on) * s1[ch];
-      if (tbl_mask[bank][ch0+ch]) continue;
+      longint x = longint'(n_off) * son[ch] - 256 * longint'(on) * s1[ch];
+      logic signed [127:0] x_wide = x;
+      logic signed [127:0] gain_wide = gain;
+      if (tbl_mask[bank][ch0+ch]) begin
+        if (h[ch] != 0) p_masked_h++;
+        continue;
+      end
       if (256 * v[ch] > threshold) begin
         thresh_masked++;
+        if (h[ch] != 0) p_masked_h++;
         continue;
       end
       r.count++;
-      r.f += gain * x;
+      r.f += gain_wide * x_wide;
       r.q += 128'(gain * gain) * 128'(v[ch]);
+      r.p += 128'(gain * gain) * 128'(v[ch]) * 128'(h[ch]);
+      if (h[ch] == 16384) h_peak_kept++;
       lsum += longint'(tbl_lf[bank][ch0+ch]);
     end
     if (r.count == 0) begin
@@ -347,8 +386,8 @@ module tb_hvf_mask;
       word_t w;
       for (int lane = 0; lane < HVF_LANES; lane++) begin
         int ch = g * HVF_LANES + lane;
-        w.data[lane*HVF_STATE_W+:HVF_STATE_W] = {
-          HVF_SQS_W'(s2[ch]), HVF_OFS_W'(s1[ch]), HVF_ONS_W'(son[ch])
+        w.data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W] = {
+          HVF_H_W'(h[ch]), HVF_SQS_W'(s2[ch]), HVF_OFS_W'(s1[ch]), HVF_ONS_W'(son[ch])
         };
       end
       w.sb = HVF_SB_W'(sb);
@@ -366,7 +405,8 @@ module tb_hvf_mask;
   endtask
 
   function automatic logic [HVF_JOB_W-1:0] make_desc(input int bank, input int beam, input int on,
-                                                     input int pre, input int post);
+                                                     input int pre, input int post,
+                                                     input bit linear);
     logic [HVF_JOB_W+31:0] bits;
     for (int part = 0; part <= HVF_JOB_W / 32; part++) bits[part*32+:32] = $urandom;
     bits[HVF_JOB_BANK_LSB] = bank[0];
@@ -374,6 +414,7 @@ module tb_hvf_mask;
     bits[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(on);
     bits[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(pre);
     bits[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
+    bits[HVF_JOB_DMODE_LSB] = linear ? HVF_DELAY_LINEAR : HVF_DELAY_NEAREST;
     return bits[HVF_JOB_W-1:0];
   endfunction
 
@@ -386,6 +427,7 @@ module tb_hvf_mask;
     int pre = int'($urandom % 33);
     int post = int'($urandom % 33);
     logic [HVF_JOB_W-1:0] job;
+    bit linear = (int'($urandom % 100) < linear_pct);
     if (pre > HVF_WIN_MAX) pre = HVF_WIN_MAX;
     if (post > HVF_WIN_MAX) post = HVF_WIN_MAX;
     if (pre + post < 2) post = 2;
@@ -394,7 +436,7 @@ module tb_hvf_mask;
       pre  = HVF_WIN_MAX;
       post = HVF_WIN_MAX;
     end
-    job = make_desc(bank, beam, on, pre, post);
+    job = make_desc(bank, beam, on, pre, post, linear);
     for (int sb = 0; sb < subbands; sb++) begin
       bit                      token = (int'($urandom % 100) < token_pct);
       logic [ HVF_FLAGS_W-1:0] flags = '0;
@@ -407,7 +449,8 @@ module tb_hvf_mask;
       end else if (($urandom % 6) == 0) begin
         flags[HVF_FLAG_RACE+int'($urandom%2)] = 1'b1;
       end
-      make_subband(job, sb, sb_ch, token, flags, drop, sb == subbands - 1, noisy_pct, full_pct);
+      make_subband(job, sb, sb_ch, token, flags, drop, sb == subbands - 1, noisy_pct, full_pct,
+                   linear);
     end
   endtask
 
@@ -501,12 +544,18 @@ module tb_hvf_mask;
         r = expected.pop_front();
         results_checked++;
         if (r.flags[HVF_FLAG_MASKED]) masked_seen++;
+        if (r.job[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR) linear_results++;
+        if (r.p != 0) p_nonzero++;
         if (r.x < 0) negative_x++;
         sb_taken++;
         if (msk_sb_f !== HVF_F_W'(r.f) || msk_sb_q !== HVF_Q_W'(r.q)) begin
           errors++;
           $error("subband %0d: F %0d Q %0d, expected %0d %0d", r.idx, $signed(msk_sb_f), msk_sb_q,
                  r.f, r.q);
+        end
+        if (msk_sb_p !== HVF_P_W'(r.p) || (r.p >> HVF_P_W) != 0) begin
+          errors++;
+          $error("subband %0d: P %0d, expected %0d", r.idx, msk_sb_p, r.p);
         end
         if (msk_sb_count !== HVF_SBCH_W'(r.count) || msk_sb_x !== HVF_LF_W'(r.x)) begin
           errors++;
@@ -628,9 +677,14 @@ module tb_hvf_mask;
     end
     set_mult(0, 65535);
     set_mult(1, 65535);
-    ready_pct = 80;
+    ready_pct  = 80;
+    linear_pct = 0;
     make_job(1024, HVF_CH_MAX / 1024, 0, -1, 0, 100, 1'b1);
     make_job(256, 4, 0, -1, 50, 50, 1'b1);
+    linear_pct = 100;
+    make_job(1024, HVF_CH_MAX / 1024, 0, -1, 0, 100, 1'b1);
+    make_job(256, 4, 0, -1, 50, 50, 1'b1);
+    linear_pct = 50;
     wait_drained(200000);
 
     // everything masked: statically, or by a zero multiple
@@ -686,6 +740,12 @@ module tb_hvf_mask;
       $error("coverage hole: %0d masked, %0d over threshold, %0d negative x, %0d pool stalls",
              masked_seen, thresh_masked, negative_x, stalls_with_pool_full);
     end
+    if (linear_results == 0 || p_nonzero == 0 || p_masked_h == 0 || h_peak_kept == 0) begin
+      errors++;
+      $error("coverage hole: %0d linear subbands, %0d with P, %0d masked with h, %0d peak h",
+             linear_results, p_nonzero, p_masked_h, h_peak_kept);
+    end
+    $display("%0d linear subbands, %0d with nonzero P", linear_results, p_nonzero);
     $display("%0d subbands checked, %0d masked subbands, %0d channels over threshold",
              results_checked, masked_seen, thresh_masked);
     if (errors == 0) $display("TEST PASSED");
