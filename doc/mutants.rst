@@ -5,8 +5,9 @@ The mutation check measures how well the unit tests catch faults in the RTL.
 A mutant is a deliberate test bug: one line of a unit's RTL is changed in a
 copy of the ``rtl`` tree under ``build/mutants/<id>``, and the unit test named
 for it is run on that copy. The files in ``rtl`` are never changed, and no
-mutant is a define or parameter of the product. The check takes 30 mutants,
-three in each of the ten units, half of them in control logic.
+mutant is a define or parameter of the product. The check holds three
+mutants in each of the ten units, half of them in control logic, and further
+rows drawn from the lines that a change added or modified.
 
 Every mutant is a row of ``dv/mutants/table.tsv``. The table is committed
 before any of its mutants is run, so the result of a run cannot steer the
@@ -210,6 +211,27 @@ those that apply to the line, then one of its places in the line.
 
 The test named in a drawn row is the unit test that covers the module of the
 line (``tb_<module>``), or else the unit's main test ``tb_hvf_<unit>``.
+
+Drawing from a change
+---------------------
+
+``dv/mutants/mutants.py draw-changed --since REV --rows N UNIT...`` adds N
+rows to each named unit, drawn only from the lines that a change added or
+modified. It scans the same files as ``draw``, with the same classes,
+operators, seeded shuffle and keys, and keeps the candidate lines that
+``git diff REV`` shows as added or changed in the working tree. A file that
+does not exist at ``REV`` counts as added in full. Lines whose text is
+already in the table for the same file are skipped, as in ``draw``.
+
+Half of the rows of a unit, rounded down, are control lines. Where a unit has
+too few changed lines of one class, the other class makes up the rest. A
+unit with fewer than N changed candidate lines gets the lines it has, and the
+command names it. The new rows have ``ci`` set to ``yes``, so the command is
+used once the unit tests of the named units pass. The existing rows of a
+unit do not count against N.
+
+``mutants.py candidates --since REV UNIT`` lists the lines that such a draw
+chooses from.
 
 Results
 -------

@@ -403,6 +403,21 @@ def control_share(unit):
     return 2 if UNITS.index(unit) % 2 == 0 else 1
 
 
+# the fault of a drawn line: an operator, then one of its places
+def mutant_row(serial, unit, statement_class, key, text, options, ci):
+    path, number = key.rsplit(":", 1)
+    operator = shuffle(sorted({name for name, _ in options}), key)[0]
+    choices = [new for name, new in options if name == operator]
+    new = choices[int(shuffle([str(i) for i in range(len(choices))], f"{key} {operator}")[0])]
+    comment = text[len(text.split("//")[0]):]
+    return {
+        "id": f"m{serial:02d}", "unit": unit, "class": statement_class,
+        "file": path, "line": number, "operator": operator,
+        "old": text.strip(), "new": (new + comment).strip(),
+        "test": unit_test(unit, path), "ci": ci, "waiver": "",
+    }
+
+
 def draw(units):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
@@ -423,22 +438,76 @@ def draw(units):
                 path, number, text, options = by_key[key]
                 if (path, text.strip()) in taken:
                     continue
-                operator = shuffle(sorted({name for name, _ in options}), key)[0]
-                choices = [new for name, new in options if name == operator]
-                new = choices[int(shuffle([str(i) for i in range(len(choices))], f"{key} {operator}")[0])]
-                comment = text[len(text.split("//")[0]):]
                 serial += 1
-                rows.append({
-                    "id": f"m{serial:02d}", "unit": unit, "class": statement_class,
-                    "file": path, "line": str(number), "operator": operator,
-                    "old": text.strip(), "new": (new + comment).strip(),
-                    "test": unit_test(unit, path), "ci": "no", "waiver": "",
-                })
+                rows.append(mutant_row(serial, unit, statement_class, key, text, options, "no"))
                 taken.add((path, text.strip()))
                 need -= 1
             if need > 0:
                 sys.exit(f"{unit}: only {share[statement_class] - need} {statement_class} lines")
     write_table(rows)
+
+
+# lines of a file that git diff shows as added or changed since a revision
+def changed_lines(revision, path):
+    known = subprocess.run(["git", "cat-file", "-e", f"{revision}:{path}"], capture_output=True)
+    if known.returncode != 0:
+        return set(range(1, len(Path(path).read_text().splitlines()) + 1))
+    result = subprocess.run(["git", "diff", "--no-color", "--no-ext-diff", "-U0", revision, "--", path],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"git diff {revision} -- {path}: {result.stderr.strip()}")
+    lines = set()
+    for match in re.finditer(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        lines.update(range(start, start + count))
+    return lines
+
+
+def changed_candidates(unit, revision):
+    changed = {path: changed_lines(revision, path) for path in unit_files(unit)}
+    return [line for line in candidates(unit) if line[1] in changed[line[0]]]
+
+
+def check_revision(revision):
+    result = subprocess.run(["git", "rev-parse", "--verify", "--quiet", f"{revision}^{{commit}}"],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"{revision}: not a commit")
+
+
+def draw_changed(revision, count, units):
+    check_revision(revision)
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    serial = max([int(row["id"][1:]) for row in rows] + [0])
+    short = []
+    for unit in units:
+        if not Path(f"rtl/{unit}/{unit}.f").exists() or not list(Path(f"dv/unit/{unit}").glob("*.f")):
+            sys.exit(f"{unit}: no file list or no unit test yet")
+        pool = changed_candidates(unit, revision)
+        order = {}
+        for statement_class in ("control", "data"):
+            by_key = {f"{p}:{n}": (p, t, o) for p, n, c, t, o in pool if c == statement_class}
+            keys = shuffle(sorted(by_key), f"{unit} {statement_class}")
+            order[statement_class] = [(key, by_key[key]) for key in keys
+                                      if (by_key[key][0], by_key[key][1].strip()) not in taken]
+
+        # half control, and the other class makes up a shortage of either
+        control = min(count // 2, len(order["control"]))
+        data = min(count - control, len(order["data"]))
+        control = min(count - data, len(order["control"]))
+        for statement_class, need in (("control", control), ("data", data)):
+            for key, (path, text, options) in order[statement_class][:need]:
+                serial += 1
+                rows.append(mutant_row(serial, unit, statement_class, key, text, options, "yes"))
+                taken.add((path, text.strip()))
+        if control + data < count:
+            short.append(f"{unit}: {control + data} of {count} rows, "
+                         f"{len(pool)} changed candidate lines")
+    write_table(rows)
+    for text in short:
+        print(text)
 
 
 # running
@@ -737,7 +806,13 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     command = commands.add_parser("draw", help="add the rows of units that lack their share")
     command.add_argument("units", nargs="+", choices=UNITS)
+    command = commands.add_parser("draw-changed",
+                                  help="add rows drawn from the lines changed since a revision")
+    command.add_argument("--since", required=True, metavar="REV")
+    command.add_argument("--rows", type=int, required=True, metavar="N")
+    command.add_argument("units", nargs="+", choices=UNITS)
     command = commands.add_parser("candidates", help="list the lines a draw chooses from")
+    command.add_argument("--since", metavar="REV", help="only lines changed since REV")
     command.add_argument("unit", choices=UNITS)
     command = commands.add_parser("rows", help="print id and test of rows")
     command.add_argument("--ci", action="store_true")
@@ -755,8 +830,15 @@ def main():
 
     if args.command == "draw":
         draw(args.units)
+    elif args.command == "draw-changed":
+        if args.rows < 1:
+            sys.exit("--rows must be at least 1")
+        draw_changed(args.since, args.rows, args.units)
     elif args.command == "candidates":
-        for path, number, statement_class, text, options in candidates(args.unit):
+        if args.since:
+            check_revision(args.since)
+        lines = changed_candidates(args.unit, args.since) if args.since else candidates(args.unit)
+        for path, number, statement_class, text, options in lines:
             print(f"{statement_class:<8}{path}:{number}: {text.strip()}  [{len(options)}]")
     elif args.command == "rows":
         for row in read_table():
