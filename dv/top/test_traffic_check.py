@@ -32,6 +32,8 @@ WINDOW = m.Window(on=4, pre=8, post=8, guard=1)
 PHASE_A_ROWS = 60
 PHASE_B_ROWS = 20
 FILL = int("5a" * 32, 16)
+WORD_MASK = (1 << 64) - 1
+DELAY_MODE_BIT = 1 << 22
 
 
 def beat_hex(data):
@@ -55,6 +57,7 @@ class Emulator:
         self.read_id = 0
         self.reads = 0
         self.reads_of = {}
+        self.bursts_of = {}
         self.packets = 0
         self.gen_start = FIRST_SEQ
 
@@ -71,7 +74,7 @@ class Emulator:
         self.files["apb"].append("R %d %05x %08x 0" % (self.t, addr, data))
         self.t += 3
 
-    def load_bank(self, index, det_thresh):
+    def load_bank(self, index, det_thresh, delay_mode=m.DELAY_NEAREST):
         base = m.BANK_BASE[index]
         bank = self.bank
         for k in range(CHANNELS):
@@ -90,13 +93,15 @@ class Emulator:
             self.write(base + m.TBL_GAIN + 4 * i, 256 | (300 << 16))
         params = {m.TBL_CHANNELS: CHANNELS, m.TBL_SUBBANDS: SUBBANDS,
                   m.TBL_SB_CHANNELS: SB_CHANNELS, m.TBL_C_MAX: 127 << 14, m.TBL_FIT_MODE: 0,
-                  m.TBL_MASK_MULT: 16 * 256, m.TBL_DET_THRESH: det_thresh}
+                  m.TBL_MASK_MULT: 16 * 256, m.TBL_DET_THRESH: det_thresh,
+                  m.TBL_DELAY_MODE: delay_mode}
         for offset, value in params.items():
             self.write(base + offset, value)
         self.write(base + m.TBL_WINDOW, WINDOW.on | (WINDOW.pre << 16))
         self.write(base + m.TBL_WINDOW + 4, WINDOW.post | (WINDOW.guard << 16))
         bank.channels, bank.subbands, bank.sb_channels = CHANNELS, SUBBANDS, SB_CHANNELS
         bank.c_max, bank.mask_mult, bank.det_thresh = 127 << 14, 16 * 256, det_thresh
+        bank.delay_mode = delay_mode
         bank.window[0] = m.Window(WINDOW.on, WINDOW.pre, WINDOW.post, WINDOW.guard)
 
     def status(self, active, epoch, draining, written):
@@ -188,14 +193,18 @@ class Emulator:
 
     def job(self, cand, epoch, start, latency=30):
         bank = self.bank
-        first, last, big_d = m.row_range(cand, WINDOW, bank.c_max)
+        mode = m.delay_mode_of(bank)
+        first, last, big_d = m.row_range(cand, WINDOW, bank.c_max, mode)
         delays, clipped = m.channel_delays(bank, cand.dm, big_d)
         spans = m.subband_spans(bank, cand, WINDOW, delays)
         t = start
         r_time = t
         subbands = []
         first_read = self.reads
+        self.bursts_of[cand.tag] = []
         for j, (lo, hi) in enumerate(spans):
+            issued = []
+            self.bursts_of[cand.tag].append(issued)
             rows = [m.seq_add(cand.seq, off) for off in range(lo, hi + 1)]
             if any((cand.beam, r) in self.invalid for r in rows):
                 sb = m.SubbandResult()
@@ -217,6 +226,7 @@ class Emulator:
                 self.reads += 1
                 self.files["dram"].append("AR %d %d %d %x %d" % (t, t, rid, burst[0][0],
                                                                  len(burst) - 1))
+                issued.append((t, rid, [addr for addr, _ in burst]))
                 r_time = max(r_time + 1, t + latency)
                 for k, (addr, r) in enumerate(burst):
                     data = self.content(addr, r_time)
@@ -255,11 +265,12 @@ class Emulator:
             chi2 = m.fixed_unsigned(fit.chi2, 8)
             words = [(index << 32) | error, amplitude, chi2 << 32]
         head = [m.record_word0(m.REC_RESULT, epoch, cand.wcode, cand.tag, cand.seq),
-                m.record_word1(cand.dm, cand.beam, 0, flags, fit.count, cand.snr)]
+                m.record_word1(cand.dm, cand.beam, 0, flags, fit.count, cand.snr, mode)]
         vector = [m.record_word0(m.REC_VECTOR, epoch, cand.wcode, cand.tag, cand.seq)]
         for sb in subbands:
-            vector += [sb.f & ((1 << 64) - 1), sb.q & ((1 << 64) - 1),
-                       ((sb.q >> 64) << 48) | (sb.flags << 40) | (sb.n << 16) | (sb.x & 0xFFFF)]
+            vector += [sb.f & WORD_MASK, sb.q & WORD_MASK,
+                       ((sb.q >> 64) << 48) | (sb.flags << 40) | (sb.n << 16) | (sb.x & 0xFFFF),
+                       sb.p & WORD_MASK, sb.p >> 64]
         end = self.emit(head + words, r_time + 40)
         self.count(m.CNT_RESULT)
         self.count(m.CNT_ADMIT)
@@ -267,7 +278,8 @@ class Emulator:
         return self.emit(vector, end)
 
     def plan(self, cand):
-        first, last, big_d = m.row_range(cand, WINDOW, self.bank.c_max)
+        first, last, big_d = m.row_range(cand, WINDOW, self.bank.c_max,
+                                         m.delay_mode_of(self.bank))
         delays, _ = m.channel_delays(self.bank, cand.dm, big_d)
         bursts = []
         for j, (lo, hi) in enumerate(m.subband_spans(self.bank, cand, WINDOW, delays)):
@@ -306,7 +318,8 @@ class Emulator:
         self.t += 50
         self.files["start"].append("S %d" % self.t)
 
-        pulses = {0: [(FIRST_SEQ + 13, 3)], 1: [(FIRST_SEQ + 15, 2), (FIRST_SEQ + 40, 2)]}
+        pulses = {0: [(FIRST_SEQ + 13, 3), (FIRST_SEQ + 50, 3)],
+                  1: [(FIRST_SEQ + 15, 2), (FIRST_SEQ + 40, 2)]}
         self.spectra(range(PHASE_A_ROWS), pulses)
         self.t += 100
 
@@ -326,7 +339,7 @@ class Emulator:
         self.t = apb_start
         self.write(m.BANK_BASE[0] + m.TBL_C_MAX, 5, err=1)
         self.count(m.CNT_APB_REFUSED)
-        self.load_bank(1, 2)
+        self.load_bank(1, 2, m.DELAY_LINEAR)
         self.write(m.REG_SWITCH, 1)
         self.count(m.CNT_SWITCH_DONE)
         cycle = self.t
@@ -350,6 +363,10 @@ class Emulator:
         self.spectra(range(PHASE_A_ROWS, PHASE_A_ROWS + PHASE_B_ROWS), {})
         end = self.job(c6, 2, job_start, latency=self.t - job_start + 50)
         self.t = max(self.t, end) + 50
+
+        # a clean job in linear mode, whose first subband ends in a burst on the extra row
+        c11 = self.candidate(0, FIRST_SEQ + 50, 3, 0, 450, 11)
+        self.t = self.job(c11, 2, self.t + 10) + 50
 
         self.read_counters()
 
@@ -430,7 +447,7 @@ def rewrite_word(lines, index, change):
 def clean_subband(lines, tag):
     vector = record_lines(lines, tag, m.REC_VECTOR)[0]
     for j in range(SUBBANDS):
-        flags = (int(lines[vector[3 + 3 * j]].split()[2], 16) >> 40) & 0xFF
+        flags = (int(lines[vector[3 + m.VEC_SB_WORDS * j]].split()[2], 16) >> 40) & 0xFF
         if flags == 0:
             return vector, j
     raise AssertionError("no clean subband for tag %d" % tag)
@@ -438,18 +455,69 @@ def clean_subband(lines, tag):
 
 def fault_fluence(lines):
     vector, j = clean_subband(lines, 1)
-    return rewrite_word(lines, vector[1 + 3 * j], lambda w: w + 1)
+    return rewrite_word(lines, vector[1 + m.VEC_SB_WORDS * j], lambda w: w + 1)
 
 
 def fault_race_cleared(lines):
     vector = record_lines(lines, 6, m.REC_VECTOR)[0]
     result = record_lines(lines, 6, m.REC_RESULT)[0]
     for j in range(SUBBANDS):
-        index = vector[3 + 3 * j]
+        index = vector[3 + m.VEC_SB_WORDS * j]
         if (int(lines[index].split()[2], 16) >> 40) & m.FLAG_RACE:
             rewrite_word(lines, index, lambda w: w & ~(m.FLAG_RACE << 40))
             return rewrite_word(lines, result[1], lambda w: w & ~(m.FLAG_RACE << 30))
     raise AssertionError("the lapped job has no RACE subband")
+
+
+def fault_p_word(lines):
+    vector, j = clean_subband(lines, 11)
+    return rewrite_word(lines, vector[4 + m.VEC_SB_WORDS * j], lambda w: w ^ 1)
+
+
+def fault_mode_cleared(lines):
+    result = record_lines(lines, 11, m.REC_RESULT)[0]
+    return rewrite_word(lines, result[1], lambda w: w & ~DELAY_MODE_BIT)
+
+
+def fault_mode_in_drop(lines):
+    drop = record_lines(lines, 5)[0]
+    return rewrite_word(lines, drop[1], lambda w: w | DELAY_MODE_BIT)
+
+
+def burst_beats(lines, cycle, rid, count):
+    """Line indices of the read beats of the burst issued at a cycle on an ID."""
+    found = [i for i, line in enumerate(lines) if line.startswith("R ")
+             and int(line.split()[1]) > cycle and int(line.split()[2]) == rid]
+    return found[:count]
+
+
+def extra_row_unread(run):
+    """The one-beat burst on the extra row of a linear job's subband is never issued."""
+    ends = [bursts[-1] for bursts in run.bursts_of[11] if bursts and len(bursts[-1][2]) == 1]
+    assert ends, "no subband of tag 11 ends in a one-beat burst"
+    cycle, rid, _ = ends[0]
+
+    def change(lines):
+        gone = set(burst_beats(lines, cycle, rid, 1))
+        gone |= {i for i, line in enumerate(lines) if line.startswith("AR %d " % cycle)}
+        return [line for i, line in enumerate(lines) if i not in gone]
+    return change
+
+
+def extra_row_read(run):
+    """A nearest-mode job also reads the row after the span of the last subband it read."""
+    cycle, rid, addrs = [bursts for bursts in run.bursts_of[1] if bursts][-1][-1]
+    addr = addrs[-1] + SB_CHANNELS
+    if addr % (DEPTH * SB_CHANNELS) == 0:
+        addr -= DEPTH * SB_CHANNELS
+    next_id = (rid + 1) % 4
+
+    def change(lines):
+        last = int(lines[burst_beats(lines, cycle - 1, rid, len(addrs))[-1]].split()[1])
+        extra = ["AR %d %d %d %x 0" % (cycle + 1, cycle + 1, next_id, addr),
+                 "R %d %d %x 0 1 %s" % (last + 1, next_id, addr, beat_hex(FILL))]
+        return sort_dram(lines + extra)
+    return change
 
 
 def fault_duplicate(lines):
@@ -475,7 +543,7 @@ def fault_vector_missing(lines):
 
 def vector_cut(lines):
     # the reset comes while the vector of the last result before it is being sent
-    last = record_lines(lines, 6, m.REC_VECTOR)[0][-1]
+    last = record_lines(lines, 11, m.REC_VECTOR)[0][-1]
     return lines[:last] + lines[last + 1:]
 
 
@@ -579,6 +647,11 @@ def faults(run):
         ("missing record", "rec_log.txt", fault_missing),
         ("vector missing before a later record", "rec_log.txt", fault_vector_missing),
         ("wrong epoch", "rec_log.txt", fault_epoch),
+        ("P of a clean linear subband", "rec_log.txt", fault_p_word),
+        ("delay mode bit cleared on a linear result", "rec_log.txt", fault_mode_cleared),
+        ("delay mode bit set in a drop", "rec_log.txt", fault_mode_in_drop),
+        ("extra row of a linear span not read", "dram_log.txt", extra_row_unread(run)),
+        ("extra row read by a nearest job", "dram_log.txt", extra_row_read(run)),
         ("impossible drop reason", "rec_log.txt", fault_reason),
         ("lost row", "dram_log.txt", fault_lost_row),
         ("33 read bursts outstanding", "dram_log.txt", extra_reads(33, run.abandoned_reads)),

@@ -26,6 +26,7 @@ SWITCH_LIMIT = 2000
 SWITCH_DONE_WAIT = 8
 READS_OUTSTANDING = 32
 HOLD_MIN = 35
+MODE_FIGURES = ("records_checked", "result_records", "subbands_exact")
 INTAKE_REASONS = (m.DROP_DISABLED, m.DROP_BAD_PARAM, m.DROP_BAD_DM, m.DROP_TOO_LONG,
                   m.DROP_GENERATION, m.DROP_EXPIRED, m.DROP_FUTURE)
 CHECKED_COUNTERS = (m.CNT_ROW_OK, m.CNT_INVALID_RANGE, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF,
@@ -129,6 +130,7 @@ class Scoreboard:
         self.exact = 0
         self.epochs_matched = 0
         self.accuracy = []
+        self.by_mode = {}
 
     def run(self):
         logs = self.logs
@@ -225,7 +227,7 @@ class Scoreboard:
         window = tables.window[cand.wcode]
         if cand.beam >= m.BEAMS or not window.valid(self.build):
             return m.DROP_BAD_PARAM
-        first, last, big_d = m.row_range(cand, window, tables.c_max)
+        first, last, big_d = m.row_range(cand, window, tables.c_max, m.delay_mode_of(tables))
         job.first, job.last, job.big_d = first, last, big_d
         layout = config.layout_at(job.cycle)
         depth = layout.depth if layout else config.depth_register.at(job.cycle)
@@ -243,9 +245,15 @@ class Scoreboard:
         job.generations = getattr(job, "generations", set()) | {generation}
         return m.DROP_NONE
 
+    def tally(self, name, mode):
+        key = "%s_%s" % (name, compare.MODE_NAMES[mode])
+        self.by_mode[key] = self.by_mode.get(key, 0) + 1
+
     def check_record(self, job, config, ring):
         record = job.record
         cand = job.cand
+        if job.tables is not None:
+            self.tally("records_checked", m.delay_mode_of(job.tables))
         w0 = m.unpack_word0(record.words[0])
         w1 = m.unpack_word1(record.words[1]) if len(record.words) > 1 else None
         if record.kind not in (m.REC_RESULT, m.REC_DROP):
@@ -274,8 +282,9 @@ class Scoreboard:
         reason = w1["reason"]
         name = m.REASON_NAMES.get(reason, str(reason))
         self.figures["drop_records_" + name] = self.figures.get("drop_records_" + name, 0) + 1
-        if len(record.words) != 2 or w1["flags"] or w1["count"] or w1["reserved"]:
-            self.report.error("%s: drop record %s has flags, a count or extra words"
+        if len(record.words) != 2 or w1["flags"] or w1["count"] or w1["reserved"] or w1[
+                "delay_mode"]:
+            self.report.error("%s: drop record %s has flags, a count, a delay mode or extra words"
                               % (job.stimulus(), " ".join("%016x" % w for w in record.words)))
         if reason in job.intake:
             return
@@ -527,8 +536,8 @@ class Scoreboard:
         end = job.record.cycle
         vector = job.record.vector
         if vector is not None:
-            for j in range((len(vector) - 1) // 3):
-                flags = m.unpack_vector_subband(vector[1 + 3 * j:4 + 3 * j])["flags"]
+            for j in range((len(vector) - 1) // m.VEC_SB_WORDS):
+                flags = compare.vector_subband(vector, j)["flags"]
                 if flags & m.FLAG_RACE:
                     add(m.CNT_RACE, job.cycle, end)
                 if flags & m.FLAG_GAP:
@@ -548,6 +557,9 @@ class Scoreboard:
         figures.setdefault("result_records", 0)
         figures["subbands_exact"] = self.exact
         figures["epochs_matched"] = self.epochs_matched
+        for name in MODE_FIGURES:
+            for mode in compare.MODE_NAMES.values():
+                figures["%s_%s" % (name, mode)] = self.by_mode.get("%s_%s" % (name, mode), 0)
         figures["rows_lost"] = sum(len(r.lost) for r in self.rings)
         figures["rows_refused"] = sum(len(r.refusals) for r in self.rings)
         for reason in range(1, 11):

@@ -2,6 +2,7 @@
 program, bank tables and the settings of the device models."""
 
 import bisect
+import copy
 import json
 import os
 import sys
@@ -23,6 +24,8 @@ BUMP_DELAY = 8000
 WINDOWS = [(4, 8, 8, 2), (2, 4, 4, 1), (1, 1, 1, 0), (8, 8, 8, 2), (2, 2, 2, 0)]
 INVALID_WINDOW = 5
 TAG_LIMIT = 0xFFFF
+# table sets the testbench can hold
+TABLE_FILES = 16
 
 DEFAULTS = {
     "channels": 512,
@@ -68,6 +71,8 @@ DEFAULTS = {
     "sink_long": [20, 2000, 9000],
     "resets": [],
     "quiet": 600,
+    # share of the mode changes within one layout that keep the fit mode too
+    "mode_only_share": 0.4,
 }
 
 
@@ -79,6 +84,9 @@ class Plan:
         self.build = m.Build(case.get("build", "hvf"))
         self.seed = case["seed"]
         self.rng = np.random.default_rng(self.seed)
+        # delay modes draw from a stream of their own, which keeps the spectra, candidates and
+        # layout changes of a seed
+        self.mode_rng = np.random.default_rng([self.seed, 1])
         self.channels = self.p["channels"]
         if self.channels > self.build.channels:
             raise SystemExit("channels %d exceed the build" % self.channels)
@@ -89,6 +97,10 @@ class Plan:
         self.depth = self.p["depth"]
         self.margin = self.p["margin"]
         self.tables = self.make_tables()
+        if 2 * len(self.tables) > TABLE_FILES:
+            raise SystemExit("%d table sets in both delay modes exceed the testbench's %d"
+                             % (2 * len(self.tables), TABLE_FILES))
+        self.first_mode = int(self.mode_rng.integers(0, 2))
         self.sky = Sky(self.channels, self.seed, sigma=SIGMA)
         self.packets = []
         self.cands = []
@@ -114,6 +126,18 @@ class Plan:
 
     def window(self, code):
         return self.tables[0].windows[code]
+
+    # bring-up loads file 0, so the files start with the sets in the first mode drawn
+    def table_file(self, index, mode):
+        return index + len(self.tables) * (mode ^ self.first_mode)
+
+    def table_files(self):
+        out = []
+        for position in range(2 * len(self.tables)):
+            t = copy.copy(self.tables[position % len(self.tables)])
+            t.delay_mode = (position // len(self.tables)) ^ self.first_mode
+            out.append(t)
+        return out
 
     # spectra
     def spectra(self):
@@ -374,6 +398,7 @@ class Plan:
         rng = self.rng
         tables = len(self.tables)
         current = 0
+        current_mode = self.first_mode
         t = 0
         out = []
         self.bumps = []
@@ -393,11 +418,16 @@ class Plan:
                 target = int(rng.choice(other))
             else:
                 target = int(rng.choice(same or other))
+            mode = int(self.mode_rng.integers(0, 2))
+            if (mode != current_mode and target // 2 == current // 2
+                    and self.mode_rng.random() < p["mode_only_share"]):
+                target = current
             if target // 2 != current // 2:
                 self.bumps.append(t)
-            out.append(("load", target))
+            out.append(("load", self.table_file(target, mode)))
             out.append(("switch", 0))
             current = target
+            current_mode = mode
             out.append(("wait", int(rng.integers(20, 400))))
             out.append(("both", 20))
             if refused:
@@ -440,7 +470,7 @@ class Plan:
             "watchdog": self.case["watchdog"],
             "packets": len(self.packets),
             "candidates": len(self.cands),
-            "tables": len(self.tables),
+            "tables": 2 * len(self.tables),
             "ctrl": ctrl,
             "quiet": p["quiet"],
             "lat_min": p["lat"][0],
@@ -489,7 +519,7 @@ class Plan:
             f.write("".join("%d %032x\n" % (idle, value) for idle, value in self.cands))
         with open(os.path.join(outdir, "host.txt"), "w") as f:
             f.write("".join("%s %d\n" % item for item in self.host))
-        for i, t in enumerate(self.tables):
+        for i, t in enumerate(self.table_files()):
             with open(os.path.join(outdir, "table_%d.txt" % i), "w") as f:
                 base = m.BANK_BASE[0]
                 f.write("".join("%05x %08x\n" % (addr - base, data & 0xFFFFFFFF)
@@ -508,7 +538,8 @@ class Plan:
             "packets": len(self.packets),
             "candidates": len(self.cands),
             "tables": [{"subbands": t.subbands, "sb_channels": t.sb_channels,
-                        "fit_mode": t.fit_mode} for t in self.tables],
+                        "fit_mode": t.fit_mode, "delay_mode": t.delay_mode}
+                       for t in self.table_files()],
             "quiet_beams": {str(b): list(r) for b, r in self.quiet.items()},
             "restarts": [list(k) for k in self.restarts],
             "intent": self.kinds,

@@ -5,6 +5,7 @@ import itertools
 from collections import Counter
 
 import hvf_model as m
+import compare
 from traffic_ring import BUMP_ISSUE, SETTLE
 
 
@@ -41,10 +42,10 @@ def tokens(job):
     if vector is None:
         return itertools.repeat(False)
     out = []
-    for j in range((len(vector) - 1) // 3):
-        got = m.unpack_vector_subband(vector[1 + 3 * j:4 + 3 * j])
+    for j in range((len(vector) - 1) // m.VEC_SB_WORDS):
+        got = compare.vector_subband(vector, j)
         out.append(bool(got["flags"] & m.FLAG_GAP) and not got["flags"] & m.FLAG_MASKED
-                   and (got["f"], got["q"], got["n"], got["x"]) == (0, 0, 0, 0))
+                   and (got["f"], got["q"], got["p"], got["n"], got["x"]) == (0, 0, 0, 0, 0))
     return out
 
 

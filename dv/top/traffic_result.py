@@ -43,6 +43,11 @@ class ResultCheck:
             return
         if self.w1["reason"] or self.w1["reserved"]:
             self.fail("result with a drop reason or reserved bits (%016x)" % record.words[1])
+        self.mode = m.delay_mode_of(tables)
+        if self.w1["delay_mode"] != self.mode:
+            self.fail("result word 1 %016x shows delay mode %d, the job's bank has %d"
+                      % (record.words[1], self.w1["delay_mode"], self.mode))
+        self.board.tally("result_records", self.mode)
         generations = sorted(job.generations, key=lambda g: g.start_cycle)
         generation = generations[-1]
         if generation.end_cycle <= job.cycle:
@@ -86,7 +91,7 @@ class ResultCheck:
             self.fail("fluence vector present, VECTOR_EN clear from intake to record")
             return
         if record.vector is not None:
-            if len(record.vector) != 1 + 3 * len(subbands):
+            if len(record.vector) != m.vector_words(len(subbands)):
                 self.fail("vector of %d words for %d subbands" % (len(record.vector),
                                                                   len(subbands)))
                 return
@@ -119,7 +124,7 @@ class ResultCheck:
                     sb.model.flags |= m.FLAG_TABLE
                 sb.model.settle_neg()
             if record.vector is not None:
-                got = m.unpack_vector_subband(record.vector[1 + 3 * sb.index:4 + 3 * sb.index])
+                got = compare.vector_subband(record.vector, sb.index)
                 self.check_vector_subband(sb, got)
                 results.append(got)
         self.check_fit(results, clipped)
@@ -236,19 +241,21 @@ class ResultCheck:
             return
         if read:
             if flags & m.FLAG_GAP and not sb.bursts:
-                if (got["f"], got["q"], got["n"], got["x"]) != (0, 0, 0, 0) or flags & (
-                        m.FLAG_MASKED):
-                    self.fail("subband %d: token with F %d Q %d n %d x %d flags %02x"
-                              % (sb.index, got["f"], got["q"], got["n"], got["x"], flags))
+                if (got["f"], got["q"], got["p"], got["n"], got["x"]) != (0, 0, 0, 0, 0) or (
+                        flags & m.FLAG_MASKED):
+                    self.fail("subband %d: token with F %d Q %d P %d n %d x %d flags %02x"
+                              % (sb.index, got["f"], got["q"], got["p"], got["n"], got["x"],
+                                 flags))
             return
         model = sb.model
-        want = (model.f, model.q, model.n, model.x, model.flags)
-        seen = (got["f"], got["q"], got["n"], got["x"], flags)
+        want = (model.f, model.q, model.p, model.n, model.x, model.flags)
+        seen = (got["f"], got["q"], got["p"], got["n"], got["x"], flags)
         if seen != want:
-            self.fail("subband %d F %d Q %d n %d x %d flags %02x, reference model F %d Q %d n %d "
-                      "x %d flags %02x" % ((sb.index,) + seen + want))
+            self.fail("subband %d F %d Q %d P %d n %d x %d flags %02x, reference model F %d Q %d "
+                      "P %d n %d x %d flags %02x" % ((sb.index,) + seen + want))
             return
         self.board.exact += 1
+        self.board.tally("subbands_exact", self.mode)
 
     # fit
 
@@ -272,7 +279,7 @@ class ResultCheck:
                 self.fail("subband count %d, %d subbands without a flag" % (self.w1["count"],
                                                                              sum(used)))
                 return
-            views = [View(g["f"], g["q"], g["n"], g["x"]) for g in results]
+            views = [View(g["f"], g["q"], g["n"], g["x"], g["p"]) for g in results]
             self.judge(res, views, used, alt)
             return
 
@@ -291,7 +298,7 @@ class ResultCheck:
                 continue
             need |= model.flags
             allow |= model.flags
-            views.append(View(model.f, model.q, model.n, model.x))
+            views.append(View(model.f, model.q, model.n, model.x, model.p))
             options = [] if model.flags else [True]
             if sb.allow or model.flags:
                 options.append(False)
@@ -335,11 +342,12 @@ class ResultCheck:
 
 
 class View:
-    def __init__(self, f, q, n, x):
+    def __init__(self, f, q, n, x, p=0):
         self.f = f
         self.q = q
         self.n = n
         self.x = x
+        self.p = p
 
 
 def flag_names(flags):

@@ -232,9 +232,12 @@ class Ring:
         packets.sort(key=lambda p: p[0])
         bumps = list(self.config.bumps)
         self.aw_index = {}
+        self.w_index = {}
         for entry in logs.dram:
             if entry[0] == "AW" and self.in_era(logs, entry[2]):
                 self.aw_index.setdefault(entry[4], []).append(entry[1])
+            elif entry[0] == "W" and self.in_era(logs, entry[1]):
+                self.w_index.setdefault(entry[2], []).append((entry[1], entry[3]))
         for t_seq, index, first, last, packet, nbeats in packets:
             while bumps and bumps[0].cycle < t_seq and not (
                     t_seq - bumps[0].cycle <= BUMP_NEAR
@@ -272,11 +275,26 @@ class Ring:
         slot = m.seq_diff(packet.data[1], start) % bump.layout.depth
         new = self.first_write(bump.layout, beam_index, slot, t_last)
 
+        # a row refused or recorded invalid just before the bump is never written, and its slot
+        # of the new layout then holds the next row of the beam, the first of the new generation
+        if new != NEVER and not self.carries(packet, bump.layout.address(beam_index, 0, slot),
+                                             new):
+            return "old"
+
         # a later row of the beam can be written at the other address, so the earlier write
         # decides
         if old == new:
             return None
         return "old" if old < new else "new"
+
+    def carries(self, packet, address, valid):
+        """Whether the burst presented at cycle valid to address holds the packet's first beat."""
+        beats = self.w_index.get(address, [])
+        if not beats or len(packet.data) < 2 + m.BEAT_BYTES // 4:
+            return False
+        _, data = min(beats, key=lambda beat: abs(beat[0] - valid))
+        want = b"".join(d.to_bytes(4, "little") for d in packet.data[2:2 + m.BEAT_BYTES // 4])
+        return beat_bytes(data) == want
 
     def bump(self, bump):
         self.count(m.CNT_GEN_BUMP, bump.cycle)
