@@ -186,13 +186,13 @@ class Emulator:
             self.files["rec"].append("D %d %016x %d" % (cycle + i, word, i == len(words) - 1))
         return cycle + len(words)
 
-    def job(self, cand, epoch, start, latency=30):
+    def job(self, cand, epoch, start, latency=30, returns_after=0, record_after=0):
         bank = self.bank
         first, last, big_d = m.row_range(cand, WINDOW, bank.c_max)
         delays, clipped = m.channel_delays(bank, cand.dm, big_d)
         spans = m.subband_spans(bank, cand, WINDOW, delays)
         t = start
-        r_time = t
+        r_time = max(t, returns_after)
         subbands = []
         first_read = self.reads
         for j, (lo, hi) in enumerate(spans):
@@ -237,6 +237,8 @@ class Emulator:
             sb.settle_neg()
             subbands.append(sb)
         self.reads_of[cand.tag] = (first_read, self.reads)
+        self.last_issue = t - 1
+        self.last_return = r_time
         fit = m.fit_subbands(subbands, WINDOW, bank.fit_mode, bank.det_thresh)
         flags = 0
         for sb in subbands:
@@ -260,7 +262,7 @@ class Emulator:
         for sb in subbands:
             vector += [sb.f & ((1 << 64) - 1), sb.q & ((1 << 64) - 1),
                        ((sb.q >> 64) << 48) | (sb.flags << 40) | (sb.n << 16) | (sb.x & 0xFFFF)]
-        end = self.emit(head + words, r_time + 40)
+        end = self.emit(head + words, max(r_time + 40, record_after))
         self.count(m.CNT_RESULT)
         self.count(m.CNT_ADMIT)
         self.count(m.CNT_DISPATCH)
@@ -350,6 +352,16 @@ class Emulator:
         self.spectra(range(PHASE_A_ROWS, PHASE_A_ROWS + PHASE_B_ROWS), {})
         end = self.job(c6, 2, job_start, latency=self.t - job_start + 50)
         self.t = max(self.t, end) + 50
+
+        # two jobs whose reads overlap: the second issues while the first's are outstanding
+        c11 = self.candidate(0, FIRST_SEQ + 48, 1, 0, 350, 11)
+        c12 = self.candidate(1, FIRST_SEQ + 52, 2, 0, 340, 12)
+        end = self.job(c11, 2, self.t + 10)
+        first_return = self.last_return
+        second_issue = self.last_issue + 1
+        end = self.job(c12, 2, second_issue, returns_after=first_return, record_after=end)
+        self.overlap = second_issue < first_return
+        self.t = end + 50
 
         self.read_counters()
 
@@ -475,7 +487,15 @@ def fault_vector_missing(lines):
 
 def vector_cut(lines):
     # the reset comes while the vector of the last result before it is being sent
-    last = record_lines(lines, 6, m.REC_VECTOR)[0][-1]
+    reset = record_lines(lines, 7)[0][0]
+    last = None
+    start = 0
+    for i, line in enumerate(lines[:reset]):
+        if line.split()[3] == "1":
+            head = m.unpack_word0(int(lines[start].split()[2], 16))
+            if head["type"] == m.REC_VECTOR:
+                last = i
+            start = i + 1
     return lines[:last] + lines[last + 1:]
 
 
@@ -572,6 +592,7 @@ def fault_after_reset(lines):
 def faults(run):
     first = run.reads_of[1]
     second = run.reads_of[2]
+    overlapped = run.reads_of[11]
     return [
         ("F of a clean subband", "rec_log.txt", fault_fluence),
         ("RACE cleared on a lapped subband", "rec_log.txt", fault_race_cleared),
@@ -586,10 +607,16 @@ def faults(run):
         ("read bursts of a job swapped", "dram_log.txt", swap_issue(first[0], first[0] + 1)),
         ("read burst issued for the next job", "dram_log.txt",
          swap_issue(first[1] - 1, second[0])),
+        ("overlapping jobs' bursts interleaved", "dram_log.txt",
+         swap_issue(overlapped[1] - 1, overlapped[1])),
         ("dispatch counter one high", "apb_log.txt", counter_off(m.CNT_DISPATCH)),
         ("GAP counter one high", "apb_log.txt", counter_off(m.CNT_GAP)),
         ("irq pulse with no cause enabled", "irq_log.txt", irq_pulse),
     ]
+
+
+# faults whose report must name what was planted, not a side effect
+REPORTS = {"overlapping jobs' bursts interleaved": "not the next burst of any job"}
 
 
 def scoreboard(case_dir):
@@ -605,6 +632,9 @@ def main():
         run = Emulator(base)
         run.run()
         code, text = scoreboard(base)
+        if not run.overlap:
+            failures += 1
+            print("Error: the reads of the two overlapping jobs do not overlap")
         if code or "TEST PASSED" not in text:
             failures += 1
             print("Error: the clean run fails the scoreboard:")
@@ -625,6 +655,10 @@ def main():
                 failures += 1
                 print("Error: %s: scoreboard %s" % (name, "passed" if not caught else
                                                    "failed: " + first))
+            elif caught and REPORTS.get(name, "") not in text:
+                failures += 1
+                print("Error: %s: caught, but not reported as %r: %s" % (name, REPORTS[name],
+                                                                          first))
             else:
                 print("%-40s %s" % (name, first[7:] if caught else "passed as it should"))
     if failures:

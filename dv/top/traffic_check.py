@@ -125,6 +125,7 @@ class Scoreboard:
         with open(os.path.join(case_dir, "stim.json")) as f:
             stim = json.load(f)
         self.build = m.Build(stim["build"])
+        self.params = stim.get("params", {})
         self.figures = {}
         self.exact = 0
         self.epochs_matched = 0
@@ -160,6 +161,7 @@ class Scoreboard:
         for era in range(logs.eras.count()):
             self.check_era(era)
         self.print_figures()
+        self.check_minimums()
 
     def match_records(self, by_tag):
         for record in self.records:
@@ -191,6 +193,11 @@ class Scoreboard:
             self.intake(job, config, ring)
         self.era_jobs = jobs
         ReadOrder(self, era, ring, jobs).run()
+        self.figures["generation_drops_dispatched"] = self.figures.get(
+            "generation_drops_dispatched", 0) + sum(
+                1 for j in jobs if j.record is not None and j.record.kind == m.REC_DROP
+                and m.unpack_word1(j.record.words[1])["reason"] == m.DROP_GENERATION
+                and any(getattr(j, "claimed", None) or []))
         for job in sorted([j for j in jobs if j.record], key=lambda j: j.record.cycle):
             self.check_record(job, config, ring)
         self.check_bank_access(config, jobs)
@@ -542,10 +549,21 @@ class Scoreboard:
 
     # figures
 
+    def check_minimums(self):
+        for figure, key, what in (
+                ("result_records", "min_results", "result records"),
+                ("generation_drops_dispatched", "min_generation_drops",
+                 "GENERATION drops of jobs that had issued reads")):
+            least = self.params.get(key, 0)
+            if self.figures[figure] < least:
+                self.report.error("%d %s, the case asks for at least %d"
+                                  % (self.figures[figure], what, least))
+
     def print_figures(self):
         figures = self.figures
         figures["records_checked"] = len(self.records)
         figures.setdefault("result_records", 0)
+        figures.setdefault("generation_drops_dispatched", 0)
         figures["subbands_exact"] = self.exact
         figures["epochs_matched"] = self.epochs_matched
         figures["rows_lost"] = sum(len(r.lost) for r in self.rings)

@@ -20,9 +20,13 @@ HEADER_BEATS = 2
 COMMIT_DELAY = 600
 # a layout switch is expected this long after its planned start, which covers loading the bank
 BUMP_DELAY = 8000
+# host cycles per table word written. A switch follows its planned start by the load of
+# one table set when the inactive bank is free.
+LOAD_CYCLES_PER_WORD = 5
 WINDOWS = [(4, 8, 8, 2), (2, 4, 4, 1), (1, 1, 1, 0), (8, 8, 8, 2), (2, 2, 2, 0)]
 INVALID_WINDOW = 5
 TAG_LIMIT = 0xFFFF
+NEVER = float("inf")
 
 DEFAULTS = {
     "channels": 512,
@@ -68,6 +72,14 @@ DEFAULTS = {
     "sink_long": [20, 2000, 9000],
     "resets": [],
     "quiet": 600,
+    # candidates on readable rows sent around each planned layout bump (count, cycles before
+    # and after the expected switch), so that jobs are being read when the bump comes
+    "bump_jobs": [0, 0, 0],
+    # fewest result records, and GENERATION drops of jobs that had issued reads, that the
+    # scoreboard accepts. A case sets them to about half of what its seed gives, to make a
+    # change that starves the reads around a bump fail the case instead of checking nothing.
+    "min_results": 0,
+    "min_generation_drops": 0,
 }
 
 
@@ -217,10 +229,11 @@ class Plan:
         i = bisect.bisect_right(self.row_ends[beam], cycle)
         return self.rows_seen[beam][i - 1][1] if i else None
 
-    def usable(self, beam, cycle):
-        """Rows of the beam committed by this cycle since the last planned generation bump."""
+    def usable(self, beam, cycle, before=NEVER):
+        """Rows of the beam committed by this cycle since the last planned generation bump
+        (of those planned before the cycle given as before)."""
         i = bisect.bisect_right(self.row_ends[beam], cycle)
-        bumps = [b for b in self.bumps if b <= cycle]
+        bumps = [b for b in self.bumps if b <= cycle and b < before]
         if not bumps:
             return i
         return i - bisect.bisect_right(self.row_ends[beam], bumps[-1] + BUMP_DELAY)
@@ -267,7 +280,7 @@ class Plan:
         self.sky.add_burst(Burst(beam, seq, dm, code, amplitude, delays, on))
         return seq, dm, int(snr * 10)
 
-    def pick(self, cycle, kind):
+    def pick(self, cycle, kind, before=NEVER):
         rng = self.rng
         beam = int(rng.integers(0, m.BEAMS))
         code = int(rng.integers(0, len(WINDOWS)))
@@ -279,7 +292,7 @@ class Plan:
         dm = self.readable_dm(code)
         room = 0
         if kind in ("burst", "noise", "edge"):
-            usable = self.usable(beam, cycle)
+            usable = self.usable(beam, cycle, before)
             if kind == "edge" and usable < self.depth - self.margin + 2:
                 kind = "noise"
             if usable < self.fixed_rows(code) + m.largest_delay(dm, self.tables[0].c_max) + 6:
@@ -354,6 +367,9 @@ class Plan:
                            dtype=float)
         weights /= weights.sum()
         floods = sorted(int(x) for x in rng.integers(self.span // 10, self.span * 9 // 10, p["floods"]))
+        count, before, after = p["bump_jobs"]
+        load = LOAD_CYCLES_PER_WORD * len(self.tables[0].apb_writes(0))
+        clusters = list(self.layout_bumps) if count else []
         lines = []
         t = int(rng.integers(0, 200))
         while t < self.span:
@@ -363,6 +379,14 @@ class Plan:
                     idle = int(rng.integers(0, 4))
                     t += idle + 1
                     lines.append((idle, self.pick(t, "waiting")))
+            if clusters and t >= clusters[0] + load - before:
+                # rows of the generation before the bump stay readable until the switch
+                bump = clusters.pop(0)
+                spacing = (before + after) // count
+                for _ in range(count):
+                    idle = int(rng.integers(0, 2 * spacing))
+                    t += idle + 1
+                    lines.append((idle, self.pick(t, "burst", before=bump)))
             idle = int(rng.exponential(p["cand_gap"]))
             t += idle + 1
             lines.append((idle, self.pick(t, str(rng.choice(kinds, p=weights)))))
@@ -377,6 +401,7 @@ class Plan:
         t = 0
         out = []
         self.bumps = []
+        self.layout_bumps = []
         counters = list(rng.integers(0, 31, p["counter_reads"]))
         refused = p["refused_writes"]
         while True:
@@ -395,6 +420,7 @@ class Plan:
                 target = int(rng.choice(same or other))
             if target // 2 != current // 2:
                 self.bumps.append(t)
+                self.layout_bumps.append(t)
             out.append(("load", target))
             out.append(("switch", 0))
             current = target
