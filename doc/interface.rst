@@ -193,6 +193,8 @@ The block keeps five sequence numbers per beam.
 
 Each beam also has an 8-bit generation number. A beam that has received no packet since reset is not started. The first packet of a beam that is not started sets expected, issued, committed, oldest valid and gen_start to its sequence number, and is then handled normally.
 
+The beam counts as started for admission once the ring pointer unit has taken the row of that first packet. A candidate accepted on ``s_axis_cand`` at the second clock edge after the edge at which the packet's ``tlast`` is accepted, or later, finds the beam started. Rows and write responses waiting in the ring pointer unit can delay this by as much as they delay an invalid range (see Invalid ranges). A candidate accepted before the third edge after the packet's sequence beat finds the beam not started, unless it waited before its checks because the queue or the drop record buffer was full.
+
 A row r of a beam is readable when ``oldest valid <= r < committed`` and r lies in no invalid range of the beam.
 
 Sequence rules
@@ -224,6 +226,29 @@ Invalid ranges
 ~~~~~~~~~~~~~~
 
 Invalid rows are kept as ranges (beam, first, last) in a table of 32 entries shared by all beams. A range is added for each gap and for each row recorded invalid, and a gap directly followed by an invalid row is one range. When the table is full and a range must be added, an entry that no longer matters (wholly older than its beam's oldest valid, or of an earlier generation) is retired first. Only when there is none is the oldest entry retired, and its beam's oldest valid then moves to one past its last row if that is newer. The retirement and the move of oldest valid are one event, seen by every part of the block in the same cycle. An entry whose last row has become older than its beam's oldest valid is retired without moving anything.
+
+A range enters the table with the event that records it. The range of a gap enters with the row of the packet that reveals it. Every check that uses invalid ranges sees the range from the clock edge given below, counted from the edge at which the event is accepted at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - counted from
+     - seen from
+   * - taken, with ``tlast`` on or before its C/4-th sample beat
+     - the ``tlast`` beat
+     - the 6th edge
+   * - taken, long
+     - its C/4-th sample beat
+     - the 6th edge
+   * - refused for lack of row buffer space
+     - the sequence beat
+     - the 7th edge
+   * - with an error response
+     - the row's last write response
+     - the 4th edge
+
+These times hold when nothing waits in the ring pointer unit. Earlier rows and write responses waiting there, or a generation bump, can delay a range by up to 64 cycles.
 
 Generation
 ~~~~~~~~~~

@@ -1,10 +1,13 @@
 bind hvf_cand hvf_cand_chk #(
-    .JOB_W   (HVF_JOB_W),
-    .QUEUE   (HVF_QUEUE),
-    .QUEUE_W (HVF_QUEUE_W),
-    .DROP_LSB(HVF_JOB_DROP_LSB),
-    .REASON_W(HVF_REASON_W),
-    .REF_LSB (HVF_JOB_REF_LSB)
+    .JOB_W      (HVF_JOB_W),
+    .QUEUE      (HVF_QUEUE),
+    .QUEUE_W    (HVF_QUEUE_W),
+    .DROP_LSB   (HVF_JOB_DROP_LSB),
+    .REASON_W   (HVF_REASON_W),
+    .REF_LSB    (HVF_JOB_REF_LSB),
+    .BEAMS      (HVF_BEAMS),
+    .BEAM_W     (HVF_BEAM_W),
+    .CAND_BEAM_W(HVF_CAND_BEAM_W)
 ) u_hvf_cand_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -32,5 +35,12 @@ bind hvf_cand hvf_cand_chk #(
     .q_claim_disp_slot (q_claim_disp_slot),
     .q_claim_drop_valid(q_claim_drop_valid),
     .q_claim_drop_slot (q_claim_drop_slot),
-    .adm_evict         (adm_evict)
+    .adm_evict         (adm_evict),
+    .ing_bc_valid      (ing_bc_valid),
+    .ing_bc_beam       (ing_bc_beam),
+    .ing_bc_started    (ing_bc_started),
+    .cand_load6        (u_intake.cand_load[6]),
+    .cand_valid5       (u_intake.cand_valid_q[5]),
+    .cand_beam_s5      (u_intake.cand_beam_s5),
+    .cand_started_s6   (u_intake.cand_started_s6)
 );

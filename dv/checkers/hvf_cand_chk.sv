@@ -4,7 +4,10 @@ module hvf_cand_chk #(
     parameter int QUEUE_W = 6,
     parameter int DROP_LSB = 0,
     parameter int REASON_W = 4,
-    parameter int REF_LSB = 0
+    parameter int REF_LSB = 0,
+    parameter int BEAMS = 32,
+    parameter int BEAM_W = 5,
+    parameter int CAND_BEAM_W = 6
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -32,7 +35,14 @@ module hvf_cand_chk #(
     input logic [      QUEUE_W-1:0] q_claim_disp_slot,
     input logic                     q_claim_drop_valid,
     input logic [      QUEUE_W-1:0] q_claim_drop_slot,
-    input logic                     adm_evict
+    input logic                     adm_evict,
+    input logic                     ing_bc_valid,
+    input logic [       BEAM_W-1:0] ing_bc_beam,
+    input logic                     ing_bc_started,
+    input logic                     cand_load6,
+    input logic                     cand_valid5,
+    input logic [  CAND_BEAM_W-1:0] cand_beam_s5,
+    input logic                     cand_started_s6
 );
 
   wire cand_fire = s_axis_cand_tvalid && s_axis_cand_tready;
@@ -153,6 +163,67 @@ module hvf_cand_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cnd_drop_valid |-> cnd_drop_job[DROP_LSB+:REASON_W] != '0)
   else $error("%m: drop record without a reason");
+
+  // started beams: a candidate's pointer snapshot, taken at the fifth edge after intake or later,
+  // sees every broadcast up to the edge before it
+  localparam int INTAKE_SLOTS = 8;
+
+  longint now;
+  longint intake_at[INTAKE_SLOTS];
+  int intake_head;
+  int intake_count;
+  bit view_started[BEAMS];
+  bit snap_check;
+  bit snap_expect;
+  bit snap_soon;
+  logic [CAND_BEAM_W-1:0] snap_beam;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= 0;
+      intake_head <= 0;
+      intake_count <= 0;
+      snap_check <= 1'b0;
+      snap_soon <= 1'b0;
+      for (int b = 0; b < BEAMS; b++) view_started[b] <= 1'b0;
+    end else begin
+      automatic int head = intake_head;
+      automatic int count = intake_count;
+      now <= now + 1;
+      if (cand_fire) begin
+        intake_at[(head+count)%INTAKE_SLOTS] = now;
+        count++;
+      end
+      snap_check <= 1'b0;
+      snap_soon  <= 1'b0;
+      if (cand_load6 && cand_valid5 && count > 0) begin
+        snap_soon <= now < intake_at[head] + 5;
+        snap_check <= int'(cand_beam_s5) < BEAMS;
+        snap_expect <= view_started[cand_beam_s5[BEAM_W-1:0]];
+        snap_beam <= cand_beam_s5;
+        head = (head + 1) % INTAKE_SLOTS;
+        count--;
+      end
+      if (ing_bc_valid) view_started[ing_bc_beam] <= ing_bc_started;
+      intake_head  <= head;
+      intake_count <= count;
+    end
+  end
+
+  a_snapshot_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n) !snap_soon)
+  else $error("%m: pointer snapshot before the fifth edge after intake");
+
+  a_snapshot_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_check |-> cand_started_s6 == snap_expect)
+  else
+    $error(
+        "%m: beam %0d snapshot started %b, broadcasts up to the edge before say %b",
+        snap_beam,
+        cand_started_s6,
+        snap_expect
+    );
 
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(q_count) == QUEUE);

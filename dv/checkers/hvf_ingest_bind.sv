@@ -6,11 +6,14 @@ bind hvf_ingest hvf_ingest_chk #(
     .DEPTH_W   (HVF_DEPTH_W),
     .ID_W      (ID_W),
     .BEAMS     (HVF_BEAMS),
-    .RANGE_OP_W(HVF_RANGE_OP_W)
+    .RANGE_OP_W(HVF_RANGE_OP_W),
+    .BEAT_W    (HVF_CH_W)
 ) u_hvf_ingest_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .s_axis_spec_tvalid(s_axis_spec_tvalid),
     .s_axis_spec_tready(s_axis_spec_tready),
+    .s_axis_spec_tlast (s_axis_spec_tlast),
     .cfg_gen_bump      (cfg_gen_bump),
     .m_axi_awid        (m_axi_awid),
     .m_axi_awaddr      (m_axi_awaddr),
@@ -40,7 +43,19 @@ bind hvf_ingest hvf_ingest_chk #(
     .ing_bump_busy     (ing_bump_busy),
     .lay_depth         (ing_lay_depth),
     .wr_row_start      (u_wr.wr_row_start),
-    .wr_row            (u_wr.wr_rq_push_data)
+    .wr_row            (u_wr.wr_rq_push_data),
+    .rx_accept         (u_rx.ing_accept_d0),
+    .rx_beats_m1       (u_rx.ing_ctx_beats_m1_q),
+    .rx_dec_valid      (u_rx.ing_dec_valid_d2),
+    .rx_dec_drop       (u_rx.ing_dec_drop),
+    .rx_dec_nobuf      (u_rx.ing_dec_nobuf),
+    .rx_dec_start      (u_rx.ing_dec_start),
+    .rx_dec_beam       (u_rx.ing_dec_beam_d2),
+    .tk_push           (ing_tk_push),
+    .cp_push           (ing_cp_push),
+    .rg_is_tk          (u_ring.rg_is_tk),
+    .rg_is_cp          (u_ring.rg_is_cp),
+    .rg_rt_add         (u_ring.rg_rt_add)
 );
 
 bind hvf_ingest_rx hvf_ingest_rx_chk #(

@@ -7,13 +7,17 @@ module hvf_ingest_chk #(
     parameter int ID_W       = 5,
     parameter int BEAMS      = 32,
     parameter int RANGE_OP_W = 2,
+    parameter int BEAT_W     = 12,
     parameter int BUSY_LIMIT = 80,
+    parameter int ROW_WAIT   = 64,
     parameter int OPEN_MAX   = 128,
     parameter int ROW_W      = BEAM_W + GEN_W + SEQ_W + ID_W
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  s_axis_spec_tvalid,
     input logic                  s_axis_spec_tready,
+    input logic                  s_axis_spec_tlast,
     input logic                  cfg_gen_bump,
     input logic [           1:0] m_axi_awid,
     input logic [    AXI_AW-1:0] m_axi_awaddr,
@@ -43,7 +47,19 @@ module hvf_ingest_chk #(
     input logic                  ing_bump_busy,
     input logic [   DEPTH_W-1:0] lay_depth,
     input logic                  wr_row_start,
-    input logic [     ROW_W-1:0] wr_row
+    input logic [     ROW_W-1:0] wr_row,
+    input logic                  rx_accept,
+    input logic [    BEAT_W-1:0] rx_beats_m1,
+    input logic                  rx_dec_valid,
+    input logic                  rx_dec_drop,
+    input logic                  rx_dec_nobuf,
+    input logic                  rx_dec_start,
+    input logic [    BEAM_W-1:0] rx_dec_beam,
+    input logic                  tk_push,
+    input logic                  cp_push,
+    input logic                  rg_is_tk,
+    input logic                  rg_is_cp,
+    input logic                  rg_rt_add
 );
 
   localparam logic [RANGE_OP_W-1:0] OP_ADD = 1;
@@ -249,6 +265,282 @@ module hvf_ingest_chk #(
   c_row_lap_edge :
   cover property (@(posedge clk) disable iff (!rst_n) wr_row_start && row_current &&
       row_ahead == SEQ_W'(mir_depth[row_beam]) - 1);
+
+  // row events to the ring views
+  localparam int PK_SLOTS = 8;
+  localparam int TK_SLOTS = 32;
+  localparam int CP_SLOTS = 64;
+
+  longint now;
+  int spec_beat;
+  bit spec_ended;
+  longint spec_seq_at;
+
+  longint pk_seq_at[PK_SLOTS];
+  longint pk_end_at[PK_SLOTS];
+  bit pk_decided[PK_SLOTS];
+  bit pk_nobuf[PK_SLOTS];
+  bit pk_start[PK_SLOTS];
+  logic [BEAM_W-1:0] pk_beam[PK_SLOTS];
+  int pk_head;
+  int pk_count;
+
+  longint tk_at[TK_SLOTS];
+  int tk_head;
+  int tk_count;
+  longint cp_at[CP_SLOTS];
+  int cp_head;
+  int cp_count;
+
+  bit b_seen;
+  bit first_known[BEAMS];
+  longint first_seq_at[BEAMS];
+  longint first_row_at[BEAMS];
+  bit view_started[BEAMS];
+
+  // a row's event: a refused packet is taken at the edge after its sequence beat
+  function automatic longint row_event(input int slot);
+    return pk_nobuf[slot] ? pk_seq_at[slot] + 1 : pk_end_at[slot];
+  endfunction
+
+  bit row_late;
+  bit row_early;
+  bit cp_late;
+  bit cp_early;
+  bit tk_stale;
+  bit cp_stale;
+  bit start_early;
+  bit start_late;
+  bit start_stale;
+  bit push_off;
+  bit cp_off;
+  logic [BEAM_W-1:0] start_beam;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= 0;
+      spec_beat <= 0;
+      spec_ended <= 1'b0;
+      spec_seq_at <= -1;
+      pk_head <= 0;
+      pk_count <= 0;
+      tk_head <= 0;
+      tk_count <= 0;
+      cp_head <= 0;
+      cp_count <= 0;
+      b_seen <= 1'b0;
+      for (int b = 0; b < BEAMS; b++) begin
+        first_known[b]  <= 1'b0;
+        view_started[b] <= 1'b0;
+      end
+      row_late <= 1'b0;
+      row_early <= 1'b0;
+      cp_late <= 1'b0;
+      cp_early <= 1'b0;
+      tk_stale <= 1'b0;
+      cp_stale <= 1'b0;
+      start_early <= 1'b0;
+      start_late <= 1'b0;
+      start_stale <= 1'b0;
+      push_off <= 1'b0;
+      cp_off <= 1'b0;
+    end else begin
+      automatic int pk_h = pk_head;
+      automatic int pk_n = pk_count;
+      automatic int tk_h = tk_head;
+      automatic int tk_n = tk_count;
+      automatic int cp_h = cp_head;
+      automatic int cp_n = cp_count;
+      automatic bit late = 1'b0;
+      automatic bit early = 1'b0;
+      automatic bit c_late = 1'b0;
+      automatic bit c_early = 1'b0;
+      automatic bit s_early = 1'b0;
+      automatic bit s_late = 1'b0;
+      automatic bit off = 1'b0;
+      automatic bit c_off = 1'b0;
+      automatic bit found = 1'b0;
+
+      now <= now + 1;
+
+      // a sequence beat that passed the header checks, taken the edge before
+      if (rx_accept) begin
+        pk_seq_at[(pk_h+pk_n)%PK_SLOTS]  = spec_seq_at;
+        pk_end_at[(pk_h+pk_n)%PK_SLOTS]  = -1;
+        pk_decided[(pk_h+pk_n)%PK_SLOTS] = 1'b0;
+        pk_n++;
+      end
+
+      // beats at the port
+      if (s_axis_spec_tvalid && s_axis_spec_tready) begin
+        if (spec_beat == 1) spec_seq_at <= now;
+        if (spec_beat >= 2 && !spec_ended && (s_axis_spec_tlast ||
+            int'(rx_beats_m1) == spec_beat - 2)) begin
+          for (int i = 0; i < pk_n; i++) begin
+            if (pk_seq_at[(pk_h+i)%PK_SLOTS] == spec_seq_at) pk_end_at[(pk_h+i)%PK_SLOTS] = now;
+          end
+          spec_ended <= 1'b1;
+        end
+        if (s_axis_spec_tlast) begin
+          spec_beat  <= 0;
+          spec_ended <= 1'b0;
+        end else begin
+          spec_beat <= spec_beat + 1;
+        end
+      end
+
+      // sequence decision of the oldest undecided packet
+      if (rx_dec_valid) begin
+        for (int i = 0; i < pk_n; i++) begin
+          automatic int slot = (pk_h + i) % PK_SLOTS;
+          if (!pk_decided[slot] && !found) begin
+            found = 1'b1;
+            pk_decided[slot] = 1'b1;
+            pk_nobuf[slot] = rx_dec_nobuf;
+            pk_start[slot] = rx_dec_start;
+            pk_beam[slot] = rx_dec_beam;
+            if (rx_dec_drop) begin
+              for (int j = i; j < pk_n - 1; j++) begin
+                automatic int to = (pk_h + j) % PK_SLOTS;
+                automatic int from = (pk_h + j + 1) % PK_SLOTS;
+                pk_seq_at[to] = pk_seq_at[from];
+                pk_end_at[to] = pk_end_at[from];
+                pk_decided[to] = pk_decided[from];
+                pk_nobuf[to] = pk_nobuf[from];
+                pk_start[to] = pk_start[from];
+                pk_beam[to] = pk_beam[from];
+              end
+              pk_n--;
+            end else if (rx_dec_start && !first_known[rx_dec_beam]) begin
+              first_known[rx_dec_beam]  <= 1'b1;
+              first_seq_at[rx_dec_beam] <= pk_seq_at[slot];
+              first_row_at[rx_dec_beam] <= -1;
+            end
+          end
+        end
+      end
+
+      // a row reaches the pointer unit three edges after its event
+      if (tk_push) begin
+        if (pk_n > 0 && pk_decided[pk_h] && row_event(pk_h) >= 0) begin
+          off = now != row_event(pk_h) + 3;
+          tk_at[(tk_h+tk_n)%TK_SLOTS] = row_event(pk_h);
+          if (pk_start[pk_h] && first_known[pk_beam[pk_h]] &&
+              first_seq_at[pk_beam[pk_h]] == pk_seq_at[pk_h]) begin
+            first_row_at[pk_beam[pk_h]] <= row_event(pk_h);
+          end
+          pk_h = (pk_h + 1) % PK_SLOTS;
+          pk_n--;
+        end else begin
+          off = 1'b1;
+          tk_at[(tk_h+tk_n)%TK_SLOTS] = now - 3;
+        end
+        tk_n++;
+      end
+
+      // a row whose last write response came the edge before
+      if (cp_push) begin
+        c_off = !b_seen;
+        cp_at[(cp_h+cp_n)%CP_SLOTS] = now - 1;
+        cp_n++;
+      end
+      b_seen <= m_axi_bvalid && m_axi_bready;
+
+      // the pointer unit acts on the row; an added range is in the ring views at the next edge
+      if (rg_is_tk && tk_n > 0) begin
+        if (rg_rt_add) begin
+          late  = now + 1 - tk_at[tk_h] > 6 + ROW_WAIT;
+          early = now + 1 - tk_at[tk_h] < 6;
+        end
+        tk_h = (tk_h + 1) % TK_SLOTS;
+        tk_n--;
+      end
+      if (rg_is_cp && cp_n > 0) begin
+        if (rg_rt_add) begin
+          c_late  = now + 1 - cp_at[cp_h] > 4 + ROW_WAIT;
+          c_early = now + 1 - cp_at[cp_h] < 4;
+        end
+        cp_h = (cp_h + 1) % CP_SLOTS;
+        cp_n--;
+      end
+
+      // first broadcast of a started beam: a candidate accepted four edges before its views
+      // change or later sees it
+      if (ing_bc_valid && ing_bc_started && !view_started[ing_bc_beam]) begin
+        view_started[ing_bc_beam] <= 1'b1;
+        start_beam <= ing_bc_beam;
+        if (first_known[ing_bc_beam]) begin
+          s_early = now + 1 - 4 < first_seq_at[ing_bc_beam] + 3;
+          s_late = first_row_at[ing_bc_beam] >= 0 &&
+              now + 1 - 4 > first_row_at[ing_bc_beam] + 2 + ROW_WAIT;
+        end else begin
+          s_early = 1'b1;
+        end
+      end
+
+      // rows and started beams that are overdue
+      tk_stale <= tk_n > 0 && now > tk_at[tk_h] + 5 + ROW_WAIT;
+      cp_stale <= cp_n > 0 && now > cp_at[cp_h] + 3 + ROW_WAIT;
+      start_stale <= 1'b0;
+      for (int b = 0; b < BEAMS; b++) begin
+        if (first_known[b] && !view_started[b] && !(ing_bc_valid && ing_bc_beam == b) &&
+            first_row_at[b] >= 0 && now > first_row_at[b] + 6 + ROW_WAIT) begin
+          start_stale <= 1'b1;
+          start_beam  <= b[BEAM_W-1:0];
+        end
+      end
+
+      pk_head <= pk_h;
+      pk_count <= pk_n;
+      tk_head <= tk_h;
+      tk_count <= tk_n;
+      cp_head <= cp_h;
+      cp_count <= cp_n;
+      row_late <= late;
+      row_early <= early;
+      cp_late <= c_late;
+      cp_early <= c_early;
+      start_early <= s_early;
+      start_late <= s_late;
+      push_off <= off;
+      cp_off <= c_off;
+    end
+  end
+
+  a_row_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !push_off)
+  else $error("%m: a row reached the pointer unit off its event by other than 3 edges");
+
+  a_row_range_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_late && !tk_stale)
+  else $error("%m: a row's range in the views more than %0d edges after its event", 6 + ROW_WAIT);
+
+  a_row_range_early :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_early)
+  else $error("%m: a row's range in the views before the sixth edge after its event");
+
+  a_error_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !cp_off)
+  else $error("%m: a row completed without a write response the edge before");
+
+  a_error_range_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) !cp_late && !cp_stale)
+  else $error("%m: a failed row's range in the views more than %0d edges after its response",
+              4 + ROW_WAIT);
+
+  a_error_range_early :
+  assert property (@(posedge clk) disable iff (!rst_n) !cp_early)
+  else $error("%m: a failed row's range in the views before the fourth edge after its response");
+
+  a_started_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_late && !start_stale)
+  else $error("%m: beam %0d started later than %0d edges after its first row's event", start_beam,
+              2 + ROW_WAIT);
+
+  a_started_early :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_early)
+  else $error("%m: beam %0d started before the third edge after its first sequence beat",
+              start_beam);
 
   c_bump :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_gen_bump);

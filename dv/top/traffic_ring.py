@@ -8,8 +8,15 @@ import hvf_model as m
 
 # Pointer moves whose exact cycle the logs do not show are allowed this many
 # cycles after their cause. It is the specification's bound on a queue drop
-# decision and on the admission hold, and no pointer latency is stated.
+# decision and on the admission hold, and no other pointer latency is stated.
 SETTLE = 80
+# a candidate accepted this many cycles after the tlast of its beam's first packet finds the
+# beam started (specification, Pointers)
+STARTED_LATE = 66
+# an invalid range is seen this many cycles after the beat that ends its row, after the cycle
+# that follows a refused row's sequence beat, or after a failed row's last write response
+# (specification, Invalid ranges)
+RANGE_LATE = 70
 # bursts presented on AR up to this many cycles after a bump's switch write may still be issued
 BUMP_ISSUE = 4
 # packets this close to a bump may fall on either side of it; their writes decide
@@ -42,7 +49,7 @@ class Generation:
         self.number = number
         self.gen_start = gen_start
         self.start_cycle = cycle
-        self.visible = cycle + (SETTLE if cause in ("restart", "start") else 0)
+        self.visible = cycle + {"restart": SETTLE, "start": STARTED_LATE}.get(cause, 0)
         self.end_cycle = NEVER
         self.layout = layout
         self.cause = cause
@@ -309,9 +316,9 @@ class Ring:
             beam.generations.append(Generation(beam_index, beam.number, seq, t_seq, layout,
                                                "start"))
 
-            # whether a beam counts as started from the sequence beat of its first packet or
-            # from its tlast is left open, so admission may see either
-            beam.current().visible = t_last + SETTLE
+            # admission may see the beam started from the sequence beat of its first packet on,
+            # and must from STARTED_LATE cycles after its tlast
+            beam.current().visible = t_last + STARTED_LATE
         generation = beam.current()
         depth = generation.layout.depth
         d = m.seq_diff(seq, beam.expected)
@@ -531,35 +538,39 @@ class Ring:
                                        key=lambda item: generation.offset(item[0])):
                     if row.status == "gap":
                         continue
+                    # a gap goes with the row of its packet
+                    ends = row.t_seq + 1 if row.status == "nobuf" else row.t_last
                     if row.gap:
                         merged = row.status in ("short", "long", "nobuf")
                         last = row.seq if merged else row.gap[1]
-                        adds.append((row.t_seq, generation, row.gap[0], last))
+                        adds.append((row.t_seq, generation, row.gap[0], last, ends + RANGE_LATE))
                         if merged:
                             continue
                     if row.status in ("short", "long"):
-                        adds.append((row.t_last, generation, row.seq, row.seq))
+                        adds.append((row.t_last, generation, row.seq, row.seq,
+                                     ends + RANGE_LATE))
                     elif row.status == "nobuf":
-                        adds.append((row.t_seq, generation, row.seq, row.seq))
+                        adds.append((row.t_seq, generation, row.seq, row.seq, ends + RANGE_LATE))
                     elif row.status == "werr":
-                        adds.append((row.done[0], generation, row.seq, row.seq))
+                        adds.append((row.done[0], generation, row.seq, row.seq,
+                                     row.done[0] + RANGE_LATE))
         adds.sort(key=lambda a: a[0])
         for beam in self.beams:
             for generation in beam.generations:
                 generation.finish()
         table = []
         lingering = []
-        for cycle, generation, first, last in adds:
-            if cycle + SETTLE < generation.end_cycle:
+        for cycle, generation, first, last, late in adds:
+            if late < generation.end_cycle:
                 self.count(m.CNT_INVALID_RANGE, cycle)
             else:
                 # a range that reaches the table after its generation ended (a write error
                 # answered late, or a gap decided just before a bump) may or may not be counted
                 self.possible.setdefault(m.CNT_INVALID_RANGE, []).append((cycle, cycle + SETTLE))
-            generation.ranges.append((first, last, cycle, cycle + SETTLE))
+            generation.ranges.append((first, last, cycle, late))
 
             def dead(entry, early):
-                g, _, entry_last, _ = entry
+                g, _, entry_last = entry[:3]
                 if g.end_cycle <= cycle:
                     return True
                 return m.older(entry_last, g.oldest(cycle, early))
@@ -575,9 +586,9 @@ class Ring:
                 # entry lingers
                 ahead = table[1:1 + len(lingering)]
 
-                # ranges added within the settle time of the oldest may have reached the table
-                # in either order
-                ahead += [e for e in table[1 + len(lingering):] if e[3] <= victim[3] + SETTLE]
+                # ranges added before the oldest one was surely in the table may have reached
+                # it in either order
+                ahead += [e for e in table[1 + len(lingering):] if e[3] <= victim[4]]
                 for entry in ahead:
                     entry[0].raises.append((m.seq_add(entry[2], 1), cycle, NEVER))
                     entry[0].finish()
@@ -590,9 +601,9 @@ class Ring:
                     victim[0].raises.append((m.seq_add(victim[2], 1), cycle, NEVER))
                 else:
                     table.pop(0)
-                    victim[0].raises.append((m.seq_add(victim[2], 1), cycle, cycle + SETTLE))
+                    victim[0].raises.append((m.seq_add(victim[2], 1), cycle, late))
                 victim[0].finish()
-            table.append((generation, first, last, cycle))
+            table.append((generation, first, last, cycle, late))
 
     def check_pacing(self):
         for row in self.rows:
