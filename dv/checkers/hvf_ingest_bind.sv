@@ -55,7 +55,9 @@ bind hvf_ingest hvf_ingest_chk #(
     .cp_push           (ing_cp_push),
     .rg_is_tk          (u_ring.rg_is_tk),
     .rg_is_cp          (u_ring.rg_is_cp),
-    .rg_rt_add         (u_ring.rg_rt_add)
+    .rg_rt_add         (u_ring.rg_rt_add),
+    .tk_queue          (u_ring.u_tk_fifo.count),
+    .cp_queue          (u_ring.u_cp_fifo.count)
 );
 
 bind hvf_ingest_rx hvf_ingest_rx_chk #(

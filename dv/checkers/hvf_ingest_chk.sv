@@ -10,6 +10,9 @@ module hvf_ingest_chk #(
     parameter int BEAT_W     = 12,
     parameter int BUSY_LIMIT = 80,
     parameter int ROW_WAIT   = 64,
+    parameter int TK_MAX     = 21,
+    parameter int CP_MAX     = 28,
+    parameter int QUEUE_W    = 6,
     parameter int OPEN_MAX   = 128,
     parameter int ROW_W      = BEAM_W + GEN_W + SEQ_W + ID_W
 ) (
@@ -59,7 +62,9 @@ module hvf_ingest_chk #(
     input logic                  cp_push,
     input logic                  rg_is_tk,
     input logic                  rg_is_cp,
-    input logic                  rg_rt_add
+    input logic                  rg_rt_add,
+    input logic [   QUEUE_W-1:0] tk_queue,
+    input logic [   QUEUE_W-1:0] cp_queue
 );
 
   localparam logic [RANGE_OP_W-1:0] OP_ADD = 1;
@@ -541,6 +546,18 @@ module hvf_ingest_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !start_early)
   else $error("%m: beam %0d started before the third edge after its first sequence beat",
               start_beam);
+
+  // pointer unit queues: 9 rows before a bump and 12 more during its 34-cycle stop
+  a_row_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tk_queue) <= TK_MAX)
+  else $error("%m: %0d rows wait in the pointer unit, more than %0d", tk_queue, TK_MAX);
+
+  a_completion_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(cp_queue) <= CP_MAX)
+  else $error("%m: %0d completions wait in the pointer unit, more than %0d", cp_queue, CP_MAX);
+
+  c_row_queue_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) tk_queue >= 8 && cp_queue != 0);
 
   c_bump :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_gen_bump);

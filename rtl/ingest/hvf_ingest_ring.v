@@ -73,7 +73,8 @@ module hvf_ingest_ring (
   localparam integer TK_BSLOT_LSB = TK_RESTART_LSB + 1;
   localparam integer TK_RSLOT_LSB = TK_BSLOT_LSB + BUF_ROW_W;
   localparam integer TK_W = TK_RSLOT_LSB + HVF_DEPTH_W;
-  localparam integer TK_DEPTH = 16;
+  localparam integer TK_DEPTH = 32;
+  localparam integer TK_AHEAD = 8;
 
   // completion fields
   localparam integer CP_BEAM_LSB = 0;
@@ -170,6 +171,7 @@ module hvf_ingest_ring (
   wire [TK_W-1:0] rg_tk_push_data;
   wire [TK_W-1:0] rg_tk_head;
   wire rg_tk_empty;
+  wire rg_tk_deep;
   wire rg_tk_pop;
   wire [CP_W-1:0] rg_cp_push_data;
   wire [CP_W-1:0] rg_cp_head;
@@ -195,8 +197,9 @@ module hvf_ingest_ring (
 
   /* verilator lint_off PINCONNECTEMPTY */
   hvf_fifo #(
-      .WIDTH(TK_W),
-      .DEPTH(TK_DEPTH)
+      .WIDTH      (TK_W),
+      .DEPTH      (TK_DEPTH),
+      .AFULL_LEVEL(TK_AHEAD)
   ) u_tk_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -206,7 +209,7 @@ module hvf_ingest_ring (
       .pop_data   (rg_tk_head),
       .full       (),
       .empty      (rg_tk_empty),
-      .almost_full(),
+      .almost_full(rg_tk_deep),
       .count      ()
   );
 
@@ -316,8 +319,10 @@ module hvf_ingest_ring (
   wire rg_a_dead_ok = rg_rt_dead_any & ~rg_rt_clear &
       ~(rg_rt_retire & (rg_rt_retire_idx == rg_rt_dead_idx));
 
-  // while a bump waits for its tickets, they go ahead of completions to bound the hold
-  wire rg_a_tk_first = rg_drain_q & ~rg_tk_empty;
+  // tickets go ahead of completions while a bump waits for them, to bound the hold, and once
+  // eight wait, because failed rows that meet a full range table can take every cycle. the
+  // completion queue cannot overflow, as the write engine keeps at most 28 rows in flight.
+  wire rg_a_tk_first = (rg_drain_q | rg_tk_deep) & ~rg_tk_empty;
 
   reg [2:0] rg_a_op;
   reg [HVF_BEAM_W-1:0] rg_a_beam;

@@ -1442,6 +1442,74 @@ module tb_hvf_ingest;
       fail($sformatf("%s: bump busy for %0d cycles, limit %0d", tag, busy_max, BUMP_BUSY_LIMIT));
   endtask
 
+  // deepest row queue in the ring pointer unit since the count was cleared
+  int row_queue_max = 0;
+
+  always @(posedge clk) begin
+    if (!in_reset && int'(dut.u_ring.u_tk_fifo.count) > row_queue_max)
+      row_queue_max = int'(dut.u_ring.u_tk_fifo.count);
+  end
+
+  // error responses released after a long hold while 3-beat packets arrive on every beat, and a
+  // bump soon after, so that completions and the bump hold the row queue as long as they can
+  task automatic row_queue(input string tag);
+    int b;
+    phase++;
+    phase_nobuf[phase] = 0;
+    wait_quiet();
+    aw_pct = 100;
+    w_pct = 100;
+    lat_min = 1;
+    lat_max = 1;
+    bank_c[1] = 128;
+    bank_s[1] = 4;
+    bank_b[1] = 32;
+    cfg_ingest_en <= 1'b0;
+    configure(1, 64, BASE1);
+    cfg_ingest_en <= 1'b1;
+    bump();
+
+    // start every beam and write a row on eight of them
+    for (int i = 0; i < 40; i++) begin
+      b = i % HVF_BEAMS;
+      send(make_pkt(b, next_seq[b], 1));
+      next_seq[b]++;
+    end
+    for (int i = 0; i < 8; i++) begin
+      send(make_pkt(i, next_seq[i], lay_c / 4));
+      next_seq[i]++;
+    end
+    wait_quiet();
+
+    // twenty good rows fill the outstanding bursts and the buffer behind a held error response
+    err_pct = 100;
+    hold_cycles = 700;
+    hold_next_row = 1'b1;
+    row_queue_max = 0;
+    for (int i = 0; i < 20; i++) begin
+      b = i % 8;
+      send(make_pkt(b, next_seq[b], lay_c / 4));
+      next_seq[b]++;
+    end
+    while (hold_burst < 0 || b_ptr <= hold_burst) @(posedge clk);
+
+    // the flood waits until the buffered rows have a burst out, so that no packet is refused
+    clocks(6);
+    for (int i = 0; i < 400; i++) begin
+      b = 8 + i % 24;
+      send(make_pkt(b, next_seq[b], 1));
+      next_seq[b]++;
+    end
+    clocks(64);
+    bump();
+    wait_quiet();
+    err_pct = 0;
+    hold_cycles = 0;
+    hold_burst = -1;
+    check_quiet(tag);
+    $display("FIGURE ingest_row_queue_max %0d", row_queue_max);
+  endtask
+
   initial begin
     int full_packets;
     int mix_packets;
@@ -1473,6 +1541,7 @@ module tb_hvf_ingest;
     mid_reset("reset");
     held_response("held response");
     short_flood("short flood");
+    row_queue("row queue");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
