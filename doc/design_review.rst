@@ -157,5 +157,30 @@ The findings below came up while the units, the protocol models and the tests we
      - medium
      - The bump marks every job in the delay slots, and the job waiting to be taken, in the cycle after the switch, so the fetch drops them at their next issue or return check. The specification now states that a burst presented up to 4 cycles after the switch edge can still be issued, its job then dropped at the return.
      - ``top-traffic-reset``, ``top-traffic-long-a``; ``test-tb_hvf_delay`` (bump phase and random bumps)
+   * - L12
+     - The specification did not say from which cycle a beam that has just received its first packet counts as started for admission. The full-traffic scoreboard accepted either outcome from the sequence beat of that packet to 80 cycles after its ``tlast``.
+     - low
+     - The specification gives the edge from which a candidate finds the beam started, counted from the packet's ``tlast``, and how long waiting rows and write responses can delay it.
+     - ``hvf_ingest_chk`` and ``hvf_cand_chk`` assertions on the started bit and the candidate's pointer sample; the full-traffic scoreboard's limit of 66 cycles
+   * - L13
+     - The specification did not say how late an invalid range enters the table after the event that records it. The scoreboard allowed 80 cycles and timed a gap from its sequence beat, although its range enters with the packet's row at its end.
+     - low
+     - The specification gives the edge from which each kind of invalid row is seen, and up to 64 cycles of waiting in the ring pointer unit.
+     - ``hvf_ingest_chk`` assertions on the row and error-response ranges; the full-traffic scoreboard's limit of 70 cycles
+   * - L14
+     - 3-beat packets on every beat, write error responses on 20 rows with the first response held 700 cycles, and a bump 70 cycles after its release filled the 16-entry row queue of the ring pointer unit. Rows pushed into the full queue were lost, so committed passed rows that had never been written and had no invalid range, and stale DRAM data became readable without a flag.
+     - high
+     - The row queue has 32 entries, and rows go ahead of write completions once 8 wait, which bounds the queue at 21 rows.
+     - ``test-tb_hvf_ingest`` (row queue phase, figure ``ingest_row_queue_max``); ``hvf_ingest_chk`` bounds on both queues
+   * - L15
+     - ``top-traffic-bump`` produced no result and issued no read burst, because its layout changes came faster than a generation could fill enough rows. The GENERATION drops of jobs in flight at a bump, the cut-off of bursts after the switch and exact results after a bump were not checked under traffic.
+     - medium
+     - The seed's layout changes are 50,000 to 80,000 cycles apart with candidates on readable rows around each switch, and the test fails below 65 results or 9 GENERATION drops of jobs that had issued reads.
+     - ``top-traffic-bump`` (figure ``generation_drops_dispatched``)
+   * - L16
+     - The scoreboard's self-test had no case in which the read bursts of two jobs overlap in time, so the attribution of bursts to jobs in dispatch order was never tested with bursts of two jobs outstanding together.
+     - low
+     - The self-test's clean run has two jobs with overlapping reads, and a planted fault swaps the first job's last burst with the second job's first.
+     - ``top-traffic-scoreboard``
 
 Fixed-point sizing is derived in the fixed-point chapter.
