@@ -8,7 +8,10 @@ bind hvf_cand hvf_cand_chk #(
     .BANK_LSB    (HVF_JOB_BANK_LSB),
     .DMODE_LSB   (HVF_JOB_DMODE_LSB),
     .BP_W        (HVF_BP_W),
-    .BP_DMODE_LSB(HVF_BP_DMODE_LSB)
+    .BP_DMODE_LSB(HVF_BP_DMODE_LSB),
+    .BEAMS       (HVF_BEAMS),
+    .BEAM_W      (HVF_BEAM_W),
+    .CAND_BEAM_W (HVF_CAND_BEAM_W)
 ) u_hvf_cand_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -37,5 +40,12 @@ bind hvf_cand hvf_cand_chk #(
     .q_claim_disp_slot (q_claim_disp_slot),
     .q_claim_drop_valid(q_claim_drop_valid),
     .q_claim_drop_slot (q_claim_drop_slot),
-    .adm_evict         (adm_evict)
+    .adm_evict         (adm_evict),
+    .ing_bc_valid      (ing_bc_valid),
+    .ing_bc_beam       (ing_bc_beam),
+    .ing_bc_started    (ing_bc_started),
+    .cand_load6        (u_intake.cand_load[6]),
+    .cand_valid5       (u_intake.cand_valid_q[5]),
+    .cand_beam_s5      (u_intake.cand_beam_s5),
+    .cand_started_s6   (u_intake.cand_started_s6)
 );
