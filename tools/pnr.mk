@@ -1,14 +1,15 @@
-# layout: make pnr (every unit in turn) and make pnr-TOP (one unit);
-# floorplan settings in syn/config.mk
+# layout: make pnr (every unit in turn), make pnr-TOP (one unit) and make
+# pnr-whole (the whole top in one run); floorplan settings in syn/config.mk
 PNR_DIR ?= $(BUILD)/pnr
 PNR_UNITS := hvf_out hvf_delay hvf_integ hvf_log hvf_cfg hvf_fetch hvf_fit hvf_ingest hvf_mask hvf_cand
 PNR_CONFIG := $(abspath syn/config.mk)
 PNR_EXE ?= $(shell command -v laypnr)
 PNR_THREADS ?= $(JOBS)
 PNR_TIMEOUT ?= 1800
+PNR_WHOLE_TIMEOUT ?= 7200
 PNR_CHECK := tools/pnr_check.sh
 
-.PHONY: pnr
+.PHONY: pnr pnr-whole
 .PRECIOUS: $(PNR_DIR)/%/status
 
 # $(call pnr_synth,DIR,TOP): the synthesis of make synth-TOP, keeping the
@@ -55,3 +56,9 @@ pnr:
 
 pnr-%: $(PNR_DIR)/%/status
 	@$(SUMMARY) $(PNR_DIR)/$*/figures-run.txt $<
+
+# the whole top, so that the paths between units are timed after layout; the
+# unit layouts time them only against the port budgets of the constraints
+pnr-whole:
+	@$(MAKE) --no-print-directory PNR_TIMEOUT=$(PNR_WHOLE_TIMEOUT) $(PNR_DIR)/$(SYNTH_TOP)/status
+	@$(SUMMARY) $(PNR_DIR)/figures-whole.txt $(PNR_DIR)/$(SYNTH_TOP)/status

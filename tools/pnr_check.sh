@@ -51,6 +51,10 @@ else
   fi
 fi
 
+# largest resident size of any flow step, as the flow's step logs give it
+memory_gb=$(grep -ho 'Peak memory: [0-9]*KB' "$logs"/*.log 2>/dev/null |
+  awk '{ v = $3 + 0; if (v > m) m = v } END { if (m) printf "%.1f", m / 1048576 }')
+
 # cells, area and router violations
 cells=$(metric "$logs/6_report.json" finish__design__instance__count__stdcell)
 macros=$(metric "$logs/6_report.json" finish__design__instance__count__macros)
@@ -90,6 +94,33 @@ else
   fail "no per-corner report $reports/6_finish_corners.rpt"
 fi
 
+# worst path between two units of the whole top, ports left out; a path that
+# misses is already counted in the slacks above, so these only name the units
+declare -A between
+if [ "$top" = hvf_top ] && [ -s "$reports/6_finish_corners.rpt" ]; then
+  for corner in $corners; do
+    for delay in max min; do
+      check=setup
+      [ $delay = min ] && check=hold
+      body=$(section "$corner $delay between units")
+      if grep -q '^error' <<<"$body"; then
+        fail "no $check path between units at $corner: $(grep -m 1 '^error' <<<"$body")"
+        continue
+      fi
+      body=$(awk 'NF == 5 && $1 != "port" && $2 != "port" && $3 ~ /^-?[0-9.]+$/' <<<"$body")
+      worst=$(awk 'NF == 5 { v = $3 + 0; if (!n || v < m) m = v; n++ } END { if (n) print m }' <<<"$body")
+      if [ -z "$worst" ]; then
+        fail "no $check path between units at $corner"
+        continue
+      fi
+      between[$corner.$delay]=$worst
+      while IFS= read -r line; do
+        paths+=("  $corner $check between units $line")
+      done < <(awk 'NF == 5 && $3 + 0 < 0 { print $1, "to", $2 ":", $3, "ps from", $4, "to", $5 }' <<<"$body")
+    done
+  done
+fi
+
 for value in cells macros area drc routed open; do
   [ -n "${!value:-}" ] || fail "no $value figure"
 done
@@ -100,6 +131,10 @@ line="$top cells ${cells:--} macros ${macros:--} area_um2 ${area:--}"
 line+=" setup_wc_ps ${slack[WC.max]:--} setup_bc_ps ${slack[BC.max]:--}"
 line+=" hold_wc_ps ${slack[WC.min]:--} hold_bc_ps ${slack[BC.min]:--}"
 line+=" drc ${drc:--} open_nets ${open:--} minutes ${minutes:--}"
+if [ "$top" = hvf_top ]; then
+  line+=" between_setup_wc_ps ${between[WC.max]:--} between_setup_bc_ps ${between[BC.max]:--}"
+  line+=" between_hold_wc_ps ${between[WC.min]:--} between_hold_bc_ps ${between[BC.min]:--}"
+fi
 verdict=PASS
 [ ${#errors[@]} -gt 0 ] && verdict=FAIL
 echo "$line $verdict" >"$dir/figures.txt"
@@ -119,11 +154,12 @@ touch "$summary"
 } >"$summary.new"
 mv "$summary.new" "$summary"
 
-for name in cells area drc minutes; do
+for name in cells area drc minutes memory_gb; do
   [ -n "${!name:-}" ] && echo "FIGURE pnr_$name ${!name}"
 done
 for key in WC.max BC.max WC.min BC.min; do
   [ -n "${slack[$key]:-}" ] && echo "FIGURE pnr_slack_${key/./_}_ps ${slack[$key]}"
+  [ -n "${between[$key]:-}" ] && echo "FIGURE pnr_between_slack_${key/./_}_ps ${between[$key]}"
 done
 
 if [ ${#errors[@]} -gt 0 ]; then
