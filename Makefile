@@ -81,6 +81,7 @@ help:
 	@echo "make synth             synthesis of the whole design at the slow corner"
 	@echo "make pnr               layouts of every unit at WC and BC, routed equivalence, gate-level runs"
 	@echo "make pnr-TOP           layout of one unit"
+	@echo "make pnr-whole         layout of the whole top at WC and BC, every path between units timed"
 	@echo "SEED=N RANDOM_INIT=1 JOBS=N BUILD=DIR change a run"
 
 # simulator

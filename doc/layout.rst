@@ -9,7 +9,7 @@ out of context, with the ASAP7 macros that its RAM wrappers select. Every
 unit uses the same flow configuration (``syn/config.mk``) and the same
 constraints (``syn/hvf.sdc``), with ``DESIGN_NAME`` set to the unit. The top
 level itself, which holds the reset synchronizer and the wiring between the
-units, is not laid out.
+units, is laid out only in the run of the whole top described below.
 
 Flow
 ----
@@ -245,9 +245,107 @@ VDD and VSS strips, which stop 0.024 um from those pins. The strips of
 ``fakeregfile_64x64`` and ``fakeregfile_32x46`` stop 0.096 um from their
 pins and route cleanly.
 
+Whole top
+---------
+
+The port budgets of the unit runs do not add up across a unit boundary. A
+path from a register in one unit through logic to its output is allowed 60%
+of the period, and the logic after the input of the next unit another 60%,
+so two units that each pass can still hold a path of 120% of the period plus
+the wire between them. ``make pnr-whole`` times these paths. It synthesizes
+``hvf_top`` as ``make synth`` does and lays it out whole in one run of the
+same flow, with the same configuration and constraints as a unit, so the
+final timing sees every path from register to register across the units.
+The budgets of the constraints then apply only at the ports of ``hvf_top``.
+
+For ``hvf_top`` the final-report hook also takes the worst path to every
+endpoint at each corner and keeps the worst one between each two units,
+where a unit is the first level of the instance name. The run passes under
+the pass criteria of a unit, within 120 minutes, and fails as well if a
+corner gives no path between units. It took about an hour and 8 GB of
+memory, and is part of neither ``make pnr`` nor ``make ci``.
+
+The figures below were measured by ``make pnr-hvf_top`` with ``JOBS=4``,
+``PNR_THREADS=4`` and ``PNR_TIMEOUT=3600``, the same layout that
+``make pnr-whole`` runs, on the RTL of this release and a shared machine of
+eight cores. Cells, area and violations are counted as for the units, and
+the between-units slacks leave out the paths to and from ports. The run
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - Cells after layout
+     - 649,543
+     -
+   * - Macros
+     - 197
+     -
+   * - Area (um\ :sup:`2`)
+     - 137,519
+     -
+   * - Setup WC, all paths (ps)
+     - 38
+     - >= 0
+   * - Setup BC, all paths (ps)
+     - 657
+     - >= 0
+   * - Hold WC, all paths (ps)
+     - 27
+     - >= 0
+   * - Hold BC, all paths (ps)
+     - 6.3
+     - >= 0
+   * - Setup WC, between units (ps)
+     - 382
+     - >= 0
+   * - Setup BC, between units (ps)
+     - 1,416
+     - >= 0
+   * - Hold WC, between units (ps)
+     - 38
+     - >= 0
+   * - Hold BC, between units (ps)
+     - 13
+     - >= 0
+   * - Router violations
+     - 0
+     - 0
+   * - Open nets
+     - 0
+     - 0
+   * - Minutes of the flow
+     - 59.0
+     -
+   * - Minutes of the whole command, synthesis included
+     - 61
+     -
+   * - Peak memory of a flow step (GB)
+     - 7.9
+     -
+
+The smallest setup margin, 38 ps at WC, is from a register of the dispatch
+tree of ``hvf_cand`` to ``s_axis_cand_tready``. The smallest margin between
+units at WC is 382 ps, from ``rg_margin_q`` of ``hvf_cfg`` to the oldest
+margin of the dispatch in ``hvf_cand``. The smallest hold margins between
+units are 38 ps at WC, from ``hvf_fit`` to the record words of ``hvf_out``,
+and 13 ps at BC, from the job tag of ``hvf_integ`` to ``hvf_mask``.
+
+The insertion delay of the clock tree reaches 680 ps in the flow's final
+skew report, and the minimum input delay of 5% (118 ps) at the ports is
+counted against it. Hold repair therefore inserted about 65,000 buffers,
+most of them after clock tree synthesis, where the worst hold slack was
+-600 ps on the register that takes ``m_axi_rdata``. The setup margin at
+``s_axis_cand_tready`` is thin. It was -61 ps with the parasitics estimated
+after global routing and 38 ps with those of the routed design.
+
 Not run
 -------
 
-The following were not run for these results: the top level as a whole,
-the narrow and wide builds, KLayout DRC and LVS of the merged GDS, and IR
-drop limits.
+The following were not run for these results: the narrow and wide builds,
+the equivalence check and gate-level runs of the routed whole top, a top
+level built from the routed units as hardened blocks, KLayout DRC and LVS
+of the merged GDS, and IR drop limits.
