@@ -220,7 +220,7 @@ Let s be the sequence of an arriving packet and E the beam's expected sequence, 
 
 A restart increments the beam's generation, sets expected to s + 1 and issued, committed, oldest valid and gen_start to s, retires the beam's invalid ranges and is counted (``RESTART``). The ranges are retired in the following cycles, after the new generation is announced, and until then a row of the new generation that falls in an old range is treated as invalid (this can only flag rows, never pass an invalid one). The same holds for the ranges retired at a generation bump. Every job of the beam under the old generation is then dropped with reason GENERATION wherever it is found. A single corrupt sequence number therefore costs one row, and a spectrometer that restarts its counter loses two rows.
 
-A row whose packet is short (``tlast`` before its C/4-th sample beat) or long (no ``tlast`` on it) is recorded invalid, and a long packet is discarded up to its ``tlast``. A packet whose sequence beat finds no free place in the row buffer is discarded and its row recorded invalid. Its length is not checked, so it is counted only as refused, never as short or long. A row with an error response on any of its write bursts is recorded invalid when its last response arrives. In each of these cases E becomes s + 1, and the row counts toward committed once it and every older row are done.
+A row whose packet is short (``tlast`` before its C/4-th sample beat) or long (no ``tlast`` on it) is recorded invalid, and a long packet is discarded up to its ``tlast``. A packet whose sequence beat finds no free place in the row buffer is discarded and its row recorded invalid. Its length is not checked, so it is counted only as refused, never as short or long. A written row frees its place when its last word is read from the row buffer, and a packet whose sequence beat is accepted at edge n finds the place free if that read is at edge n + 1 or earlier. A short or long row frees its place before the next sequence beat. Up to four W beats wait between the row buffer and ``m_axi``, and the last is accepted at the second edge after its read or later. At the ports the place is therefore surely free when the row's last W beat is accepted at edge n + 3 or earlier, and surely held when the W beat four places before it is accepted at edge n + 1 or later. Between these bounds, which W backpressure can stretch without limit, either outcome is correct. A row with an error response on any of its write bursts is recorded invalid when its last response arrives. In each of these cases E becomes s + 1, and the row counts toward committed once it and every older row are done.
 
 Invalid ranges
 ~~~~~~~~~~~~~~

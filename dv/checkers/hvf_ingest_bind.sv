@@ -118,3 +118,26 @@ bind hvf_ingest_wr hvf_ingest_wr_chk #(
     .wr_rq_pop   (wr_rq_pop),
     .wr_rq_head  (wr_rq_head)
 );
+
+bind hvf_ingest hvf_ingest_buf_chk #(
+    .BUF_ROWS (BUF_ROWS),
+    .BUF_ROW_W(BUF_ROW_W),
+    .WORDS_MAX(WORDS_MAX),
+    .BUF_AW   (BUF_AW)
+) u_hvf_ingest_buf_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .buf_wr       (ing_buf_wr),
+    .buf_wr_addr  (ing_buf_wr_addr),
+    .buf_rd       (ing_buf_rd),
+    .buf_rd_addr  (ing_buf_rd_addr),
+    .place_taken  (u_rx.ing_dec_buffered),
+    .place_pick   (u_rx.ing_buf_pick),
+    .tk_push      (ing_tk_push),
+    .tk_ok        (ing_tk_ok),
+    .tk_bslot     (ing_tk_bslot),
+    .slot_free    (ing_slot_free),
+    .slot_free_idx(ing_slot_free_idx),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready)
+);

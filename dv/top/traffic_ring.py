@@ -23,6 +23,11 @@ BUMP_ISSUE = 4
 BUMP_NEAR = 16
 NEVER = float("inf")
 ROW_BUFFER = 4
+# a row's place is surely free for a sequence beat at edge n once its last W beat is accepted by
+# edge n + FREE_BY, and surely held while the W beat HELD_BEHIND places before that last one is
+# accepted at edge n + 1 or later (specification, Sequence rules)
+FREE_BY = 3
+HELD_BEHIND = 4
 
 
 class Row:
@@ -39,6 +44,7 @@ class Row:
         self.issue = (t_seq, t_seq + SETTLE)
         self.done = (NEVER, NEVER)
         self.last_w = None
+        self.held_w = None
         self.gap = None
         self.order_index = None
 
@@ -171,6 +177,7 @@ class WriteBurst:
         self.addr = addr
         self.beats = length + 1
         self.data = []
+        self.first_beat = 0
         self.b = None
         self.row = None
 
@@ -207,6 +214,7 @@ class Ring:
         self.misshapen = []
         self.lost = []
         self.decide(logs)
+        self.rows_t_seq = [row.t_seq for row in self.rows]
         self.match_writes(logs)
         self.time_rows()
         self.count_misshapen()
@@ -397,9 +405,11 @@ class Ring:
                 bursts.append(WriteBurst(*entry[1:]))
         beats = [e for e in logs.dram if e[0] == "W" and self.in_era(logs, e[1])]
         responses = [e for e in logs.dram if e[0] == "B" and self.in_era(logs, e[1])]
+        self.w_beats = beats
         position = 0
         for burst in bursts:
             burst.data = beats[position:position + burst.beats]
+            burst.first_beat = position
             position += burst.beats
         for burst, response in zip(bursts, responses):
             burst.b = response
@@ -451,25 +461,41 @@ class Ring:
         burst.row = row
 
     def buffer_busy(self, row):
-        """Rows that surely held a row buffer place at the sequence beat of a row."""
-        busy = 0
-        for other in self.rows:
-            if other is row or other.t_seq >= row.t_seq:
-                continue
+        """Row buffer places surely and possibly held at the sequence beat of a row."""
+        surely = 0
+        possibly = 0
+        end = bisect.bisect_left(self.rows_t_seq, row.t_seq)
+        for index in range(end - 1, -1, -1):
+            other = self.rows[index]
             if other.status in ("nobuf", "lost"):
                 continue
             if other.last_w is None:
-                other.last_w = NEVER
-                if other.bursts and len(other.bursts) == len(other.expected_bursts):
-                    other.last_w = max((d[1] for b in other.bursts for d in b.data),
-                                       default=NEVER)
-            if other.last_w >= row.t_seq:
-                busy += 1
-        return busy
+                self.time_last_w(other)
+
+            # rows are written in arrival order, so every older row is free as well
+            if other.last_w <= row.t_seq + FREE_BY:
+                break
+            possibly += 1
+            if other.held_w >= row.t_seq + 1:
+                surely += 1
+        return surely, possibly
+
+    def time_last_w(self, row):
+        """Cycles of a row's last W beat and of the beat HELD_BEHIND places before it."""
+        row.last_w = NEVER
+        row.held_w = NEVER
+        if not row.bursts or len(row.bursts) != len(row.expected_bursts):
+            return
+        last = row.bursts[-1]
+        if len(last.data) != last.beats:
+            return
+        index = last.first_beat + last.beats - 1
+        row.last_w = self.w_beats[index][1]
+        row.held_w = self.w_beats[index - HELD_BEHIND][1] if index >= HELD_BEHIND else -1
 
     def refuse(self, row, next_burst):
         """A row that was never written: legal only as a refusal for lack of row buffer space."""
-        busy = self.buffer_busy(row)
+        _, busy = self.buffer_busy(row)
         if self.limit is not None and row.t_seq + SETTLE >= self.limit:
             row.status = "cut"
             return
@@ -501,11 +527,16 @@ class Ring:
             if len(bursts) < len(row.expected_bursts) or any(b.b is None for b in bursts):
                 row.status = "cut"
                 continue
+            held, _ = self.buffer_busy(row)
+            if held >= ROW_BUFFER:
+                self.report.error("beam %d row %d (packet %d) written, but every row buffer place "
+                                  "was held at its sequence beat at cycle %d"
+                                  % (row.generation.beam, row.seq, row.packet, row.t_seq))
             first_valid = min(b.valid for b in bursts)
             row.issue = (row.t_seq, first_valid - 1)
             done = max(b.b[1] for b in bursts)
             row.done = (done, done + SETTLE)
-            row.last_w = max(d[1] for b in bursts for d in b.data)
+            self.time_last_w(row)
             errors = sum(1 for b in bursts if b.b[3] != 0)
             for b in bursts:
                 if b.b[3] != 0:
@@ -525,10 +556,16 @@ class Ring:
     def count_misshapen(self):
         for row in self.misshapen:
             counter = m.CNT_SHORT if row.status == "short" else m.CNT_LONG
-            if self.buffer_busy(row) < ROW_BUFFER:
+            surely, possibly = self.buffer_busy(row)
+            if possibly < ROW_BUFFER:
                 self.count(counter, row.t_last)
-            else:
+            elif surely >= ROW_BUFFER:
                 self.count(m.CNT_NOBUF, row.t_seq)
+            else:
+                # the ports leave open whether the last place was free, so exactly one of the
+                # two counters moves
+                self.possible.setdefault(counter, []).append((row.t_last, row.t_last + SETTLE))
+                self.possible.setdefault(m.CNT_NOBUF, []).append((row.t_seq, row.t_seq + SETTLE))
 
     def check_write_data(self, row):
         layout = row.generation.layout

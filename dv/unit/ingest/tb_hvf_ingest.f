@@ -6,5 +6,6 @@ dv/checkers/hvf_ingest_chk.sv
 dv/checkers/hvf_ingest_rx_chk.sv
 dv/checkers/hvf_ingest_ranges_chk.sv
 dv/checkers/hvf_ingest_wr_chk.sv
+dv/checkers/hvf_ingest_buf_chk.sv
 dv/checkers/hvf_ingest_bind.sv
 dv/unit/ingest/tb_hvf_ingest.sv

@@ -1191,6 +1191,55 @@ module tb_hvf_ingest;
     if (phase_nobuf[phase] == 0) fail($sformatf("%s: no packet was refused", tag));
   endtask
 
+  // the place of a row whose last W beat has gone is taken while the other three stay held
+  task automatic buffer_reuse(input string tag);
+    int b;
+    int first_row;
+    int last_burst;
+    pkt_t p;
+    phase++;
+    phase_nobuf[phase] = 0;
+    wait_quiet();
+    aw_pct = 100;
+    w_pct = 100;
+    lat_min = 5;
+    lat_max = 5;
+    stall_w = 1'b1;
+    stall_held = 0;
+    first_row = rows.size();
+    for (int i = 0; i < 4; i++) begin
+      b = 8 + i;
+      send(make_pkt(b, next_seq[b], lay_c / 4));
+      next_seq[b]++;
+    end
+    wait_drained();
+    clocks(50);
+
+    // let the first row out, and stop the data channel again behind it
+    last_burst = -1;
+    foreach (bursts[i]) if (bursts[i].row == first_row) last_burst = i;
+    if (last_burst < 0) fail($sformatf("%s: first row has no bursts", tag));
+    stall_w = 1'b0;
+    while (last_burst >= 0 && !bursts[last_burst].w_done) @(posedge clk);
+    stall_w = 1'b1;
+    stall_held--;
+    clocks(8);
+
+    // one packet takes the freed place, the next finds none
+    for (int i = 0; i < 2; i++) begin
+      b = 12 + i;
+      send(make_pkt(b, next_seq[b], lay_c / 4));
+      next_seq[b]++;
+    end
+    wait_drained();
+    clocks(50);
+    stall_w = 1'b0;
+    wait_quiet();
+    check_quiet(tag);
+    if (phase_nobuf[phase] != 1)
+      fail($sformatf("%s: %0d packets refused, expected 1", tag, phase_nobuf[phase]));
+  endtask
+
   task automatic discards(input string tag);
     pkt_t p;
     phase++;
@@ -1535,6 +1584,7 @@ module tb_hvf_ingest;
     sequence_mix(mix_packets, 3, "sequence rules");
     write_errors(30, 4, "write errors");
     buffer_full("buffer full");
+    buffer_reuse("buffer reuse");
     discards("discards");
     bumps("bumps");
     odd_layout("odd layout");
