@@ -182,6 +182,16 @@ The findings below came up while the units, the protocol models and the tests we
      - low
      - The self-test's clean run has two jobs with overlapping reads, and a planted fault swaps the first job's last burst with the second job's first.
      - ``top-traffic-scoreboard``
+   * - L17
+     - A long packet's sequence beat came while four earlier rows still had W beats to send, the last of them two and five cycles later. The scoreboard held a row-buffer place until the row's last W beat was accepted and expected the packet to be refused, but the block had freed the place when the last word left the row buffer and took the packet as long. The specification did not say when a place is free again.
+     - low
+     - The specification states that a place is free once the row's last word is read from the row buffer, and gives the bounds at the ports within which a packet must be taken, must be refused, or may be either. The RAM's output register holds the last word, so a new packet cannot overwrite data not yet sent.
+     - ``hvf_ingest_buf_chk`` assertions on the row buffer's words; ``test-tb_hvf_ingest`` (buffer reuse phase); the full-traffic scoreboard's bounds
+   * - L18
+     - Each unit was laid out with inputs arriving at 40% of the period and outputs due 40% before the edge. A path from a register in one unit through output logic into the next unit's input logic was allowed 120% of the period plus the wire, and no routed run timed it.
+     - medium
+     - ``make pnr-whole`` lays out the whole top in one run and times every path at both corners, with the worst path between each two units reported and checked.
+     - ``make pnr-whole``
 
 Delay interpolation
 -------------------

@@ -7,7 +7,7 @@ TOP_DIR := $(BUILD)/top
 TOP_CASES := $(sort $(wildcard dv/tests/cases/*.json))
 TOP_ALL_TESTS := $(notdir $(basename $(TOP_CASES)))
 # longer runs, outside make test, with a time limit of their own
-TOP_LONG_TESTS := throughput throughput-linear throughput-full accuracy accuracy-8x32
+TOP_LONG_TESTS := throughput throughput-linear throughput-full accuracy accuracy-linear accuracy-8x32
 TOP_LONG_TIMEOUT ?= 3600
 TOP_CHECKER_FILES := $(sort $(wildcard dv/checkers/*.sv))
 TOP_TB_LIST := dv/tb/hvf_tb.f
