@@ -338,7 +338,7 @@ hvf_fetch_setup keeps a job table with one entry per delay slot (``fch_jt_beam``
 
 The generation check at each burst issue (s9) and at each burst return (r3) also fails when ``dly_slot_stale`` of the burst's slot is set. Both stages sample the mark in the same cycle as the ring view's generation. The check before a subband's first burst (s4 of the setup) does not use the mark, because the issue check of that burst makes the same decision.
 
-Beats of a subband come row by row, and within a row in group order. Every subband of every job passes: a subband that is not read, or every subband after a job is known to be dropped, passes as one token beat. A burst that is not issued because of a GAP found at issue is still released as beats with zero data, so a subband is either one token or every row of its span. The fetch takes ``B/32`` credits before it releases the first beat of a subband's last row, and one credit before it releases a token. The mask returns them when pass two of the subband ends, so the credits bound both the words and the subbands held in the mask. The fetch never holds more than ``HVF_POOL_WORDS`` credits. A token's row is the span's first row, its group 0 and its channel group the subband's first.
+Beats of a subband come row by row, and within a row in group order. Every subband of every job passes: a subband that is not read, or every subband after a job is known to be dropped, passes as one token beat. A GAP found at the issue of a subband's first burst makes the subband a token too, and none of its bursts is issued, because the subband has not been read. A later burst that is not issued because of a GAP found at issue is still released as beats with zero data, so a subband is either one token or every row of its span. The fetch takes ``B/32`` credits before it releases the first beat of a subband's last row, and one credit before it releases a token. The mask returns them when pass two of the subband ends, so the credits bound both the words and the subbands held in the mask. The fetch never holds more than ``HVF_POOL_WORDS`` credits. A token's row is the span's first row, its group 0 and its channel group the subband's first.
 
 hvf_integ
 ---------

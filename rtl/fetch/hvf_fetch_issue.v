@@ -372,8 +372,11 @@ module hvf_fetch_issue (
 
   wire fch_go_s9 = fch_valid_s9 & ~fch_stall;
   wire fch_discard_s9 = fch_skip_q & ~fch_token_s9;
-  wire fch_as_token_s9 = fch_token_s9 | (fch_dropped_s9 & fch_first_burst_s9);
+  // a GAP on the first burst leaves the subband unread, so it passes as a token like one
+  // flagged before its first burst, and a subband read in part passes its refused bursts as zeros
+  wire fch_as_token_s9 = fch_token_s9 | ((fch_dropped_s9 | fch_gap_s9) & fch_first_burst_s9);
   wire fch_as_zero_s9 = ~fch_as_token_s9 & (fch_dropped_s9 | fch_gap_s9);
+  wire fch_gap_new_s9 = fch_gap_s9 & ~fch_dropped_s9 & ~fch_token_s9;
   wire fch_alloc_s9 = fch_go_s9 & ~fch_discard_s9;
   wire fch_ar_push = fch_alloc_s9 & ~fch_as_token_s9 & ~fch_as_zero_s9;
   wire [HVF_FLAGS_W-1:0] fch_gap_flag = {{(HVF_FLAGS_W - 1) {1'b0}}, 1'b1} << HVF_FLAG_GAP;
@@ -431,8 +434,7 @@ module hvf_fetch_issue (
   assign fch_al_len = fch_len_s9;
   assign fch_al_last_row = fch_last_row_s9;
   assign fch_al_chgroup = fch_chgroup_s9;
-  assign fch_al_flags    = fch_flags_s9 |
-      ((fch_as_zero_s9 & ~fch_dropped_s9) ? fch_gap_flag : {HVF_FLAGS_W{1'b0}});
+  assign fch_al_flags = fch_flags_s9 | (fch_gap_new_s9 ? fch_gap_flag : {HVF_FLAGS_W{1'b0}});
   assign fch_al_drop = fch_dropped_s9;
   assign fch_al_id = fch_arid_q;
 
