@@ -1,10 +1,10 @@
 Coverage
 ========
 
-Line and branch coverage of the RTL is measured in Verilator. Every unit test
-and every top-level test of the default build is built with
-``--coverage-line --coverage-user``, run once, and writes its own coverage
-data file. The files of the tests that pass are merged with
+Line and branch coverage of the RTL is measured in Verilator. Every unit test,
+every top-level test and every short full-traffic seed of the default build is
+built with ``--coverage-line --coverage-user``, run once, and writes its own
+coverage data file. The files of the tests that pass are merged with
 ``verilator_coverage --write``, and the merged data is reported for the files
 under ``rtl`` alone, so testbench, checker and model code never count. The
 target is 90% of the lines and 90% of the branches, with every exclusion
@@ -19,11 +19,15 @@ Running coverage
    * - Command
      - Runs
    * - ``make coverage``
-     - the unit tests that set no build size, and the top-level tests of
-       build ``hvf`` without random initial state
+     - the unit tests that set no build size, the top-level tests of build
+       ``hvf`` without random initial state, and the full-traffic seeds
+       ``traffic-mixed``, ``traffic-reset``, ``traffic-reset-b``,
+       ``traffic-stall`` and ``traffic-bump``
    * - ``make coverage COVERAGE_ALL=1``
-     - every unit test and every top-level test that ``make test`` runs,
-       including the narrow, wide and random-initial-state builds
+     - every unit test, top-level test and short full-traffic seed that
+       ``make test`` runs, including the narrow, wide and
+       random-initial-state builds (``traffic-narrow`` and ``traffic-wide``
+       among them)
 
 Results go to ``build/coverage``. The report is ``build/coverage/report.txt``
 and the annotated sources are in ``build/coverage/report/annotated``, where
@@ -41,9 +45,18 @@ coverage point, or when a test plan cover point is not hit. A test that
 fails fails the target, and its data is left out of the merge.
 
 Unit tests are compiled without optimization, because their run takes well
-under a second and their build is most of the time. The top-level model is
-compiled once, with the test plan cover points bound in, and the Verilator
-object folders are removed once each model is linked.
+under a second and their build is most of the time. The top-level testbench
+and the full-traffic testbench are each compiled once per build, with the test
+plan cover points bound in, and the Verilator object folders are removed once
+each model is linked. The full-traffic seeds are started first because they
+are the longest runs.
+
+A full-traffic seed is generated and judged by the scoreboard as in
+the simulator, with the case seed. The memory model draws its latencies,
+stalls and error responses from the simulator's own random numbers, so a
+seed meets a different memory schedule in Verilator than in the simulator and
+the two runs are checked independently. ``make top-traffic-<name>
+TOP_SIM=verilator`` runs one seed in Verilator without coverage.
 
 Counting
 --------
@@ -123,11 +136,16 @@ points were hit in the run.
 Measured figures
 ----------------
 
-The figures below are from the ``make coverage`` step of one ``make ci`` run
-with eight jobs on a busy build machine. It merged 58 tests: 28 unit tests
-and 30 top-level tests of the default build. The narrow, wide and
-random-initial-state tests (``COVERAGE_ALL=1``) and the full-traffic tests,
-which run in the simulator only, were not part of this run.
+The figures below are from one ``make coverage`` run with two to three jobs
+on a heavily loaded build machine. It merged 62 tests: 28 unit tests, 30
+top-level tests and the full-traffic seeds ``traffic-mixed``,
+``traffic-reset``, ``traffic-reset-b`` and ``traffic-bump`` of the default
+build. The seed ``traffic-stall`` failed its scoreboard in this run, so its
+data was left out of the merge. Without the four traffic seeds the same data
+gives 99.9% of the lines and 99.4% of the branches (1,706 of 1,716). The
+traffic seeds add the branch at ``rtl/ingest/hvf_ingest_ring.v`` 338, where
+the ring pointer unit leaves a cycle idle. The narrow, wide and
+random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
 
 .. list-table::
    :header-rows: 1
@@ -159,19 +177,19 @@ which run in the simulator only, were not part of this run.
      - 100.0%
    * - ``fetch``
      - 496
-     - 99.6%
+     - 100.0%
      - 160
-     - 99.4%
+     - 100.0%
    * - ``fit``
      - 644
      - 99.8%
      - 387
      - 99.2%
    * - ``ingest``
-     - 645
+     - 731
      - 100.0%
-     - 272
-     - 99.6%
+     - 385
+     - 99.5%
    * - ``integ``
      - 113
      - 100.0%
@@ -193,10 +211,10 @@ which run in the simulator only, were not part of this run.
      - 84
      - 98.8%
    * - **total**
-     - 3938
-     - 99.8%
-     - 1603
-     - 99.4%
+     - 4024
+     - 99.9%
+     - 1716
+     - 99.5%
 
 The points that no test reaches are listed below. Each can be reached in
 the hardware and is left in the count.
@@ -223,7 +241,7 @@ the hardware and is left in the count.
      - the clamps of the residual
      - the residual must leave its range, which the fitted test spectra
        never do
-   * - ``rtl/ingest/hvf_ingest_ring.v`` 438, ``?:``
+   * - ``rtl/ingest/hvf_ingest_ring.v`` 445 and 450, ``?:``
      - a completion that takes its successor from the link written in the
        cycle before
      - needs a completion to meet the link write of the same row
@@ -285,12 +303,13 @@ test's own coverage data shows the cover property hit.
      - Tests that hit it
    * - a dispersed track crossing the ring wrap
      - ``c_plan_wrap``
-     - 76
-     - ``top-slot-reuse``, ``top-wrap-dm-edge``, ``top-wrap``
+     - 1612
+     - three traffic seeds and four top-level tests, among them
+       ``top-traffic-mixed``, ``top-accuracy-survey`` and ``top-wrap``
    * - DM zero
      - ``c_plan_dm_zero``
-     - 193
-     - 23 tests, among them ``top-basic``, ``top-back-to-back`` and
+     - 874
+     - 29 tests, among them ``top-traffic-bump``, ``top-basic`` and
        ``top-backpressure``
    * - maximum DM, largest code admitted
      - ``c_plan_dm_max_admitted``
@@ -298,23 +317,24 @@ test's own coverage data shows the cover property hit.
      - ``top-dm-large``, ``top-throughput-16x32``, ``top-wrap-dm-edge``
    * - maximum DM, code 65,535
      - ``c_plan_dm_code_max``
-     - 1
-     - ``top-dm-large``
+     - 120
+     - the four traffic seeds and ``top-dm-large``
    * - one-beat subbands at back-to-back rows
      - ``c_plan_onebeat_b2b``
-     - 122321
-     - 25 tests, among them ``top-basic``, ``top-backpressure`` and
+     - 236687
+     - 32 tests, among them ``top-traffic-mixed``, ``top-basic`` and
        ``top-bad-input``
    * - a switch request while both banks are referenced
      - ``c_plan_switch_both_refs``
-     - 2
-     - ``top-switch-intake``, ``top-switch``
+     - 35
+     - the four traffic seeds, ``top-switch-intake`` and ``top-switch``
    * - a gap inside the burst window
      - ``c_plan_gap``
-     - 82
-     - ``top-bad-input``, ``top-corrupt-seq``, ``top-gap``, ``top-range-retire``
+     - 2808
+     - the four traffic seeds, ``top-bad-input``, ``top-corrupt-seq``,
+       ``top-gap`` and ``top-range-retire``
 
 The report also lists the cover properties of the checkers in
 ``dv/checkers`` with their counts. They are not part of the test plan and do
-not fail the target. In the run above two were not hit, ``c_switch_with_take``
-in ``hvf_cfg_chk`` and ``c_full_window`` in ``hvf_ingest_wr_chk``.
+not fail the target. In the run above one was not hit, ``c_switch_with_take``
+in ``hvf_cfg_chk``.

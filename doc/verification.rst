@@ -319,8 +319,9 @@ case seed is also the simulator seed unless ``SEED`` is given.
      - 1,200 rows per beam, one reset (``make top-long``)
 
 The short cases take about two minutes each in the simulator and belong to
-``make test`` and ``make top``. The traffic cases are not built in Verilator
-and so add nothing to ``make coverage``.
+``make test`` and ``make top``. With ``TOP_SIM=verilator`` a case runs in
+Verilator instead, and ``make coverage`` runs the short cases of the default
+build in Verilator with coverage.
 
 Stimulus
 ~~~~~~~~

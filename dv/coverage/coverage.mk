@@ -1,5 +1,6 @@
 # line and branch coverage of rtl/ in Verilator: make coverage
-# COVERAGE_ALL=1 adds the narrow, wide, other-size and random-init tests
+# COVERAGE_ALL=1 adds the narrow, wide, other-size and random-init tests,
+# traffic seeds included
 
 COVERAGE_ALL ?= 0
 COV_DIR := $(BUILD)/coverage
@@ -20,11 +21,15 @@ COV_UNIT_LISTS := $(sort $(wildcard dv/unit/*/*.f))
 COV_UNIT_LISTS := $(if $(filter 1,$(COVERAGE_ALL)),$(COV_UNIT_LISTS),$(filter-out $(COV_SIZE_LISTS),$(COV_UNIT_LISTS)))
 COV_UNIT_TESTS := $(notdir $(basename $(COV_UNIT_LISTS)))
 cov_model = $(call top_build,$(1))$(call top_tag,$(1))
-COV_TOP_TESTS := $(if $(filter 1,$(COVERAGE_ALL)),$(TOP_TESTS),$(foreach t,$(TOP_TESTS),$(if $(filter hvf,$(call cov_model,$(t))),$(t))))
+cov_default = $(if $(filter 1,$(COVERAGE_ALL)),$(1),$(foreach t,$(1),$(if $(filter hvf,$(call cov_model,$(t))),$(t))))
+COV_TOP_TESTS := $(call cov_default,$(TOP_TESTS))
+COV_TRAFFIC_TESTS := $(call cov_default,$(TOP_TRAFFIC_TESTS))
 
 COV_UNIT_STATUS := $(foreach t,$(COV_UNIT_TESTS),$(COV_DIR)/unit/$(t)/status)
-COV_TOP_STATUS := $(foreach t,$(COV_TOP_TESTS),$(COV_DIR)/top/$(t)/status)
-COV_MODEL_STATUS := $(sort $(foreach t,$(COV_TOP_TESTS),$(COV_DIR)/model/$(call cov_model,$(t))/status))
+# the traffic cases are the longest runs, so they are listed first to start first
+COV_TOP_STATUS := $(foreach t,$(COV_TRAFFIC_TESTS) $(COV_TOP_TESTS),$(COV_DIR)/top/$(t)/status)
+COV_MODEL_STATUS := $(sort $(foreach t,$(COV_TOP_TESTS),$(COV_DIR)/model/$(call cov_model,$(t))/status) \
+  $(foreach t,$(COV_TRAFFIC_TESTS),$(COV_DIR)/model/traffic-$(call cov_model,$(t))/status))
 
 # objects are removed once the model is built, to keep the folder small
 cov_build = $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(COV_FLAGS) $(1) -Mdir $(2)/obj -o ../sim \
@@ -38,17 +43,21 @@ $(COV_DIR)/unit/%/status: FORCE
 	  $(@D)/sim +verilator+seed+$(SEED) +verilator+coverage+file+$(@D)/coverage.dat' test
 	@rm -f $(@D)/sim
 
-# one top-level model per build, with the test plan cover points; every top
-# test waits for it, so its compiler runs on every job slot, and its time
-# limit allows for a loaded machine
+# one top-level model per build and testbench (traffic-BUILD for the traffic
+# testbench), with the test plan cover points; every top test waits for it,
+# so its compiler runs on every job slot, and its time limit allows for a
+# loaded machine
 COV_MODEL_TIMEOUT ?= 2400
+cov_model_build = $(patsubst traffic-%,%,$(patsubst %-random-init,%,$(1)))
+cov_model_top = $(if $(filter traffic-%,$(1)),tb_hvf_traffic,tb_hvf_top)
+
 $(COV_DIR)/model/%/status: FORCE
 	@rm -rf $(@D)/obj $(@D)/sim
 	@mkdir -p $(@D)
-	@$(call top_files,$(patsubst %-random-init,%,$*),$(@D)/files.f)
+	@$(call $(if $(filter traffic-%,$*),traffic_files,top_files),$(call cov_model_build,$*),$(@D)/files.f)
 	@printf '%s\n' $(COV_PLAN_POINTS) >>$(@D)/files.f
 	@CHECK_TIMEOUT=$(COV_MODEL_TIMEOUT) $(RUN_CHECK) coverage-model-$* $(@D) '$(call cov_build,$(if $(filter %-random-init,$*),$(VERILATOR_RANDOM_BUILD)) \
-	  --build-jobs $(JOBS) -f $(@D)/files.f --top-module tb_hvf_top,$(@D))'
+	  --build-jobs $(JOBS) -f $(@D)/files.f --top-module $(call cov_model_top,$*),$(@D))'
 
 # top-level tests
 define cov_top_test
@@ -61,6 +70,19 @@ $(COV_DIR)/top/$(1)/status: $(COV_DIR)/model/$(call cov_model,$(1))/status FORCE
 	  $$$$(cat $$(@D)/plusargs.txt); run=$$$$?; $(call top_compare,$(1),$$(@D)) && exit $$$$run; }' test
 endef
 $(foreach t,$(COV_TOP_TESTS),$(eval $(call cov_top_test,$(t))))
+
+# traffic cases, run with the case seed as in the simulator
+define cov_traffic_test
+$(COV_DIR)/top/$(1)/status: SEED := $(call top_field,$(1),seed)
+$(COV_DIR)/top/$(1)/status: $(COV_DIR)/model/traffic-$(call cov_model,$(1))/status FORCE
+	@rm -f $$(@D)/coverage.dat
+	@CHECK_TIMEOUT=$(call traffic_timeout,$(1)) $(RUN_CHECK) top-$(1) $$(@D) \
+	  '$(PYTHON) dv/top/traffic_gen.py $(call top_case,$(1)) $$(@D) && { \
+	  $(COV_DIR)/model/traffic-$(call cov_model,$(1))/sim +verilator+seed+$$(SEED) \
+	  $(if $(call top_tag,$(1)),$(VERILATOR_RANDOM_RUN)) +verilator+coverage+file+$$(@D)/coverage.dat \
+	  $$$$(cat $$(@D)/plusargs.txt); run=$$$$?; $(PYTHON) dv/top/traffic_check.py $$(@D) && exit $$$$run; }' test
+endef
+$(foreach t,$(COV_TRAFFIC_TESTS),$(eval $(call cov_traffic_test,$(t))))
 
 # merge the passing tests and report
 COV_TESTS_STATUS := $(COV_UNIT_STATUS) $(COV_TOP_STATUS)

@@ -57,24 +57,32 @@ $(foreach t,$(TOP_DIRECTED),$(eval $(call top_test,$(t),verilator)))
 # simulator seed unless SEED is given, and long cases have an hour
 traffic_files = printf "%s\n" "-f rtl/$(1).f" $(TOP_CHECKER_FILES) "-f $(TRAFFIC_TB_LIST)" >$(2)
 traffic_timeout = $(if $(filter true,$(call top_field,$(1),long)),3600,900)
+traffic_obj = $(TOP_DIR)/verilator-traffic-$(call top_build,$(1))$(call top_tag,$(1))
 
+traffic_sim_run = $(call traffic_files,$(call top_build,$(1)),$(2)/files.f) && \
+  $(call sim_command,$(2)/files.f,tb_hvf_traffic,hvf_top) $$(cat $(2)/plusargs.txt)
+
+traffic_verilator_run = $(call traffic_obj,$(1))/sim +verilator+seed+$(SEED) \
+  $(if $(call top_tag,$(1)),$(VERILATOR_RANDOM_RUN)) $$(cat $(2)/plusargs.txt)
+
+# $(call traffic_test,TEST,SIM): the status rule of one traffic case in one simulator
 define traffic_test
-$(call top_dir,$(1),sim)/status: SEED := $(call top_field,$(1),seed)
-$(call top_dir,$(1),sim)/status: FORCE
+$(call top_dir,$(1),$(2))/status: SEED := $(call top_field,$(1),seed)
+$(call top_dir,$(1),$(2))/status: $(if $(filter verilator,$(2)),$(call traffic_obj,$(1))/sim) FORCE
 	@CHECK_TIMEOUT=$(call traffic_timeout,$(1)) $(RUN_CHECK) top-$(1) $$(@D) \
-	  '$(PYTHON) dv/top/traffic_gen.py $(call top_case,$(1)) $$(@D) && \
-	  $(call traffic_files,$(call top_build,$(1)),$$(@D)/files.f) && { \
-	  $$(call sim_command,$$(@D)/files.f,tb_hvf_traffic,hvf_top) $$$$(cat $$(@D)/plusargs.txt); \
+	  '$(PYTHON) dv/top/traffic_gen.py $(call top_case,$(1)) $$(@D) && { \
+	  $(if $(filter verilator,$(2)),$$(call traffic_verilator_run,$(1),$$(@D)),$$(call traffic_sim_run,$(1),$$(@D))); \
 	  run=$$$$?; $(PYTHON) dv/top/traffic_check.py $$(@D) && exit $$$$run; }' test
 endef
-$(foreach t,$(TOP_TRAFFIC_ALL),$(eval $(call traffic_test,$(t))))
+$(foreach t,$(TOP_TRAFFIC_ALL),$(eval $(call traffic_test,$(t),sim)))
+$(foreach t,$(TOP_TRAFFIC_ALL),$(eval $(call traffic_test,$(t),verilator)))
 
 define top_target
 top-$(1): $(call top_dir,$(1),$(2))/status
 	@$(SUMMARY) $(call top_dir,$(1),$(2))/figures.txt $$<
 endef
 $(foreach t,$(TOP_DIRECTED),$(eval $(call top_target,$(t))))
-$(foreach t,$(TOP_TRAFFIC_ALL),$(eval $(call top_target,$(t),sim)))
+$(foreach t,$(TOP_TRAFFIC_ALL),$(eval $(call top_target,$(t))))
 
 # one Verilator model per build, shared by the tests of that build
 $(TOP_DIR)/verilator-%/sim: $(TOP_SOURCES)
@@ -85,17 +93,27 @@ $(TOP_DIR)/verilator-%/sim: $(TOP_SOURCES)
 	  -f $(@D)/files.f --top-module tb_hvf_top -Mdir $(@D)/obj -o ../sim \
 	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
+# one Verilator model of the traffic testbench per build; its stem is the
+# shorter, so this rule wins over the one above
+TRAFFIC_SOURCES := $(TOP_CHECKER_FILES) $(filter-out +%,$(shell cat $(TRAFFIC_TB_LIST))) $(wildcard dv/tb/*.svh) $(wildcard rtl/*/*.v rtl/include/*.vh)
+
+$(TOP_DIR)/verilator-traffic-%/sim: $(TRAFFIC_SOURCES)
+	@mkdir -p $(@D)
+	@$(call traffic_files,$(patsubst %-random-init,%,$*),$(@D)/files.f)
+	@echo "verilator: building tb_hvf_traffic for $*"
+	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(if $(filter %-random-init,$*),$(VERILATOR_RANDOM_BUILD)) \
+	  -f $(@D)/files.f --top-module tb_hvf_traffic -Mdir $(@D)/obj -o ../sim \
+	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
 TOP_STATUS := $(foreach t,$(TOP_TESTS) $(TOP_TRAFFIC_TESTS),$(call top_dir,$(t),sim)/status)
-TOP_VERILATOR_STATUS := $(foreach t,$(TOP_TESTS),$(call top_dir,$(t),verilator)/status)
+TOP_VERILATOR_STATUS := $(foreach t,$(TOP_TESTS) $(TOP_TRAFFIC_TESTS),$(call top_dir,$(t),verilator)/status)
 
 .PHONY: top top-long top-refmodel $(addprefix top-,$(TOP_ALL_TESTS))
 
-top: $(foreach t,$(TOP_TESTS),$(call top_dir,$(t))/status) \
-  $(foreach t,$(TOP_TRAFFIC_TESTS),$(call top_dir,$(t),sim)/status)
+top: $(foreach t,$(TOP_TESTS) $(TOP_TRAFFIC_TESTS),$(call top_dir,$(t))/status)
 	@$(SUMMARY) $(TOP_DIR)/figures.txt $^
 
-top-long: $(foreach t,$(TOP_LONG_TESTS),$(call top_dir,$(t))/status) \
-  $(foreach t,$(TOP_TRAFFIC_LONG),$(call top_dir,$(t),sim)/status)
+top-long: $(foreach t,$(TOP_LONG_TESTS) $(TOP_TRAFFIC_LONG),$(call top_dir,$(t))/status)
 	@$(SUMMARY) $(TOP_DIR)/figures-long.txt $^
 
 # checks of the reference model itself

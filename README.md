@@ -83,7 +83,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | switch-done after the last old-epoch record | 7 cycles | 2,000 cycles | `make top-switch` |
 | admission hold at a generation bump, bumps back to back under a flood of 3-beat packets | 52 cycles | at most 80 cycles | `make test-tb_hvf_ingest` |
 | candidate intake interval | 4 cycles | 4 cycles | `make test-tb_hvf_cand` |
-| line and branch coverage of the RTL, default build | 99.8% lines, 99.4% branches | 90% | `make coverage` |
+| line and branch coverage of the RTL, default build | 99.9% lines, 99.5% branches | 90% | `make coverage` |
 | worst setup slack at the slow corner, whole design before placement | +16.1 ps at 2.353 ns | 0 or more | `make synth` |
 | worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +102 ps WC (hvf_cand), +303 ps BC (hvf_cand) | 0 or more | `make pnr` |
 | worst hold slack after routing, every unit, both corners | +4.0 ps (hvf_fetch, BC) | 0 or more | `make pnr` |
@@ -103,5 +103,6 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - The index stays within 0.005 of the float64 fit against the log2 error and the rounding of y (bound 0.0040) for bursts whose weights follow their spectrum on the tested tables. A running power law referenced far outside its band with a curvature above 20 (0.0083 at 2 GHz with curvature 30), or weights concentrated on a few adjacent subbands, can exceed it ([doc/fixed_point.rst](doc/fixed_point.rst)).
 - The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions and the full-traffic scoreboard (`make formal`, [doc/formal.rst](doc/formal.rst)).
 - The layout is signed off unit by unit. The top level as a whole, the narrow and wide builds, KLayout DRC and LVS of the merged GDS and IR drop were not run, and the gate-level run covers one top-level test without timing ([doc/layout.rst](doc/layout.rst)).
-- The top-level tests run in Verilator only inside `make coverage`, on the default build, without the random-initial-state test and the long runs. The full-traffic tests run in the simulator only, so their traffic adds nothing to the coverage figures.
+- The top-level tests run in Verilator only inside `make coverage` or with `TOP_SIM=verilator`. `make coverage` runs the default build without the random-initial-state test and the long runs. Of the full-traffic seeds it runs the five short seeds of the default build, and the narrow and wide seeds only with `COVERAGE_ALL=1`.
+- `top-traffic-stall` fails in `make coverage`. In Verilator the memory spread a read burst with error responses over 83 cycles, and the interrupt rose 89 cycles after the first error beat, where the scoreboard allows 80, because the block raises ERROR at the burst's last beat.
 - The specification does not yet say from which cycle a beam that has just received its first packet counts as started for admission, or how late an invalid range may enter the table after the event that records it. The full-traffic scoreboard accepts every outcome within 80 cycles for both, and `top-traffic-bump` produces no results, so it does not exercise the read checks around a bump.
