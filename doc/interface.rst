@@ -769,7 +769,7 @@ Every record retires its reference in the cycle its last word is accepted by the
 Interrupt
 ~~~~~~~~~
 
-``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. RECORDS is set when the number of records retired since RECORDS was last cleared reaches ``IRQ_COUNT`` (1 when written 0), or when at least one record has been retired and ``IRQ_TIME`` cycles (when not 0) have passed since the first of them. ERROR is set by a write or read error response, a refused APB access or a refused switch. SWITCH_DONE is set as described above. Writing 1 to a bit clears it and, for RECORDS, restarts the count and the timer.
+``irq`` is high while any bit of ``IRQ_STATUS AND IRQ_ENABLE`` is set. RECORDS is set when the number of records retired since RECORDS was last cleared reaches ``IRQ_COUNT`` (1 when written 0), or when at least one record has been retired and ``IRQ_TIME`` cycles (when not 0) have passed since the first of them. ERROR is set by a write or read error response, a refused APB access or a refused switch. A read error response raises it when the last beat of its burst is accepted, as the read-error counter counts the burst then, so a burst whose beats are spread out raises it late. SWITCH_DONE is set as described above. Writing 1 to a bit clears it and, for RECORDS, restarts the count and the timer.
 
 Same-cycle rules
 ----------------

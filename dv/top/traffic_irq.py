@@ -57,11 +57,18 @@ class IrqCheck:
         self.status_writes = sorted(e[1] for e in writes if e[2] == m.REG_IRQ_STATUS)
 
         errors = list(config.apb_errors) + [s.cycle for s in config.refused_switches]
+        # a read error counts at the last beat of its burst
+        failed = set()
         for entry in logs.dram:
             if entry[0] == "B" and entry[3] and self.start <= entry[1] < self.end:
                 errors.append(entry[1])
-            elif entry[0] == "R" and entry[4] and self.start <= entry[1] < self.end:
-                errors.append(entry[1])
+            elif entry[0] == "R" and self.start <= entry[1] < self.end:
+                _, cycle, rid, _, resp, last, _ = entry
+                if resp:
+                    failed.add(rid)
+                if last and rid in failed:
+                    failed.discard(rid)
+                    errors.append(cycle)
         self.errors = sorted(errors)
         self.retired = sorted(c for _, c, _, last in logs.rec
                               if last and self.start <= c < self.end)

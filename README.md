@@ -104,5 +104,4 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions and the full-traffic scoreboard (`make formal`, [doc/formal.rst](doc/formal.rst)).
 - The layout is signed off unit by unit. The top level as a whole, the narrow and wide builds, KLayout DRC and LVS of the merged GDS and IR drop were not run, and the gate-level run covers one top-level test without timing ([doc/layout.rst](doc/layout.rst)).
 - The top-level tests run in Verilator only inside `make coverage` or with `TOP_SIM=verilator`. `make coverage` runs the default build without the random-initial-state test and the long runs. Of the full-traffic seeds it runs the five short seeds of the default build, and the narrow and wide seeds only with `COVERAGE_ALL=1`.
-- `top-traffic-stall` fails in `make coverage`. In Verilator the memory spread a read burst with error responses over 83 cycles, and the interrupt rose 89 cycles after the first error beat, where the scoreboard allows 80, because the block raises ERROR at the burst's last beat.
 - The specification does not yet say from which cycle a beam that has just received its first packet counts as started for admission, or how late an invalid range may enter the table after the event that records it. The full-traffic scoreboard accepts every outcome within 80 cycles for both, and `top-traffic-bump` produces no results, so it does not exercise the read checks around a bump.
