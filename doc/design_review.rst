@@ -192,6 +192,16 @@ The findings below came up while the units, the protocol models and the tests we
      - medium
      - ``make pnr-whole`` lays out the whole top in one run and times every path at both corners, with the worst path between each two units reported and checked.
      - ``make pnr-whole``
+   * - L19
+     - Under full traffic in Verilator, the reads of a job waited behind the limit of 32 outstanding bursts while oldest valid moved past its rows. Two subbands met a GAP at the issue of their first burst and sent no burst, yet passed as zero data, so their vector words showed an unmasked count of 32 and a log-frequency where a subband that was not read must show zeros.
+     - low
+     - A GAP found at the issue of a subband's first burst makes the subband a token, and none of its bursts is issued. A later burst refused at issue still passes as zero data.
+     - ``top-traffic-stall`` in ``make coverage`` and with ``TOP_SIM=verilator``; ``test-tb_hvf_fetch``
+   * - L20
+     - In the same run the memory spread a read burst with error responses over 83 cycles. The block raised ERROR at the burst's last beat, 89 cycles after the first error beat, and the scoreboard, which timed the interrupt from the first error beat, reported it late. The specification did not say when a read error raises ERROR.
+     - low
+     - The specification states that a read error raises ERROR when the last beat of its burst is accepted, as the read-error counter counts it, and the scoreboard times it from that beat.
+     - ``top-traffic-stall`` in ``make coverage``
 
 Delay interpolation
 -------------------
