@@ -380,6 +380,13 @@ class Emulator:
         self.overlap = second_issue < first_return
         self.t = end + 50
 
+        # a job admitted before its last row is written waits until that row commits
+        c14 = self.candidate(1, FIRST_SEQ + PHASE_A_ROWS + PHASE_B_ROWS - 2, 1, 0, 330, 14)
+        self.waiting_intake = self.t - 4
+        _, last, _ = m.row_range(c14, WINDOW, self.bank.c_max, m.delay_mode_of(self.bank))
+        self.spectra(range(PHASE_A_ROWS + PHASE_B_ROWS, m.seq_diff(last, self.gen_start) + 1), {})
+        self.t = self.job(c14, 2, self.t + 30) + 50
+
         self.read_counters()
 
         # jobs still queued when the reset comes
@@ -646,6 +653,20 @@ def swap_issue(first, second):
     return change
 
 
+def issue_before_ready(run):
+    """The first burst of the waiting job is issued before its last row is committed."""
+    first, _ = run.reads_of[14]
+    cycle = run.waiting_intake + 2
+
+    def change(lines):
+        index = read_lines(lines, first)
+        fields = lines[index].split()
+        fields[1:3] = [str(cycle), str(cycle)]
+        lines[index] = " ".join(fields)
+        return sort_dram(lines)
+    return change
+
+
 def fault_after_reset(lines):
     # the drop of tag 5 is delivered after the reset instead of before it
     drop = record_lines(lines, 5)[0]
@@ -682,6 +703,7 @@ def faults(run):
          swap_issue(first[1] - 1, second[0])),
         ("overlapping jobs' bursts interleaved", "dram_log.txt",
          swap_issue(overlapped[1] - 1, overlapped[1])),
+        ("read burst issued before the job is ready", "dram_log.txt", issue_before_ready(run)),
         ("dispatch counter one high", "apb_log.txt", counter_off(m.CNT_DISPATCH)),
         ("GAP counter one high", "apb_log.txt", counter_off(m.CNT_GAP)),
         ("irq pulse with no cause enabled", "irq_log.txt", irq_pulse),
@@ -689,7 +711,8 @@ def faults(run):
 
 
 # faults whose report must name what was planted, not a side effect
-REPORTS = {"overlapping jobs' bursts interleaved": "not the next burst of any job"}
+REPORTS = {"overlapping jobs' bursts interleaved": "not the next burst of any job",
+           "read burst issued before the job is ready": "not the next burst of any job"}
 
 
 def scoreboard(case_dir):

@@ -33,7 +33,20 @@ def reads_possible(job):
     record = job.record
     if record.kind == m.REC_RESULT:
         return True
-    return m.unpack_word1(record.words[1])["reason"] == m.DROP_GENERATION
+    if m.unpack_word1(record.words[1])["reason"] != m.DROP_GENERATION:
+        return False
+
+    # a job dropped before its last row was committed was never dispatched, and its drop from
+    # the queue can leave ahead of the result of a job that read the same rows
+    return ready_cycle(job) < record.first
+
+
+def ready_cycle(job):
+    """Earliest cycle at which the job's last row was committed, so it could be dispatched."""
+    generations = getattr(job, "generations", None)
+    if not generations or getattr(job, "last", None) is None:
+        return -1
+    return min(g.commit_time(job.last, early=True) for g in generations)
 
 
 def tokens(job):
@@ -60,8 +73,9 @@ class ReadOrder:
         self.dispatched = [j for j in recorded if reads_possible(j)]
         self.abandoned = [j for j in jobs if j.record is None]
         self.plans = {}
-        for job in self.dispatched + self.abandoned:
+        for job in jobs:
             job.claimed = None
+        for job in self.dispatched + self.abandoned:
             plan = job_plan(job)
             if plan is not None:
                 self.plans[id(job)] = [[] if token else expected
@@ -110,7 +124,8 @@ class ReadOrder:
                     # a subband with an invalid row is flagged GAP and never read, so it must
                     # not take the bursts of the job dispatched after it
                     if (burst.addr, burst.length) == (addr, beats) and (
-                            job.cycle < burst.hs < job.record.first) and self.returned(
+                            job.cycle < burst.hs < job.record.first) and (
+                                ready_cycle(job) < burst.valid) and self.returned(
                                 burst, job) and (job.claimed[j] or self.readable(job, j, burst)):
                         job.claimed[j].append(burst)
                         cursor += 1
@@ -121,6 +136,7 @@ class ReadOrder:
         # jobs abandoned by a reset read last, in an order no record shows
         for burst in reads[cursor:]:
             owners = [j for j in self.abandoned if id(j) in self.plans and j.cycle < burst.hs
+                      and ready_cycle(j) < burst.valid
                       and any((burst.addr, burst.length) in expected
                               for expected in self.plans[id(j)])]
             if self.limit is None or not owners:
