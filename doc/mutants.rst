@@ -137,16 +137,22 @@ through SymbiYosys. Property-directed reachability finds an inductive
 invariant of the partition itself, so it proves a partition in which a
 register differs between the two designs only while a valid bit is low, even
 when a stall can hold that state for longer than any induction depth. A
-partition that ``pdr`` cannot decide fails the row.
+partition that ``pdr`` cannot decide fails the row. The ROMs that Yosys
+infers from ``case`` statements are mapped to logic in such a proof, because
+abc reads no memory cell.
 
 A payload that counts only while its valid is high is named after the
 module, as in ``proved by eqy and pdr on MODULE with PORT and PORT masked by
 VALID``, optionally followed by ``and NET and NET unmatched``. The named module is then placed in a wrapper,
 read into gold and gate alike, that zeroes each listed output while
 ``VALID`` is low, and the unmatched nets are named inside its instance. The
-wrapper gives ``VALID`` out one cycle late through a register. Because eqy
-uses every output port as a cut point, the mask would otherwise see that
-port as a free input and take any value.
+wrapper gives ``VALID`` and every other unmasked output out one cycle late
+through a register, and the module's own output nets are left unmatched.
+Because eqy uses every output port as a cut point, the mask would otherwise
+see ``VALID`` as a free input and take any value. The same holds for logic
+inside the module that shares a net with an output, such as the state decode
+that drives both ``fit_res_valid`` and a ``case`` of ``hvf_fit``. Comparing
+an output one cycle late in both designs compares the same values.
 
 Drawing the lines
 -----------------
@@ -236,11 +242,20 @@ chooses from.
 Results
 -------
 
-``make mutants`` runs all 30 rows with seed 1. With ``JOBS=3`` on eight
-cores shared with other work it took 26 minutes, nearly all of them the
-proof of m09 (1,556 s, close to the 1,800 s limit). That proof took 10
-minutes on a quieter machine. It has about 4,600 partitions, because
-``hvf_cand`` is flattened with its 64-entry queue.
+The table holds 45 rows. Rows m17 and m24 left it because the linear delay
+mode rewrote their lines, and ``draw`` added m31 and m32 in their place.
+Rows m33 to m47 were drawn by ``draw-changed`` from the lines that the
+linear delay mode added or modified, two per unit where the unit had them
+(``out`` changed one candidate line, and ``fetch`` and ``ingest`` none).
+
+After that change, every row of the units whose RTL changed was run with
+``make mutant-ID``, seed 1, at most three at a time on eight cores shared
+with other work. These are m01 to m03, m07 to m12, m16, m18 to m23 and m25 to m47. The
+RTL of ``ingest`` and ``fetch`` did not change, so m04 to m06 and m13 to m15
+keep the verdicts of the earlier run of ``make mutants``. The proof of m09
+took about 29 minutes under that load, close to the 1,800 s limit, and the
+other proofs took 2 minutes (m30), 3 minutes (m44), 6 minutes (m12) and
+13 minutes (m39). Every test outside a proof took under 10 s.
 
 .. list-table::
    :header-rows: 1
@@ -249,11 +264,12 @@ minutes on a quieter machine. It has about 4,600 partitions, because
      - Count
      - Rows
    * - ``KILLED``
-     - 23
-     - m01 to m07, m10, m11, m15 to m26, m28, m29
+     - 36
+     - m01 to m07, m10, m11, m15, m16, m18 to m23, m25, m26, m28, m29,
+       m31 to m38, m40 to m43, m45 to m47
    * - ``PROVED``
-     - 4
-     - m09, m12, m13, m30
+     - 6
+     - m09, m12, m13, m30, m39, m44
    * - ``WAIVED``
      - 2
      - m08, m14
@@ -262,8 +278,8 @@ minutes on a quieter machine. It has about 4,600 partitions, because
      - m27
 
 The survivor m27 is listed in ``dv/known_issues.txt``, so the target
-reports it without failing. The rows that survived the first run are
-resolved as follows.
+reports it without failing. The rows that survived a first run are resolved
+as follows.
 
 .. list-table::
    :header-rows: 1
@@ -333,3 +349,22 @@ resolved as follows.
        holds two copies of the pipeline's multipliers, and the invariant that
        ties a stage's data to its valid bit has to be found bit by bit. The row
        carries no reason and stays a known survivor.
+   * - m39
+     - Proved by eqy on ``hvf_mask_pass2``. The loop runs once more with
+       ``slot`` equal to ``ROW_LANES``, and that pass writes past the top of
+       ``p2_vh_e10``. A write out of range changes nothing.
+   * - m44
+     - Proved by eqy and pdr on ``hvf_fit`` with ``fit_vec_data`` and
+       ``fit_vec_last`` masked by ``fit_vec_valid``. The changed line is the
+       reset value of the vector word counter ``fit_vec_word_q``. The
+       counter is read only in ``ST_VEC_SEND``, which is entered only
+       through ``ST_VEC_READ``, and that state clears it. Until the first
+       vector, the designs differ only in the vector payload while
+       ``fit_vec_valid`` is low. The counter, its decoded word
+       ``fit_vec_word``, the state and ``fit_pass_read`` are kept unmatched.
+       Yosys shares the state decodes of ``fit_pass_read`` and
+       ``fit_res_valid`` with the selects of the state's ``case``. As cut
+       points they let two arms be selected at once, and pdr then found a
+       trace that the design cannot take. The wrapper therefore gives every
+       unmasked output out through a register. The same proof fails, as it
+       must, when ``ST_VEC_READ`` loads the counter with 1 instead of 0.

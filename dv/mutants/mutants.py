@@ -605,9 +605,10 @@ def proof_plan(row, copy):
 
 # a payload that only counts while its valid is high is compared through a
 # wrapper that zeroes it while the valid is low, in gold and gate alike. The
-# wrapper gives the valid out one cycle late through a register, because eqy
-# would otherwise cut the design at that output port and let the mask take
-# any value.
+# wrapper gives the valid and every other output out one cycle late through a
+# register, because eqy cuts the design at each output port, and a cut net
+# that also drives the module's own logic (a mask, or a state decode that a
+# case shares) becomes a free input there.
 MASK_INSTANCE = "dut"
 CLOCK = "clk"
 
@@ -631,20 +632,23 @@ def mask_wrapper(top, masked, valid, read_command, work):
         return len(ports[name]["bits"])
 
     inner = {name: f"unmasked_{name}" for name in masked}
-    inner[valid] = f"unregistered_{valid}"
+    delayed = [name for name in ports if ports[name]["direction"] == "output" and name not in masked]
+    for name in delayed:
+        inner[name] = f"unregistered_{name}"
     wrapper = f"{top}_masked"
     lines = [f"module {wrapper} ("]
-    lines.append(",\n".join(f"    {ports[name]['direction']} {'reg' if name == valid else 'wire'} "
+    lines.append(",\n".join(f"    {ports[name]['direction']} {'reg' if name in delayed else 'wire'} "
                              f"[{width(name) - 1}:0] {name}" for name in ports))
     lines.append(");")
-    for name in masked + [valid]:
+    for name in masked + delayed:
         lines.append(f"  wire [{width(name) - 1}:0] {inner[name]};")
     lines.append(f"  {top} {MASK_INSTANCE} (")
     lines.append(",\n".join(f"      .{name}({inner.get(name, name)})" for name in ports))
     lines.append("  );")
     for name in masked:
         lines.append(f"  assign {name} = {inner[valid]} ? {inner[name]} : {width(name)}'d0;")
-    lines.append(f"  always @(posedge {CLOCK}) {valid} <= {inner[valid]};")
+    for name in delayed:
+        lines.append(f"  always @(posedge {CLOCK}) {name} <= {inner[name]};")
     lines.append("endmodule")
     (work / "mask.v").write_text("\n".join(lines) + "\n")
     return wrapper, list(inner.values()) + [f"{MASK_INSTANCE}.{name}" for name in inner]
@@ -660,6 +664,9 @@ def prove(row, copy, rtl, eqy, limit):
     work.mkdir()
     sections = []
     flatten = "flatten\n" if unmatched or plan["masked"] else ""
+    # abc's pdr reads no memory cell, so the ROMs that proc infers from case
+    # statements become logic
+    roms = "memory_map -rom-only\n" if plan["pdr"] else ""
     reads = {}
     for name, tree in (("gold", Path.cwd()), ("gate", copy.resolve())):
         options = [f"-I{tree / line[len('+incdir+'):]}" for line in rtl if line.startswith("+incdir+")]
@@ -673,7 +680,7 @@ def prove(row, copy, rtl, eqy, limit):
         reads = {name: f"{read}\nread_verilog {work.resolve() / 'mask.v'}" for name, read in reads.items()}
         unmatched = [f"{MASK_INSTANCE}.{net}" for net in unmatched] + inner
     for name in ("gold", "gate"):
-        sections.append(f"[{name}]\n{reads[name]}\nprep -top {top}\n{flatten}")
+        sections.append(f"[{name}]\n{reads[name]}\nprep -top {top}\n{flatten}{roms}")
     if unmatched:
         sections.append("[match *]\n" + "".join(f"gold-nomatch {net}\n" for net in unmatched))
     sections.append("[collect *]\njoin *\n")
