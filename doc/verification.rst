@@ -128,10 +128,11 @@ that edge.
 Throughput and accuracy runs
 ----------------------------
 
-The survey configuration is the default build with 4,096 active channels
-in 16 subbands of 256. The cases ``throughput`` and ``accuracy`` of
-``make top-long`` measure the block there. The other cases below are
-shorter or use narrower subbands, and most of them run in ``make test``.
+The survey configuration is the default build with 4,096 active channels in
+16 subbands of 256. The cases ``throughput``, ``throughput-linear``,
+``accuracy`` and ``accuracy-linear`` of ``make top-long`` measure the block
+there. The other cases below are shorter or use narrower subbands, and most
+of them run in ``make test``.
 
 Throughput
 ~~~~~~~~~~
@@ -146,7 +147,9 @@ of read beats divided by the cycles from the first to the last read beat
 of the jobs. A case fails when read-data use is below 0.85, when any cycle
 between two read requests has no read outstanding (``integ_stall_cycles``)
 or when a ring row differs in DRAM at the end (``lost_spectra``).
-``throughput-short`` checks only the last.
+``throughput-short`` checks only the last. ``throughput-linear`` is
+``throughput`` in linear delay mode, with every pulse placed at its exact
+arrival.
 
 .. list-table::
    :header-rows: 1
@@ -159,6 +162,13 @@ or when a ring row differs in DRAM at the end (``lost_spectra``).
      - ring depth
      - rows per other beam
    * - ``throughput``
+     - ``make top-long``
+     - 16 x 256
+     - 512, 512, 512, 64
+     - 1,221 (2,415)
+     - 4,096
+     - 640
+   * - ``throughput-linear``
      - ``make top-long``
      - 16 x 256
      - 512, 512, 512, 64
@@ -194,17 +204,32 @@ An accuracy case injects bursts with an index drawn uniformly from -10 to
 +10, a DM code from 0 to 4 and window entry 7 (on 2, pre 4, post 4,
 guard 1). The first half is fitted as a power law from bank 0, and the
 second half as a running power law from bank 1, with a curvature drawn
-from -20 to +20. Each burst is scaled so that its weakest subband has a
+from -20 to +20. The survey cases run these two phases once for each delay
+mode in their parameter ``delay_modes``, nearest mode first, and share the
+bursts equally among the phases. ``accuracy`` and ``accuracy-survey``
+therefore run four phases (nearest power law, nearest running power law,
+linear power law, linear running power law), and ``accuracy-linear`` runs
+the two linear ones. The survey cases place every burst as a box of the
+window's width at each channel's exact arrival, so rows straddle its edges
+in both modes. The other cases place it on whole rows at the nearest-mode
+delays. Each burst is scaled so that its weakest subband has a
 nominal S/N drawn from 5 to 20 against the mean noise level. Every result
 is compared with a float64 fit of the subbands as described in the
 specification, and the largest index difference and relative index error
-difference are reported as ``index_worst`` and ``error_worst_rel``.
+difference are reported as ``index_worst`` and ``error_worst_rel``. A
+case that runs both delay modes also reports them per mode
+(``index_worst_nearest``, ``error_worst_rel_linear`` and so on). The survey
+cases report the fitted index minus the injected index per mode as
+``index_offset_<mode>_mean``, ``index_offset_<mode>_rms`` and
+``index_offset_<mode>_count``, leaving out SINGULAR results. These offsets
+have no target.
 
-The survey cases enable fluence vectors, so the F, Q, n and x of every
+The survey cases enable fluence vectors, so the F, Q, P, n and x of every
 subband must equal the model exactly. They also hold every subband to an
 S/N of at least 5 in the data as written. The model integrates each burst
 from the generated rows and takes the S/N of a subband as F divided by the
-square root of its variance W (N + W) / (N - 1) Q. A burst whose weakest
+square root of its variance 2U / (N - 1), with U as defined in the
+Masking section of the interface specification. A burst whose weakest
 subband measures below 5 stays in the data, but no candidate is sent for
 it. The lowest S/N of a measured subband is reported as ``snr_lowest`` and
 the number of bursts left out as ``bursts_rejected``.
@@ -219,6 +244,7 @@ the number of bursts left out as ``bursts_rejected``.
      - beams
      - S/N of every subband
      - vectors
+     - delay modes
    * - ``accuracy``
      - ``make top-long``
      - 16 x 256
@@ -226,6 +252,15 @@ the number of bursts left out as ``bursts_rejected``.
      - 8
      - measured, 5 or more
      - yes
+     - nearest, linear
+   * - ``accuracy-linear``
+     - ``make top-long``
+     - 16 x 256
+     - 2,000
+     - 8
+     - measured, 5 or more
+     - yes
+     - linear
    * - ``accuracy-survey``
      - ``make test``
      - 16 x 256
@@ -233,6 +268,7 @@ the number of bursts left out as ``bursts_rejected``.
      - 8
      - measured, 5 or more
      - yes
+     - nearest, linear
    * - ``accuracy-8x32``
      - ``make top-long``
      - 8 x 32
@@ -240,6 +276,7 @@ the number of bursts left out as ``bursts_rejected``.
      - 32
      - nominal only
      - no
+     - nearest
    * - ``accuracy-short``
      - ``make test``
      - 8 x 32
@@ -247,6 +284,67 @@ the number of bursts left out as ``bursts_rejected``.
      - 8
      - nominal only
      - no
+     - nearest
+
+Delay mode cases
+----------------
+
+The cases below run in ``make test`` and hold the linear delay mode to the
+model where it differs from nearest mode. Their pulses are placed at each
+channel's exact arrival at the table's delay (placement ``box``, or
+``gauss`` for one pulse of ``phase-sweep``), where the older cases place
+them on whole rows (placement ``row``). Vectors are enabled, so every vector
+word of every result is compared with the model. In every top-level test
+bit 22 of result word 1 must show the delay mode of the job's bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - build
+     - content
+   * - ``linear-wrap``
+     - default
+     - the extra row of a span in the first slot after the ring wraps, and
+       a track that straddles the wrap
+   * - ``linear-gap``
+     - default
+     - one row missing on exactly the extra row of subbands 2, 5 and 11.
+       The linear-mode job must flag GAP on exactly those subbands, and the
+       nearest-mode job, whose spans end a row earlier, no subband. A
+       second beam without the missing row must have no flag.
+   * - ``linear-race``
+     - default
+     - at 16 subbands of 256, the read of the extra row of the last
+       subband is held while ingest laps exactly that row. The linear-mode
+       job must flag RACE on exactly the last subband. The nearest-mode job
+       never reads the row and completes while it is held.
+   * - ``linear-dm``
+     - default
+     - DM code 0, and the largest DM code that the ring admits in linear
+       mode across the wrap, with TABLE on the channels above ``C_MAX``.
+       The next DM code with a larger D, the first whose D reaches the ring
+       depth and DM code 65,535 must be dropped.
+   * - ``linear-onebeat-b2b``
+     - narrow
+     - one-beat subbands, with jobs on back-to-back rows of one beam
+   * - ``phase-sweep``
+     - narrow
+     - noise-free pulses at 32 phases of a row, one phase per subband, in
+       both delay modes
+
+In ``phase-sweep`` subband j has a delay of 2 + j / 32 rows at DM code 1.
+Beam 0 carries a Gaussian pulse of FWHM 2 rows centred in an on-window of 3
+rows, and beam 1 a box exactly as wide as that window. The same two jobs
+run in nearest mode and then, after a switch to a bank that differs only in
+``DELAY_MODE``, in linear mode. Every F must equal the model. The F of the
+box must also equal the fluence that the interface specification gives for
+a box at the table's delay (section What the delay modes measure), and the
+generator refuses to run when the model disagrees with that formula. The
+case reports the captured fluence per pulse and mode as
+``captured_<pulse>_<mode>_min``, ``_max`` and ``_mean`` (for example
+``captured_gauss_linear_mean``), the Gaussian as a share of its whole
+fluence and the box in rows of its amplitude. These figures have no target.
 
 Full-traffic tests
 ------------------
@@ -289,8 +387,10 @@ case seed is also the simulator seed unless ``SEED`` is given.
      - default
      - 256, 8 x 32 and 4 x 64
      - 64
-     - a layout change at every switch, 12,000 to 24,000 cycles apart, and
-       20% of memory bursts in the latency tail up to 600 cycles
+     - a layout change at every switch, 50,000 to 80,000 cycles apart,
+       24 candidates on readable rows around each change (``bump_jobs``),
+       20% of memory bursts in the latency tail up to 600 cycles, and at
+       least 65 result records and 9 dispatched GENERATION drops
    * - ``traffic-stall``
      - default
      - 256, 8 x 32 and 4 x 64
@@ -321,7 +421,10 @@ case seed is also the simulator seed unless ``SEED`` is given.
 The short cases take about two minutes each in the simulator and belong to
 ``make test`` and ``make top``. With ``TOP_SIM=verilator`` a case runs in
 Verilator instead, and ``make coverage`` runs the short cases of the default
-build in Verilator with coverage.
+build (``traffic-mixed``, ``traffic-reset``, ``traffic-reset-b``,
+``traffic-stall`` and ``traffic-bump``) in Verilator with coverage.
+``traffic-narrow`` and ``traffic-wide`` join them only with
+``COVERAGE_ALL=1``.
 
 Stimulus
 ~~~~~~~~
@@ -347,16 +450,25 @@ and the quiet beam, whose candidates wait until ``TIMEOUT``. Floods of
 candidates on rows not yet written fill the queue for QUEUE_FULL and
 EVICTED. Host tags are unique in a run, and a fifth of the candidates carry
 random reserved bits. The source treats its idle counts as a schedule, so a
-backlog left by ``s_axis_cand_tready`` low is sent without idles.
+backlog left by ``s_axis_cand_tready`` low is sent without idles. With
+``bump_jobs`` (count, cycles before and after) the source also sends a
+cluster of candidates on readable rows of the old generation around the
+expected switch of every planned layout change, so that jobs are being read
+when the generation is bumped.
 
-Every bank keeps the channel count of the run and changes the subband
-count, in both fit modes, so a switch to another layout bumps the generation
-under traffic. The memory has a latency of 120 to 200 cycles with 5% of
-bursts up to 420, reorders between IDs, interleaves beats, and stalls every
-channel at random (as gaps in valid on R and B, whose ready the block holds
-high). It answers 2 in 1,000 read bursts and 1 in 1,000 write bursts with
-SLVERR. The sink stalls at random and, about every 50,000 cycles, for 2,000
-to 9,000 cycles, long enough to fill the drop record buffer.
+Every bank keeps the channel count of the run and changes the subband count,
+in both fit modes, so a switch to another layout bumps the generation under
+traffic. Every bank load also takes a delay mode drawn from a random
+stream of its own, so the choice of modes leaves the spectra,
+candidates and layout schedule of a seed unchanged. A share of the switches
+within one layout (parameter ``mode_only_share``) changes only the delay
+mode, which bumps no generation. The memory has a latency of 120 to 200
+cycles with 5% of bursts up to 420, reorders between IDs, interleaves beats,
+and stalls every channel at random (as gaps in valid on R and B, whose ready
+the block holds high). It answers 2 in 1,000 read bursts and 1 in 1,000
+write bursts with SLVERR. The sink stalls at random and, about every 50,000
+cycles, for 2,000 to 9,000 cycles, long enough to fill the drop record
+buffer.
 
 Host program
 ~~~~~~~~~~~~
@@ -529,51 +641,71 @@ made at both ends of that interval and either outcome is accepted. A move
 with no latency stated in the specification (a write response reaching
 ``committed``, a packet reaching ``expected``) is allowed up to 80 cycles
 after its cause, the bound the specification gives for a queue drop and the
-admission hold. A row whose packet is never written is a refusal for lack of
-row-buffer space only while four earlier rows still held their places in
-the buffer, and every such refusal must appear in counter 4. A short or long
-packet that met a full buffer in the same way must be counted only in
-counter 4.
+admission hold.
+
+A row-buffer place is judged at the ports for the sequence beat of each
+packet, accepted at edge n. An earlier row surely freed its place if its
+last W beat was accepted at edge n + 3 or earlier (``FREE_BY``), and surely
+held it while the W beat four places before its last (``HELD_BEHIND``) was
+accepted at edge n + 1 or later. Between these bounds either outcome is
+accepted. A row whose packet is never written is a refusal for lack of
+row-buffer space only while four places were possibly held, and every such
+refusal must appear in counter 4. A row that is written while four places
+were surely held is reported. A short or long packet must be counted in
+counter 2 or 3 when fewer than four places were possibly held, and only in
+counter 4 when four were surely held. Between these bounds either counter
+is accepted.
 
 A packet whose sequence beat falls within 16 cycles of a generation bump is
 placed in the generation whose slot address it was written to first. A beam
-counts as started for admission at some point between the sequence beat of
-its first packet and 80 cycles after that packet's ``tlast``, since the
-specification does not fix the moment.
+may count as started for admission from the sequence beat of its first
+packet on, and must count as started for a candidate accepted 66 cycles or
+more after that packet's ``tlast`` (``STARTED_LATE``). This is the bound of
+the interface specification with the 64 cycles by which waiting rows and
+write responses can delay it.
 
 Read bursts are attributed to jobs from the order the specification fixes.
-Jobs read the ring one after another in dispatch order, subbands in order and
-rows ascending within a subband, and the records of dispatched jobs leave in
-that order. The scoreboard therefore walks the results and GENERATION drops
-in record order and takes from the AR log, in issue order, exactly the bursts
-that the model's subband spans give each job (addresses and lengths). A burst
-the job did not issue, because the subband or the burst was not read or the
-job was dropped, is skipped, and the missing beats then call for GAP or a
-GENERATION drop. A burst that is neither the next burst of the current job
-nor one of a later job is reported. A burst is only taken by a job that was
-accepted before the burst was issued and whose record had not begun, and by a
-result only if the burst returned before the result began. A subband that the
-job's vector shows as a token (GAP with F, Q, n and x all zero) takes no
-burst, and neither does a subband with a row recorded invalid more than 80
-cycles before the burst was presented, because such a subband is never read.
-A job that skipped its reads therefore cannot take those of the next job. Bursts
-left after the last record of an era that ends in a reset must belong to jobs
-abandoned by that reset. The beats of each burst are taken by ID, in issue
-order within the ID.
+Jobs read the ring one after another in dispatch order, subbands in order
+and rows ascending within a subband, and the records of dispatched jobs
+leave in that order. The scoreboard therefore walks the results and
+GENERATION drops in record order and takes from the AR log, in issue order,
+exactly the bursts that the model's subband spans give each job (addresses
+and lengths). The spans follow the delay mode of the job's bank, so a
+linear-mode job must read the extra row of every span and a nearest-mode job
+must not. A GENERATION drop counts as a dispatched job only when its last
+row can have been committed before the drop began. A job dropped while it
+waited in the queue never read, and its drop can leave ahead of the result
+of a job that read the same rows. A burst the job did not issue, because the
+subband or the burst was not read or the job was dropped, is skipped, and
+the missing beats then call for GAP or a GENERATION drop. A burst that is
+neither the next burst of the current job nor one of a later job is
+reported. A burst is only taken by a job that was accepted before the burst
+was issued, whose record had not begun and whose last row can have been
+committed before the burst was presented, and by a result only if the burst
+returned before the result began. A subband that the job's vector shows as a
+token (GAP with F, Q, P, n and x all zero) takes no burst, and neither does
+a subband with a row recorded invalid more than 80 cycles before the burst
+was presented, because such a subband is never read. A job that skipped its
+reads therefore cannot take those of the next job. Bursts left after the
+last record of an era that ends in a reset must belong to jobs abandoned by
+that reset. The beats of each burst are taken by ID, in issue order within
+the ID.
 
 A result is checked against the reference model as follows. Every beat of
 the job's bursts is compared with the samples of the row it should hold, and
-the result must leave after its last burst returned. A subband that read a wrong beat must
-carry RACE or GAP, and one with an error response must carry RDERR. A
-subband without GAP, RACE or RDERR must equal the model exactly in F, Q, n,
-x and its flags, computed from the packets as sent. RACE on a subband whose
-beats were all right is accepted only when, by the record, ``issued`` had
-passed the burst's oldest row by more than ``RING_DEPTH``, ``oldest valid``
-had passed it or the generation had ended. The fit is compared with a
-float64 fit of the block's own fluences within the tolerances of the Fit
-section of the specification. Drop reasons are checked against the admission
-order at intake and, for queue drops, against the pointers, ``MARGIN``,
-``TIMEOUT`` and the possible queue occupancy up to the record.
+the result must leave after its last burst returned. A subband that read a
+wrong beat must carry RACE or GAP, and one with an error response must carry
+RDERR. A subband without GAP, RACE or RDERR must equal the model exactly in
+F, Q, P, n, x and its flags, computed from the packets as sent in the delay
+mode of the job's bank. RACE on a subband whose beats were all right is
+accepted only when, by the record, ``issued`` had passed the burst's oldest
+row by more than ``RING_DEPTH``, ``oldest valid`` had passed it or the
+generation had ended. The fit is compared with a float64 fit of the block's
+own fluences within the tolerances of the Fit section of the specification.
+Drop reasons are checked against the admission order at intake and, for
+queue drops, against the pointers, ``MARGIN``, ``TIMEOUT`` and the possible
+queue occupancy up to the record. Bit 22 of word 1 must show the delay mode
+of the job's bank in a result and must be 0 in a drop.
 
 A switch must complete within 2,000 cycles of the last record of the old
 epoch. A job's bank reference is taken to retire with the last word of its
@@ -585,21 +717,35 @@ that surely happened since the last clear and those that possibly did.
 Every counter is checked this way. A write error whose last response comes
 after its generation ended may or may not add an invalid range, because
 the specification leaves open whether a range is recorded for a row that
-can never be read again. The same holds for any range that reaches the table
-within 80 cycles of the end of its generation. When the invalid-range table
-is full, every entry added within 80 cycles of the oldest one may be the one
-retired, so the move of ``oldest valid`` it causes is only possible.
+can never be read again.
+
+An invalid range is seen from the edge that the interface specification
+gives for its event, and at the latest 70 cycles after that event
+(``RANGE_LATE``). The event is the beat that ends the row for a short or
+long packet, the cycle after the sequence beat for a refused row, and the
+last write response for a row with a write error. A gap is timed from the
+end of the row of the packet that reveals it. A range whose generation ends
+within those 70 cycles may or may not be counted, as for a late write error.
+When the invalid-range table is full, every entry that may have reached the
+table before the oldest one was surely there may be the one retired, so the
+move of ``oldest valid`` it causes is only possible.
 
 A result must carry its vector when ``VECTOR_EN`` was set from intake to
 record. The one exception is the last result before a reset, whose vector the
-reset may cut or come ahead of.
+reset may cut or come ahead of. A vector has 1 + 5 x subbands words, and the
+reserved bits of every subband must be 0.
 
 The interrupt line may fall only within 4 cycles of a write of IRQ_STATUS
 or IRQ_ENABLE, and may rise only when an enabled cause was seen since that
 cause was last cleared (a record retired, an error response or refusal, a
 switch). It must be high 80 cycles after an error response or refusal, and
 2 cycles after the completion bound of a switch, unless the cause was
-cleared or IRQ_ENABLE changed in between.
+cleared or IRQ_ENABLE changed in between. A read error response is timed
+from the last beat of its burst.
+
+A case can ask for a least number of result records (``min_results``) and of
+GENERATION drops of jobs that had issued reads (``min_generation_drops``),
+and fails below either.
 
 The scoreboard prints one ``Error:`` line per fault (the first 50) and the
 figures below, which it also appends to ``figures.txt``.
@@ -611,8 +757,14 @@ figures below, which it also appends to ``figures.txt``.
      - meaning
    * - ``records_checked``, ``result_records``
      - records seen, and how many were results
+   * - ``records_checked_MODE``, ``result_records_MODE``,
+       ``subbands_exact_MODE``
+     - the same counts for jobs of a bank in delay mode MODE (``nearest``
+       or ``linear``)
    * - ``drop_records_REASON``
      - drop records per reason
+   * - ``generation_drops_dispatched``
+     - GENERATION drops of jobs that had issued reads
    * - ``subbands_exact``
      - subbands compared exactly with the reference model
    * - ``epochs_matched``
@@ -630,13 +782,57 @@ figures below, which it also appends to ``figures.txt``.
 
 ``make top-traffic-scoreboard`` runs ``dv/top/test_traffic_check.py``, which
 builds a small run of its own that must pass and then plants one fault at a
-time (a changed F, RACE cleared on a lapped subband, a duplicate, missing or
-misplaced record, a vector missing before a later record, a wrong epoch, an impossible drop reason, a row never
-written, 33 read bursts outstanding, two read bursts of a job swapped, a
-burst of the next job issued among those of the one before, the dispatch
-and GAP counters read one high, and an interrupt pulse with no cause). The scoreboard must report each of them,
-and must accept 32 read bursts outstanding and the vector of the last result
-cut by the reset.
+time. The clean run contains a linear-mode job and two jobs whose reads
+overlap, and the test fails if those reads do not overlap. The scoreboard
+must report each fault below, and must accept 32 read bursts outstanding and
+the vector of the last result cut by the reset. The two faults marked with
+an asterisk must be reported as a burst that is not the next burst of any
+job, not through a later effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - log
+   * - a changed F
+     - records
+   * - RACE cleared on a lapped subband
+     - records
+   * - a duplicate, missing or misplaced record
+     - records
+   * - a vector missing before a later record
+     - records
+   * - a wrong epoch
+     - records
+   * - a wrong P word of a clean linear-mode subband
+     - records
+   * - the delay mode bit cleared in a linear-mode result
+     - records
+   * - the delay mode bit set in a drop
+     - records
+   * - an impossible drop reason
+     - records
+   * - the extra row of a linear-mode span left unread
+     - memory
+   * - an extra row read by a nearest-mode job
+     - memory
+   * - a row never written
+     - memory
+   * - 33 read bursts outstanding
+     - memory
+   * - two read bursts of a job swapped
+     - memory
+   * - a burst of the next job issued among those of the one before
+     - memory
+   * - the last burst of the first of two jobs with overlapping reads
+       swapped with the first burst of the second (*)
+     - memory
+   * - a burst issued before the commit of its job's last row (*)
+     - memory
+   * - the dispatch and GAP counters read one high
+     - APB
+   * - an interrupt pulse with no cause
+     - interrupt
 
 Figures
 -------
