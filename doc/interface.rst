@@ -337,7 +337,7 @@ An entry's priority is ``min(65535, S/N + age)``. Its age starts at zero and inc
 
 A queued entry cannot miss a change of its beam's generation through the wrap of the 8-bit generation. A restart needs two agreeing packets of at least three beats on a stream that carries one beat per cycle, so one beam restarts at most once every 6 cycles. A bump starts only after the hold of the bump before it, which lasts at least 35 cycles. 256 changes of one beam therefore take more than 1,300 cycles, while the entry is dropped within 80 cycles of the first of them.
 
-Dispatch takes the ready entry with the highest priority, the oldest of equal ones, when the job path can take a job. It repeats the generation and expiry checks against the current pointers, dropping the entry with that reason instead of dispatching it. A job carries the epoch and bank latched at intake and its generation. Jobs are processed one after another in dispatch order.
+Dispatch takes the ready entry with the highest priority, the oldest of equal ones, when the job path can take a job. It repeats the generation and expiry checks against the current pointers, dropping the entry with that reason instead of dispatching it. No dispatch starts while admissions are held after a generation bump, and entries that wait through the hold are checked against the new generation when it ends. A job carries the epoch and bank latched at intake and its generation. Jobs are processed one after another in dispatch order.
 
 Processing a job
 ----------------

@@ -11,7 +11,10 @@ bind hvf_cand hvf_cand_chk #(
     .BP_DMODE_LSB(HVF_BP_DMODE_LSB),
     .BEAMS       (HVF_BEAMS),
     .BEAM_W      (HVF_BEAM_W),
-    .CAND_BEAM_W (HVF_CAND_BEAM_W)
+    .CAND_BEAM_W (HVF_CAND_BEAM_W),
+    .GEN_W       (HVF_GEN_W),
+    .JOB_BEAM_LSB(HVF_JOB_BEAM_LSB),
+    .JOB_GEN_LSB (HVF_JOB_GEN_LSB)
 ) u_hvf_cand_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -19,11 +22,13 @@ bind hvf_cand hvf_cand_chk #(
     .s_axis_cand_tready(s_axis_cand_tready),
     .cfg_active_valid  (cfg_active_valid),
     .cfg_intake_hold   (cfg_intake_hold),
+    .cfg_gen_bump      (cfg_gen_bump),
     .cfg_bank_param    (cfg_bank_param),
     .cnd_ref_take      (cnd_ref_take),
     .cnd_job_valid     (cnd_job_valid),
     .cnd_job_ready     (cnd_job_ready),
     .cnd_job           (cnd_job),
+    .cnd_job_stale     (cnd_job_stale),
     .cnd_drop_valid    (cnd_drop_valid),
     .cnd_drop_ready    (cnd_drop_ready),
     .cnd_drop_job      (cnd_drop_job),
@@ -44,6 +49,7 @@ bind hvf_cand hvf_cand_chk #(
     .ing_bc_valid      (ing_bc_valid),
     .ing_bc_beam       (ing_bc_beam),
     .ing_bc_started    (ing_bc_started),
+    .ing_bc_gen        (ing_bc_gen),
     .cand_load6        (u_intake.cand_load[6]),
     .cand_valid5       (u_intake.cand_valid_q[5]),
     .cand_beam_s5      (u_intake.cand_beam_s5),

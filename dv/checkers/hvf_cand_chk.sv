@@ -11,7 +11,10 @@ module hvf_cand_chk #(
     parameter int BP_DMODE_LSB = 0,
     parameter int BEAMS = 32,
     parameter int BEAM_W = 5,
-    parameter int CAND_BEAM_W = 6
+    parameter int CAND_BEAM_W = 6,
+    parameter int GEN_W = 8,
+    parameter int JOB_BEAM_LSB = 0,
+    parameter int JOB_GEN_LSB = 0
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -19,11 +22,13 @@ module hvf_cand_chk #(
     input logic                     s_axis_cand_tready,
     input logic                     cfg_active_valid,
     input logic                     cfg_intake_hold,
+    input logic                     cfg_gen_bump,
     input logic [       2*BP_W-1:0] cfg_bank_param,
     input logic                     cnd_ref_take,
     input logic                     cnd_job_valid,
     input logic                     cnd_job_ready,
     input logic [        JOB_W-1:0] cnd_job,
+    input logic                     cnd_job_stale,
     input logic                     cnd_drop_valid,
     input logic                     cnd_drop_ready,
     input logic [        JOB_W-1:0] cnd_drop_job,
@@ -44,6 +49,7 @@ module hvf_cand_chk #(
     input logic                     ing_bc_valid,
     input logic [       BEAM_W-1:0] ing_bc_beam,
     input logic                     ing_bc_started,
+    input logic [        GEN_W-1:0] ing_bc_gen,
     input logic                     cand_load6,
     input logic                     cand_valid5,
     input logic [  CAND_BEAM_W-1:0] cand_beam_s5,
@@ -241,6 +247,48 @@ module hvf_cand_chk #(
         snap_beam,
         cand_started_s6,
         snap_expect
+    );
+
+  // generations: a bump moves every beam at once, and its broadcast can come up to the end of
+  // the hold, so a beam counts as moved from the bump until its own announcement
+  logic [GEN_W-1:0] view_gen[BEAMS];
+  bit bump_unseen[BEAMS];
+  bit job_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_waiting <= 1'b0;
+      for (int b = 0; b < BEAMS; b++) begin
+        view_gen[b] <= '0;
+        bump_unseen[b] <= 1'b0;
+      end
+    end else begin
+      job_waiting <= cnd_job_valid && !cnd_job_ready;
+      for (int b = 0; b < BEAMS; b++) begin
+        if (ing_bc_valid && int'(ing_bc_beam) == b) begin
+          view_gen[b] <= ing_bc_gen;
+          bump_unseen[b] <= 1'b0;
+        end
+        if (cfg_gen_bump) bump_unseen[b] <= 1'b1;
+      end
+    end
+  end
+
+  wire [BEAM_W-1:0] job_beam = cnd_job[JOB_BEAM_LSB+:BEAM_W];
+  wire [GEN_W-1:0] job_gen = cnd_job[JOB_GEN_LSB+:GEN_W];
+
+  // a job offered without its stale mark holds its beam's generation as of the cycle before
+  a_job_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnd_job_valid && !job_waiting && !cnd_job_stale |->
+      !bump_unseen[job_beam] && view_gen[job_beam] == job_gen)
+  else
+    $error(
+        "%m: job of beam %0d generation %0d offered unmarked, beam at %0d%s",
+        job_beam,
+        job_gen,
+        view_gen[job_beam],
+        bump_unseen[job_beam] ? " before the announcement of a bump" : ""
     );
 
   c_queue_full :

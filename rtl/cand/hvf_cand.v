@@ -14,6 +14,7 @@ module hvf_cand (
     cfg_age_tick,
     cfg_timeout,
     cfg_intake_hold,
+    cfg_gen_bump,
     ing_bc_valid,
     ing_bc_beam,
     ing_bc_started,
@@ -61,6 +62,7 @@ module hvf_cand (
   input wire [31:0] cfg_age_tick;
   input wire [31:0] cfg_timeout;
   input wire cfg_intake_hold;
+  input wire cfg_gen_bump;
 
   // ring broadcast
   input wire ing_bc_valid;
@@ -641,6 +643,8 @@ module hvf_cand (
       .cfg_margin     (cfg_margin),
       .cfg_bank_param (cfg_bank_param),
       .cfg_bank_win   (cfg_bank_win),
+      .cfg_intake_hold(cfg_intake_hold),
+      .cfg_gen_bump   (cfg_gen_bump),
       .rv_started     (rv_started),
       .rv_oldest      (rv_oldest),
       .rv_gen_start   (rv_gen_start),

@@ -6,6 +6,8 @@ module hvf_cand_dispatch #(
     cfg_margin,
     cfg_bank_param,
     cfg_bank_win,
+    cfg_intake_hold,
+    cfg_gen_bump,
     rv_started,
     rv_oldest,
     rv_gen_start,
@@ -59,6 +61,8 @@ module hvf_cand_dispatch #(
   input wire [15:0] cfg_margin;
   input wire [2*HVF_BP_W-1:0] cfg_bank_param;
   input wire [2*HVF_WCODES*HVF_WENT_W-1:0] cfg_bank_win;
+  input wire cfg_intake_hold;
+  input wire cfg_gen_bump;
 
   // ring view
   input wire [HVF_BEAMS-1:0] rv_started;
@@ -116,11 +120,13 @@ module hvf_cand_dispatch #(
   reg disp_job_valid_q;
   reg [HVF_JOB_W-1:0] disp_job_q;
 
-  // pick the tree winner when it is still eligible and the job path is free
+  // pick the tree winner when it is still eligible and the job path is free. nothing starts
+  // during the intake hold, because a beam's view keeps its old generation until the beam is
+  // announced, which can be late in the hold
   wire disp_idle = ~disp_valid_s1 & ~disp_valid_s2 & ~disp_valid_s3 & ~disp_valid_s4 & ~disp_job_valid_q;
   wire disp_eligible = q_valid[best_idx] & ~q_claim[best_idx] & (q_tag[best_idx] == best_tag) &
       q_ready[best_idx] & ~q_gen_bad[best_idx] & ~q_expired[best_idx] & ~q_timed_out[best_idx];
-  wire disp_start = disp_idle & cnd_job_ready & best_valid & disp_eligible;
+  wire disp_start = disp_idle & cnd_job_ready & best_valid & disp_eligible & ~cfg_intake_hold;
 
   assign claim_valid = disp_start;
   assign claim_slot  = best_idx;
@@ -147,6 +153,7 @@ module hvf_cand_dispatch #(
   reg [HVF_SEQ_W-1:0] disp_last_s3;
   reg [HVF_SNR_W-1:0] disp_snr_s3;
   reg [PAYLOAD_W-1:0] disp_payload_s3;
+  reg disp_stale_s2;
   reg disp_stale_s3;
   reg disp_started_s3;
   reg [HVF_GEN_W-1:0] disp_ring_gen_s3;
@@ -168,7 +175,8 @@ module hvf_cand_dispatch #(
 
   // the ring view sampled at s3 holds the broadcasts up to the cycle before; every later
   // broadcast of another generation of the beam marks the job, because enough changes
-  // bring the generation back to the job's own
+  // bring the generation back to the job's own. a bump marks the job at every stage, because
+  // it moves every beam long before the beam is announced
   wire disp_moved_s2 = bc_valid & (bc_beam == disp_beam_s2) & (bc_gen != disp_gen_s2);
   wire disp_moved_s3 = bc_valid & (bc_beam == disp_beam_s3) & (bc_gen != disp_gen_s3);
   wire disp_moved_s4 = bc_valid & (bc_beam == disp_beam_s4) & (bc_gen != disp_gen_s4);
@@ -205,7 +213,8 @@ module hvf_cand_dispatch #(
     disp_ring_gen_s3 <= rv_gen[disp_beam_s2*HVF_GEN_W+:HVF_GEN_W];
     disp_gen_start_s3 <= rv_gen_start[disp_beam_s2*HVF_SEQ_W+:HVF_SEQ_W];
     disp_oldest_s3 <= rv_oldest[disp_beam_s2*HVF_SEQ_W+:HVF_SEQ_W];
-    disp_stale_s3 <= disp_moved_s2;
+    disp_stale_s2 <= cfg_gen_bump;
+    disp_stale_s3 <= disp_stale_s2 | disp_moved_s2 | cfg_gen_bump;
     if (!disp_valid_s4) begin
       disp_slot_s4 <= disp_slot_s3;
       disp_beam_s4 <= disp_beam_s3;
@@ -217,9 +226,9 @@ module hvf_cand_dispatch #(
       disp_gen_fail_s4 <= ~disp_started_s3 | (disp_ring_gen_s3 != disp_gen_s3) |
           disp_first_gen_s3[HVF_SEQ_W-1];
       disp_oldest_margin_s4 <= disp_oldest_s3 + {{(HVF_SEQ_W - 16) {1'b0}}, cfg_margin};
-      disp_stale_s4 <= disp_stale_s3 | disp_moved_s3;
+      disp_stale_s4 <= disp_stale_s3 | disp_moved_s3 | cfg_gen_bump;
     end else begin
-      disp_stale_s4 <= disp_stale_s4 | disp_moved_s4;
+      disp_stale_s4 <= disp_stale_s4 | disp_moved_s4 | cfg_gen_bump;
     end
   end
 
@@ -287,7 +296,7 @@ module hvf_cand_dispatch #(
   always @(posedge clk) begin
     if (disp_free_go) begin
       disp_job_q       <= disp_job_s4;
-      disp_job_stale_q <= disp_moved_s4;
+      disp_job_stale_q <= disp_moved_s4 | cfg_gen_bump;
     end
   end
 

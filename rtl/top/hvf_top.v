@@ -376,6 +376,7 @@ module hvf_top (
       .cfg_age_tick      (cfg_age_tick),
       .cfg_timeout       (cfg_timeout),
       .cfg_intake_hold   (cfg_intake_hold),
+      .cfg_gen_bump      (cfg_gen_bump),
       .ing_bc_valid      (ing_bc_valid),
       .ing_bc_beam       (ing_bc_beam),
       .ing_bc_started    (ing_bc_started),

@@ -28,6 +28,7 @@ module tb_hvf_cand;
   logic [                       31:0] cfg_age_tick = '0;
   logic [                       31:0] cfg_timeout = '1;
   logic                               cfg_intake_hold = 1'b0;
+  logic                               cfg_gen_bump = 1'b0;
   logic                               ing_bc_valid = 1'b0;
   logic [             HVF_BEAM_W-1:0] ing_bc_beam = '0;
   logic                               ing_bc_started = 1'b0;
@@ -70,6 +71,7 @@ module tb_hvf_cand;
       .cfg_age_tick      (cfg_age_tick),
       .cfg_timeout       (cfg_timeout),
       .cfg_intake_hold   (cfg_intake_hold),
+      .cfg_gen_bump      (cfg_gen_bump),
       .ing_bc_valid      (ing_bc_valid),
       .ing_bc_beam       (ing_bc_beam),
       .ing_bc_started    (ing_bc_started),
@@ -1079,6 +1081,77 @@ module tb_hvf_cand;
     if (stale_jobs == stale_before) fail("no job left marked stale in the restart sweep");
   endtask
 
+  // a bump as hvf_cfg makes it: the pulse and the hold rise together, every beam takes its next
+  // generation at once, and the announcements follow with the given beam last
+  task automatic bump_generation(input int last_beam);
+    @(posedge clk);
+    cfg_gen_bump <= 1'b1;
+    cfg_intake_hold <= 1'b1;
+    @(posedge clk);
+    cfg_gen_bump <= 1'b0;
+    for (int b = 0; b < HVF_BEAMS; b++) begin
+      beam_gen[b] = beam_gen[b] + 8'd1;
+      beam_gen_start[b] = beam_committed[b];
+      beam_oldest[b] = beam_committed[b];
+    end
+    foreach (cands[tag]) begin
+      if (!cands[tag].done) begin
+        cands[tag].gen_seen = 1'b1;
+        if (cands[tag].moved_time < 0) cands[tag].moved_time = $time;
+      end
+    end
+    for (int b = 0; b < HVF_BEAMS; b++) if (b != last_beam) announce(b);
+    announce(last_beam);
+    repeat (2) @(posedge clk);
+    cfg_intake_hold <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // a bump swept over the dispatch of one ready job, with its beam announced last: the job is
+  // dropped with GENERATION or leaves marked stale, unless it was offered before the bump
+  task automatic phase_bump();
+    int taken;
+    int jobs_before;
+    int stale_before;
+    int drops_before;
+    job_ready_percent = 100;
+    jobs_before = jobs_out.size();
+    stale_before = stale_jobs;
+    drops_before = drops_out;
+    for (int k = 0; k < 24; k++) begin
+      taken = evt_admit;
+      send(28, 32'd3000, 0, 7, 200);
+      while (evt_admit == taken) @(posedge clk);
+      repeat (k) @(posedge clk);
+      bump_generation(28);
+      wait_done(500);
+      check_admission(1'b0);
+      standard_beams();
+    end
+
+    // the job path frees during the hold, before the job's beam is announced
+    for (int k = 0; k < 40; k += 3) begin
+      job_ready_percent = 0;
+      taken = evt_admit;
+      send(28, 32'd3000, 0, 7, 200);
+      while (evt_admit == taken) @(posedge clk);
+      repeat (8) @(posedge clk);
+      fork
+        bump_generation(28);
+        begin
+          repeat (k) @(posedge clk);
+          job_ready_percent = 100;
+        end
+      join
+      wait_done(500);
+      check_admission(1'b0);
+      standard_beams();
+    end
+    $display("bump sweep: %0d jobs (%0d marked stale), %0d drops", jobs_out.size() - jobs_before,
+             stale_jobs - stale_before, drops_out - drops_before);
+    if (drops_out == drops_before) fail("no job dropped in the bump sweep");
+  endtask
+
   // linear delay mode: the extra row at every check that uses last, and the finer rounding of D
   task automatic phase_linear();
     int tags[$];
@@ -1177,6 +1250,7 @@ module tb_hvf_cand;
     phase_queue_drops();
     phase_margin();
     phase_stale();
+    phase_bump();
     phase_linear();
     for (int i = 0; i < 3; i++) phase_random(3000);
     bank_linear[0] = 1'b1;
