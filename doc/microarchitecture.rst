@@ -218,7 +218,7 @@ Inputs: ``s_axis_spec_*``, ``cfg_ingest_en``, ``cfg_ring_base``, ``cfg_beam_stri
 hvf_cand
 --------
 
-Inputs: ``s_axis_cand_*``, ``cfg_enable``, ``cfg_active_valid``, ``cfg_active_bank``, ``cfg_bank_param``, ``cfg_bank_win``, ``cfg_ring_depth``, ``cfg_margin``, ``cfg_age_tick``, ``cfg_timeout``, ``cfg_intake_hold`` and the ring broadcast. Outputs: ``cnd_ref_take``, ``cnd_evt`` and two valid/ready streams.
+Inputs: ``s_axis_cand_*``, ``cfg_enable``, ``cfg_active_valid``, ``cfg_active_bank``, ``cfg_bank_param``, ``cfg_bank_win``, ``cfg_ring_depth``, ``cfg_margin``, ``cfg_age_tick``, ``cfg_timeout``, ``cfg_intake_hold``, ``cfg_gen_bump`` and the ring broadcast. Outputs: ``cnd_ref_take``, ``cnd_evt`` and two valid/ready streams.
 
 .. list-table::
    :header-rows: 1
@@ -235,7 +235,7 @@ hvf_delay
 
 Inputs: the job stream from hvf_cand, ``ing_bc_valid``, ``ing_bc_beam`` and ``ing_bc_gen`` of the ring broadcast, ``cfg_bank_param``, ``cfg_const_rd_data``, the delay RAM read port from hvf_integ, and ``int_slot_free``/``int_slot_free_id`` (pulse when a slot's job-end beat has left hvf_integ). Outputs: ``dly_const_rd_*``, ``dly_slot_job`` (``2*HVF_JOB_W``, the descriptor of each slot), ``dly_slot_stale`` (2, the stale mark of each slot), ``dly_rd_data`` and the span stream.
 
-Every dispatched job carries a stale mark from the generation check at dispatch until its slot takes the next job. A broadcast of the job's beam with a generation other than the job's sets the mark, and only the next job clears it, so a generation that wraps back to the job's leaves the mark set. hvf_cand_dispatch compares the broadcast with the job from the cycle in which s3 samples the ring view. A change before the hand-over cycle drops the job at s4 as a generation failure, and a change in that cycle is passed on as ``cnd_job_stale``, which holds with the job. hvf_delay watches the job from the first cycle it is offered, while it waits for a slot, and then keeps one register per slot, which it presents as ``dly_slot_stale``. Each mark is registered, one cycle after its broadcast, like the ring views.
+Every dispatched job carries a stale mark from the generation check at dispatch until its slot takes the next job. A broadcast of the job's beam with a generation other than the job's sets the mark, and only the next job clears it, so a generation that wraps back to the job's leaves the mark set. hvf_cand_dispatch starts no dispatch while ``cfg_intake_hold`` is high, and ``cfg_gen_bump`` marks a job at every stage of its pipeline, because the ring views keep a beam's old generation until the bump's announcement reaches that beam. Otherwise it compares the broadcast with the job from the cycle in which s3 samples the ring view. A change before the hand-over cycle drops the job at s4 as a generation failure, and a change in that cycle is passed on as ``cnd_job_stale``, which holds with the job. hvf_delay watches the job from the first cycle it is offered, while it waits for a slot, and then keeps one register per slot, which it presents as ``dly_slot_stale``. Each mark is registered, one cycle after its broadcast, like the ring views.
 
 .. list-table::
    :header-rows: 1
