@@ -130,6 +130,7 @@ module tb_hvf_integ;
   word_t expected[$];
   job_t  jobs[int];
   logic  slot_busy[2] = '{1'b0, 1'b0};
+  logic  slot_junk[2] = '{1'b0, 1'b0};
   int    slot_delay[2][HVF_CH_MAX];
   int    slot_frac[2][HVF_CH_MAX];
   logic  in_reset = 1'b0;
@@ -413,6 +414,14 @@ module tb_hvf_integ;
   endfunction
 
   always @(posedge clk) begin
+    // a freed slot holds junk until the driver loads it again; both happen in this block so
+    // that a job started in the cycle its slot is freed keeps its descriptor
+    for (int slot = 0; slot < 2; slot++) begin
+      if (slot_junk[slot] && !slot_busy[slot]) begin
+        dly_slot_job[slot*HVF_JOB_W+:HVF_JOB_W] = random_desc();
+        slot_junk[slot] = 1'b0;
+      end
+    end
     if (in_reset) begin
       drive_clear();
     end else if (beats.size() > 0 && (int'($urandom % 100) >= idle_pct)) begin
@@ -445,8 +454,7 @@ module tb_hvf_integ;
           $error("slot %0d freed while not in use", int_slot_free_id);
         end
         slot_busy[int_slot_free_id] = 1'b0;
-        // a freed slot may be reloaded at once
-        dly_slot_job[int_slot_free_id*HVF_JOB_W+:HVF_JOB_W] <= random_desc();
+        slot_junk[int_slot_free_id] = 1'b1;
       end
       if (int_fw_valid) begin
         if (expected.size() == 0) begin
