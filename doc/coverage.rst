@@ -136,15 +136,13 @@ points were hit in the run.
 Measured figures
 ----------------
 
-The figures below are from one ``make coverage`` run with two to three jobs
-on a heavily loaded build machine. It merged 62 tests: 28 unit tests, 30
-top-level tests and the full-traffic seeds ``traffic-mixed``,
-``traffic-reset``, ``traffic-reset-b`` and ``traffic-bump`` of the default
-build. The seed ``traffic-stall`` failed its scoreboard in this run, so its
-data was left out of the merge. Without the four traffic seeds the same data
-gives 99.9% of the lines and 99.4% of the branches (1,706 of 1,716). The
-traffic seeds add the branch at ``rtl/ingest/hvf_ingest_ring.v`` 338, where
-the ring pointer unit leaves a cycle idle. The narrow, wide and
+The figures below are from the ``make coverage`` step of one ``make ci`` run
+on a loaded build machine, with the coverage of ``tb_hvf_integ`` taken from
+a rerun after a race in its testbench was removed and the report made again
+over the same data. It merged 68 tests: 29 unit tests, 34 top-level tests
+and the full-traffic seeds ``traffic-mixed``, ``traffic-reset``,
+``traffic-reset-b``, ``traffic-stall`` and ``traffic-bump`` of the default
+build, with the delay mode drawn per bank load. The narrow, wide and
 random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
 
 .. list-table::
@@ -156,14 +154,14 @@ random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
      - Branches
      - Hit
    * - ``cand``
-     - 424
+     - 427
      - 100.0%
      - 140
-     - 98.6%
+     - 100.0%
    * - ``cfg``
-     - 377
+     - 379
      - 99.2%
-     - 175
+     - 176
      - 99.4%
    * - ``common``
      - 129
@@ -171,7 +169,7 @@ random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
      - 68
      - 100.0%
    * - ``delay``
-     - 154
+     - 163
      - 100.0%
      - 65
      - 100.0%
@@ -181,40 +179,40 @@ random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
      - 160
      - 100.0%
    * - ``fit``
-     - 644
+     - 647
      - 99.8%
-     - 387
+     - 389
      - 99.2%
    * - ``ingest``
-     - 731
+     - 645
      - 100.0%
-     - 385
-     - 99.5%
+     - 272
+     - 99.6%
    * - ``integ``
-     - 113
+     - 128
      - 100.0%
-     - 39
+     - 45
      - 100.0%
    * - ``log``
-     - 356
+     - 398
      - 100.0%
-     - 81
+     - 87
      - 100.0%
    * - ``mask``
-     - 416
+     - 423
      - 100.0%
-     - 132
+     - 136
      - 100.0%
    * - ``out``
-     - 184
+     - 185
      - 100.0%
      - 84
      - 98.8%
    * - **total**
-     - 4024
+     - 4020
      - 99.9%
-     - 1716
-     - 99.5%
+     - 1622
+     - 99.6%
 
 The points that no test reaches are listed below. Each can be reached in
 the hardware and is left in the count.
@@ -225,11 +223,6 @@ the hardware and is left in the count.
    * - Lines
      - Missed
      - Why no test reaches it
-   * - ``rtl/cand/hvf_cand_intake.v`` 151 and 192, ``else``
-     - a stall of the first intake stage
-     - all seven intake stages must hold a candidate, and candidates enter
-       at most one in four cycles, so the queue must refuse entries for
-       about 28 cycles
    * - ``rtl/cfg/hvf_cfg_epoch.v`` 207-209
      - the time-out of an armed generation bump
      - ingest must stay silent for the whole arming time after a switch

@@ -202,6 +202,11 @@ The findings below came up while the units, the protocol models and the tests we
      - low
      - The specification states that a read error raises ERROR when the last beat of its burst is accepted, as the read-error counter counts it, and the scoreboard times it from that beat.
      - ``top-traffic-stall`` in ``make coverage``
+   * - L21
+     - Under full traffic, a switch that changed the layout took effect while a ready DM 0 job of beam 28 was still queued. The dispatch started during the admission hold, its generation check read the ring view of beam 28 before the bump's announcement reached that beam, and the job was handed over unmarked after the bump had marked the slots. It issued two read bursts of the old layout 32 and 33 cycles after the switch, where the specification allows 4.
+     - high
+     - No dispatch starts while the admission hold is high, and the bump marks a job at every stage of the dispatch pipeline, so a job of the old generation is dropped at dispatch or handed over marked.
+     - ``top-traffic-bump``; ``test-tb_hvf_cand`` (bump swept across a dispatch); ``hvf_cand_chk`` assertion on the generation of every unmarked job
 
 Delay interpolation
 -------------------

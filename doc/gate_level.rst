@@ -110,70 +110,72 @@ fail with an unknown output, which shows that the check can fail.
 Results
 -------
 
-Every figure below was measured on the RTL of this release. The routed
-netlists and the gate-level runs were checked by ``make pnr``, run once as
-one command, on the layouts given in the layout document and on the
-``hvf_top`` netlist that ``make pnr`` synthesized. That netlist is the same
-file as the one of ``make synth``.
+The routed netlists and the gate-level runs below were checked on the RTL
+with the linear delay mode, by the same commands that ``make pnr`` runs,
+issued one by one: ``make equiv EQ_FROM=routed`` on the layouts given in the
+layout document, three checks at a time on a loaded machine, and
+``make gate-test`` and ``make gate-reset`` on the ``hvf_top`` netlist of
+``make synth``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Routed netlist (``make pnr``)
+     - Routed netlist (``make equiv EQ_FROM=routed``)
      - Time (s)
    * - ``hvf_out``
      - proved
-     - 4
+     - 7
    * - ``hvf_delay``
      - proved
-     - 6
+     - 23
    * - ``hvf_integ``
      - proved
-     - 13
+     - 49
    * - ``hvf_log``
      - proved
-     - 16
+     - 39
    * - ``hvf_cfg``
      - proved
-     - 24
+     - 59
    * - ``hvf_fetch``
      - proved
-     - 19
+     - 46
    * - ``hvf_fit``
      - proved
-     - 51
+     - 76
    * - ``hvf_ingest``
      - proved
-     - 50
+     - 128
    * - ``hvf_mask``
      - proved
-     - 56
+     - 138
    * - ``hvf_cand``
      - proved
-     - 96
+     - 231
 
 .. list-table::
    :header-rows: 1
 
-   * - Check (``make pnr``)
+   * - Check
      - Result
      - Time (s)
-   * - ``make gate-test`` (``basic``, 57,579 cycles)
-     - passed, the 10 records equal to those of the reference model
-     - 234
+   * - ``make gate-test`` (``basic``)
+     - passed, the records equal to those of the reference model
+     - 624
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 3
+     - 14
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
      - 1
    * - ``make gate-reset``, RTL without reset
-     - failed as required, 2,524 unknown samples from cycle 1 on
-     - 1
+     - failed as required
+     - 6
 
-The synthesized unit netlists of ``make synth-TOP`` were checked by
-``make equiv``, two checks at a time while the layout ran.
+The synthesized unit netlists of ``make synth-TOP`` of the release RTL were
+checked by ``make equiv``, two checks at a time while the layout ran. That
+check was not run again on the RTL with the linear delay mode.
 
 .. list-table::
    :header-rows: 1

@@ -110,12 +110,13 @@ Outputs
 Results
 -------
 
-Measured by ``make pnr`` on the RTL of this release, run once as one
-command with ``JOBS=8`` on a shared machine of eight cores. The target of
-each figure is given in its heading. Cells are the standard cells after
-layout, buffers and tap cells included, without fill. Area is that of the
-standard cells and macros. Violations are those of the detailed router, and
-the minutes are the flow's wall time. Every unit passed.
+Measured by ``make pnr-TOP`` for every unit, one unit after another, with
+``JOBS=4`` and ``PNR_THREADS=4``, on the RTL with the linear delay mode and
+a shared machine of eight cores that ran simulations at the same time. The
+target of each figure is given in its heading. Cells are the standard cells
+after layout, buffers and tap cells included, without fill. Area is that of
+the standard cells and macros. Violations are those of the detailed router,
+and the minutes are the flow's wall time. Every unit passed.
 
 .. list-table::
    :header-rows: 1
@@ -131,112 +132,110 @@ the minutes are the flow's wall time. Every unit passed.
      - Open nets (0)
      - Minutes (< 30)
    * - ``hvf_out``
-     - 9,669
-     - 1,269
-     - 341
-     - 407
-     - 30
-     - 34
+     - 9,591
+     - 1,265
+     - 336
+     - 405
+     - 28.6
+     - 35.7
      - 0
      - 0
-     - 4.1
+     - 6.9
    * - ``hvf_delay``
-     - 22,751
-     - 9,813
-     - 209
-     - 867
-     - 37
-     - 24
+     - 27,675
+     - 14,120
+     - 221
+     - 884
+     - 34.8
+     - 19.6
      - 0
      - 0
-     - 2.3
+     - 6.6
    * - ``hvf_integ``
-     - 47,533
-     - 10,003
-     - 545
-     - 1,019
-     - 49
-     - 6
+     - 68,987
+     - 13,197
+     - 523
+     - 1,012
+     - 36.1
+     - 7.6
      - 0
      - 0
-     - 2.7
+     - 5.6
    * - ``hvf_log``
-     - 44,491
-     - 6,096
-     - 314
-     - 921
-     - 45
-     - 20
+     - 58,480
+     - 8,138
+     - 188
+     - 885
+     - 45.7
+     - 17.5
      - 0
      - 0
-     - 2.4
+     - 5.0
    * - ``hvf_cfg``
-     - 68,951
-     - 25,219
-     - 196
-     - 815
-     - 44
-     - 31
+     - 66,812
+     - 25,054
+     - 315
+     - 888
+     - 22.4
+     - 33.8
      - 0
      - 0
-     - 4.5
+     - 9.8
    * - ``hvf_fetch``
-     - 65,696
-     - 12,871
-     - 375
-     - 1,147
-     - 55
-     - 4
+     - 65,922
+     - 12,900
+     - 367
+     - 1,122
+     - 49.8
+     - 5.6
      - 0
      - 0
-     - 4.9
+     - 5.2
    * - ``hvf_fit``
-     - 72,710
-     - 10,566
-     - 255
-     - 992
-     - 32
-     - 18
+     - 73,550
+     - 10,940
+     - 208
+     - 951
+     - 43.7
+     - 16.8
      - 0
      - 0
-     - 5.3
+     - 10.1
    * - ``hvf_ingest``
-     - 91,078
-     - 18,648
-     - 419
-     - 1,004
-     - 67
-     - 11
+     - 97,597
+     - 19,499
+     - 421
+     - 980
+     - 60.4
+     - 6.2
      - 0
      - 0
-     - 5.7
+     - 5.5
    * - ``hvf_mask``
-     - 138,396
-     - 29,374
-     - 327
-     - 911
-     - 40
-     - 4
-     - 0
-     - 0
-     - 4.3
-   * - ``hvf_cand``
-     - 137,317
-     - 18,655
-     - 102
-     - 303
-     - 51
-     - 21
-     - 0
-     - 0
+     - 183,649
+     - 38,191
+     - 271
+     - 879
+     - 27.1
      - 4.7
+     - 0
+     - 0
+     - 29.1
+   * - ``hvf_cand``
+     - 136,304
+     - 18,478
+     - 127
+     - 322
+     - 37.3
+     - 19.0
+     - 0
+     - 0
+     - 12.1
 
-The smallest setup margins are those of ``hvf_cand``, 102 ps at WC from
-``cfg_age_tick`` to the age tick counter of the queue and 303 ps at BC from
-``cnd_job_ready`` to ``s_axis_cand_tready``. The smallest hold margins are at
-BC on the write data of a ``fakeregfile_64x64`` macro, 4.0 ps in the reorder
-buffer of ``hvf_fetch`` and 4.2 ps in the side RAM of ``hvf_mask``. The whole
-``make pnr`` run took 57 minutes.
+The smallest setup margins are those of ``hvf_cand``, 127 ps at WC and
+322 ps at BC. The smallest hold margins are at BC, 4.7 ps in ``hvf_mask``
+and 5.6 ps in ``hvf_fetch``. ``hvf_mask`` took 29.1 minutes, close to the
+30-minute limit of a unit, because the machine was loaded by simulations.
 
 The 1R1W wrapper does not use ``fakeregfile_128x64``. With it, the layouts
 of ``hvf_delay``, ``hvf_fetch`` and ``hvf_mask`` ended with router violations

@@ -21,10 +21,9 @@ are not checked. Hold is not timed.
 Results
 -------
 
-Measured at the slow corner on the RTL of this release, ``hvf_top`` by
-``make synth`` and the units by ``make synth-units``, which runs
-``make synth-TOP`` for every unit. The synthesis step of ``make pnr`` runs
-the same command for each unit and gave the same cells, area and slack.
+Measured at the slow corner on the RTL with the linear delay mode,
+``hvf_top`` by ``make synth`` and the units by the synthesis step of
+``make pnr-TOP``, which runs the same command as ``make synth-TOP``.
 
 .. list-table::
    :header-rows: 1
@@ -35,66 +34,66 @@ the same command for each unit and gave the same cells, area and slack.
      - Worst setup slack (ps)
      - Latest path
    * - ``hvf_cfg``
-     - 43,476
-     - 23,091
-     - 11
-     - ``cnd_ref_take`` to the reference count of an epoch
+     - 43,504
+     - 23,093
+     - 25
+     - ``paddr`` to a word of the static mask RAM of bank 0
    * - ``hvf_ingest``
-     - 76,798
-     - 17,569
-     - 62
-     - beam context to the row address in ``hvf_ingest_rx``
+     - 82,669
+     - 18,386
+     - 48
+     - expected sequence to the sequence difference in ``hvf_ingest_rx``
    * - ``hvf_cand``
-     - 113,660
-     - 17,036
-     - 37
-     - victim tree index to ``s_axis_cand_tready``
+     - 114,469
+     - 16,896
+     - 74
+     - entry rank of the queue to a tag of the dispatch tree
    * - ``hvf_delay``
-     - 10,121
-     - 8,825
-     - 96
+     - 12,582
+     - 12,844
+     - 145
      - delay constant to a middle partial product of the lane delays
    * - ``hvf_fetch``
-     - 51,975
+     - 52,065
      - 11,848
-     - 41
-     - beam to the beam offset in ``hvf_fetch_setup``
+     - 18
+     - slot index to the absolute row of the return check in the reorder buffer
    * - ``hvf_integ``
-     - 26,190
-     - 7,738
-     - 4
+     - 41,269
+     - 10,293
+     - 17
      - forwarding select to the channel state
    * - ``hvf_mask``
-     - 90,882
-     - 25,479
-     - 0.2
-     - pass-one count to a partial product of the variance
+     - 119,000
+     - 32,798
+     - 9.8
+     - variance product to the variance in pass two
    * - ``hvf_log``
-     - 39,012
-     - 5,696
-     - 30
-     - exp2 coefficient to the second interpolation product
+     - 50,782
+     - 7,550
+     - 31
+     - window product to a slice term of U
    * - ``hvf_fit``
-     - 61,276
-     - 9,620
-     - 30
-     - aligned weight to a weighted moment product
+     - 61,488
+     - 9,884
+     - 27
+     - partial product to its sum in a weighted moment product
    * - ``hvf_out``
-     - 7,915
-     - 1,158
-     - 57
-     - ``cnd_drop_valid`` to ``cnd_drop_ready``
+     - 7,863
+     - 1,157
+     - 55
+     - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 501,275
-     - 124,846
-     - 16
-     - aligned weight to an upper partial product of a weighted moment
+     - 561,273
+     - 141,436
+     - 18
+     - centred moment term to an upper partial product of a weighted moment
        product in ``hvf_fit``
 
-``make synth`` took 6.5 minutes, and each unit took 2 to 35 seconds. The
-smallest margin is that of ``hvf_mask`` (0.2 ps), on the product of the
-sample count and the square sum in pass one. It is an estimate before
-placement, and the routed unit is timed in the layout document.
+``make synth`` took 15 minutes on a loaded machine. The smallest margin is
+that of ``hvf_mask`` (9.8 ps), on a variance product in pass two. It is an
+estimate before placement, and the routed unit is timed in the layout
+document.
 
 The subband and job queues of ``hvf_mask`` (64 x 68 and 32 x 227 bits) are
 ``hvf_fifo_ram`` queues, so they take register-file macros. The row adder
