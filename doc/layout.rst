@@ -264,82 +264,100 @@ the pass criteria of a unit, within 120 minutes, and fails as well if a
 corner gives no path between units. It took about an hour and 8 GB of
 memory, and is part of neither ``make pnr`` nor ``make ci``.
 
-The figures below were measured by ``make pnr-hvf_top`` with ``JOBS=4``,
-``PNR_THREADS=4`` and ``PNR_TIMEOUT=3600``, the same layout that
-``make pnr-whole`` runs, on the RTL of this release and a shared machine of
-eight cores. Cells, area and violations are counted as for the units, and
-the between-units slacks leave out the paths to and from ports. The run
-passed.
+The figures below come from two runs with ``JOBS=4`` and ``PNR_THREADS=4``
+on a shared machine of eight cores. The first was ``make pnr-hvf_top`` with
+``PNR_TIMEOUT=3600``, the same layout that ``make pnr-whole`` runs, on the
+RTL of release 1.0, and it passed. The second was ``make pnr-whole`` on the
+RTL with the linear delay mode, and it failed on setup at WC. Cells, area
+and violations are counted as for the units, and the between-units slacks
+leave out the paths to and from ports.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Measured
+     - Release 1.0
+     - Linear delay mode
      - Target
    * - Cells after layout
      - 649,543
+     - 737,050
      -
    * - Macros
      - 197
+     - 234
      -
    * - Area (um\ :sup:`2`)
      - 137,519
+     - 156,264
      -
    * - Setup WC, all paths (ps)
      - 38
+     - -138
      - >= 0
    * - Setup BC, all paths (ps)
      - 657
+     - 575
      - >= 0
    * - Hold WC, all paths (ps)
      - 27
+     - 21
      - >= 0
    * - Hold BC, all paths (ps)
      - 6.3
+     - 5.3
      - >= 0
    * - Setup WC, between units (ps)
      - 382
+     - 387
      - >= 0
    * - Setup BC, between units (ps)
      - 1,416
+     - 1,415
      - >= 0
    * - Hold WC, between units (ps)
      - 38
+     - 43
      - >= 0
    * - Hold BC, between units (ps)
      - 13
+     - 12
      - >= 0
    * - Router violations
+     - 0
      - 0
      - 0
    * - Open nets
      - 0
      - 0
+     - 0
    * - Minutes of the flow
      - 59.0
-     -
-   * - Minutes of the whole command, synthesis included
-     - 61
+     - 71.6
      -
    * - Peak memory of a flow step (GB)
      - 7.9
+     - 9.0
      -
 
-The smallest setup margin, 38 ps at WC, is from a register of the dispatch
-tree of ``hvf_cand`` to ``s_axis_cand_tready``. The smallest margin between
-units at WC is 382 ps, from ``rg_margin_q`` of ``hvf_cfg`` to the oldest
-margin of the dispatch in ``hvf_cand``. The smallest hold margins between
-units are 38 ps at WC, from ``hvf_fit`` to the record words of ``hvf_out``,
-and 13 ps at BC, from the job tag of ``hvf_integ`` to ``hvf_mask``.
+Every path between two units meets both corners in both runs. In the
+second run three paths through ports miss setup at WC: from ``paddr`` to
+the write data register of the table engine in ``hvf_cfg`` (-138 ps), from
+the victim tree of ``hvf_cand`` to ``s_axis_cand_tready`` (-128 ps), and
+from ``paddr`` to a window entry register of ``hvf_cfg`` (-125 ps). These
+are the port budgets of the constraints (40% of the period at an input and
+at an output) meeting the longer wires of the larger die. In the first run
+the smallest setup margin, 38 ps at WC, was already on the path to
+``s_axis_cand_tready``, at -61 ps with the parasitics estimated after global
+routing. In the first run the smallest margin between units
+at WC, 382 ps, was from ``rg_margin_q`` of ``hvf_cfg`` to the dispatch in
+``hvf_cand``.
 
 The insertion delay of the clock tree reaches 680 ps in the flow's final
 skew report, and the minimum input delay of 5% (118 ps) at the ports is
-counted against it. Hold repair therefore inserted about 65,000 buffers,
-most of them after clock tree synthesis, where the worst hold slack was
--600 ps on the register that takes ``m_axi_rdata``. The setup margin at
-``s_axis_cand_tready`` is thin. It was -61 ps with the parasitics estimated
-after global routing and 38 ps with those of the routed design.
+counted against it. Hold repair therefore inserted about 65,000 buffers in
+the first run, most of them after clock tree synthesis, where the worst hold
+slack was -600 ps on the register that takes ``m_axi_rdata``.
 
 Not run
 -------
