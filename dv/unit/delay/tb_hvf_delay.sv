@@ -707,6 +707,25 @@ module tb_hvf_delay;
     bank_param_q[bank] = bank_bundle(bank);
   endtask
 
+  // random layouts, handshakes and jobs, with DM codes that every mode in use admits
+  task automatic random_phases(input int phases, input bit both_modes);
+    for (int phase = 0; phase < phases; phase++) begin
+      random_layout(0, $urandom_range(1, 1 << 20), $urandom_range(0, 5));
+      random_layout(1, $urandom_range(1, (1 << HVF_CONST_W) - 1), $urandom_range(0, 5));
+      valid_percent = $urandom_range(30, 100);
+      ready_percent = $urandom_range(20, 100);
+      read_gap_percent = $urandom_range(0, 60);
+      free_delay_max = $urandom_range(1, 300);
+      for (int i = 0; i < 6; i++) begin
+        int bank;
+        bank = $urandom_range(0, 1);
+        queue_job(bank, $urandom_range(0, both_modes ? dm_limit_both(bank_cmax[bank]) :
+                                              dm_limit(bank_cmax[bank])));
+      end
+      drain(200000);
+    end
+  endtask
+
   task automatic drain(input int limit);
     int waited;
     waited = 0;
@@ -836,37 +855,11 @@ module tb_hvf_delay;
     bc_percent = 40;
     bump_permille = 2;
     stale_in_percent = 10;
-    for (int phase = 0; phase < 4; phase++) begin
-      random_layout(0, $urandom_range(1, 1 << 20), $urandom_range(0, 5));
-      random_layout(1, $urandom_range(1, (1 << HVF_CONST_W) - 1), $urandom_range(0, 5));
-      valid_percent = $urandom_range(30, 100);
-      ready_percent = $urandom_range(20, 100);
-      read_gap_percent = $urandom_range(0, 60);
-      free_delay_max = $urandom_range(1, 300);
-      for (int i = 0; i < 6; i++) begin
-        int bank;
-        bank = $urandom_range(0, 1);
-        queue_job(bank, $urandom_range(0, dm_limit(bank_cmax[bank])));
-      end
-      drain(200000);
-    end
+    random_phases(4, 1'b0);
 
     // the same in both delay modes
     linear_percent = 50;
-    for (int phase = 0; phase < 3; phase++) begin
-      random_layout(0, $urandom_range(1, 1 << 20), $urandom_range(0, 5));
-      random_layout(1, $urandom_range(1, (1 << HVF_CONST_W) - 1), $urandom_range(0, 5));
-      valid_percent = $urandom_range(30, 100);
-      ready_percent = $urandom_range(20, 100);
-      read_gap_percent = $urandom_range(0, 60);
-      free_delay_max = $urandom_range(1, 300);
-      for (int i = 0; i < 6; i++) begin
-        int bank;
-        bank = $urandom_range(0, 1);
-        queue_job(bank, $urandom_range(0, dm_limit_both(bank_cmax[bank])));
-      end
-      drain(200000);
-    end
+    random_phases(3, 1'b1);
     linear_percent = 0;
 
     // reset with jobs in flight, a job offered in the first cycle after it
