@@ -60,6 +60,97 @@ Conventions
 
 Valid/ready interfaces transfer when both are high, and valid and payload hold until the transfer. Interfaces marked valid-only have no ready and must be taken in the cycle they are offered. Table read ports have a fixed latency of ``HVF_TBL_LAT`` cycles from the cycle the address is presented. Event outputs (``*_evt``) are one-cycle pulses indexed by ``HVF_EVT_*``, one bit per counter. A job descriptor is the packed ``HVF_JOB_W``-bit bus of ``hvf_defs.vh``; its ``DROP`` field holds a drop reason once one is known, its ``REF`` bit tells whether the job holds a bank reference, and its ``DMODE`` bit is the delay mode of the job's bank, set at intake with the epoch.
 
+Ports of the top
+----------------
+
+Every output of ``hvf_top`` is driven from a register or through at most a short decode of registers, and every input lands on a register or passes at most a short decode before one. A short decode is a gate or two, or the enables of a register slice. No compare, adder, priority tree, RAM enable or FIFO flag lies between a port and its register. The ports are constrained with inputs arriving at 40% of the period and outputs due 40% of the period before the edge, which leaves a fifth of the period for the logic and the wires between a port and its register. The APB request is decoded in the setup phase into registers, so the access phase starts from registers, and ``s_axis_cand_tready`` is driven from a register.
+
+The AXI address and data channels leave through ``hvf_skid`` register slices, whose ready input only selects the enables of the slice. The write data slice is fed from a two-word FIFO that it bypasses while empty, so a word read from the row buffer still reaches ``m_axi_w*`` in the cycle after its read. The write response is registered as it arrives. The logic after that register drives the row completions and the write events without a further register, so a row completion reaches the pointer engine in the cycle after its last response. The count of outstanding bursts holds a registered response until the cycle after it arrives, and the limit of 64 is tested with that response subtracted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - between the port and the register
+   * - ``rst_n``
+     - in
+     - asserts at once, released through the two flops of ``hvf_reset_sync``
+   * - ``s_axis_spec_tvalid``, ``_tdata``
+     - in
+     - flops, tvalid also enables the data flops
+   * - ``s_axis_spec_tlast``
+     - in
+     - AND with tvalid into a flop
+   * - ``s_axis_spec_tready``
+     - out
+     - the synchronized reset
+   * - ``s_axis_cand_tvalid``, ``_tdata``
+     - in
+     - AND with the registered tready into the intake registers and the bank reference taken at intake
+   * - ``s_axis_cand_tready``
+     - out
+     - flop
+   * - ``m_axi_awaddr``, ``awlen``, ``awvalid``
+     - out
+     - flops of the address slice
+   * - ``m_axi_awready``
+     - in
+     - enables of the address slice
+   * - ``m_axi_wdata``, ``wvalid``
+     - out
+     - flops of the data slice
+   * - ``m_axi_wlast``
+     - out
+     - AND of two flops of the data slice
+   * - ``m_axi_wready``
+     - in
+     - enables of the data slice
+   * - ``m_axi_bvalid``, ``bresp``
+     - in
+     - flops, bresp through an OR of its two bits
+   * - ``m_axi_bid``
+     - in
+     - not used, as writes use one ID
+   * - ``m_axi_bready``, ``m_axi_rready``
+     - out
+     - the synchronized reset
+   * - ``m_axi_araddr``, ``arlen``, ``arid``, ``arvalid``
+     - out
+     - flops of the address slice
+   * - ``m_axi_arready``
+     - in
+     - enables of the address slice
+   * - ``m_axi_rvalid``, ``rid``, ``rdata``, ``rresp``
+     - in
+     - flops, rvalid also enables the others, and only bit 1 of rresp is kept
+   * - ``m_axi_rlast``
+     - in
+     - not used, as a burst ends on the beat count of its own length
+   * - other ``m_axi_aw*``, ``m_axi_ar*``, ``m_axi_wstrb``
+     - out
+     - constants
+   * - ``m_axis_rec_tvalid``, ``_tdata``
+     - out
+     - flops of the record slice
+   * - ``m_axis_rec_tlast``
+     - out
+     - AND of two flops of the record slice
+   * - ``m_axis_rec_tready``
+     - in
+     - enables of the record slice, and AND with its flops into the record events and ``out_ref_release``
+   * - ``irq``
+     - out
+     - flop
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - decoded in the setup phase into registers
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - flops
+
+Two paths are exceptions. A record retires its bank reference in the cycle its last word is accepted, and a candidate takes its reference in the cycle it is accepted (see Epochs and switching in the interface specification). ``m_axis_rec_tready`` and ``s_axis_cand_tvalid`` therefore reach the reference counts and the switch decision of hvf_cfg in the same cycle, through the AND that forms ``out_ref_release`` or ``cnd_ref_take``. Registering them would move both rules by a cycle.
+
 Ring broadcast
 --------------
 
