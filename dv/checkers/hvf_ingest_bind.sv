@@ -107,7 +107,7 @@ bind hvf_ingest_wr hvf_ingest_wr_chk #(
     .rst_n       (rst_n),
     .wr_out_q    (wr_out_q),
     .wr_live_q   (wr_live_q),
-    .m_axi_bvalid(m_axi_bvalid),
+    .wr_b_fire   (wr_b_fire),
     .wr_bq_empty (wr_bq_empty),
     .wr_rq_empty (wr_rq_empty),
     .wr_b_row_end(wr_b_row_end),

@@ -12,7 +12,7 @@ module hvf_ingest_wr_chk #(
     input logic              rst_n,
     input logic [ OUT_W-1:0] wr_out_q,
     input logic [LIVE_W-1:0] wr_live_q,
-    input logic              m_axi_bvalid,
+    input logic              wr_b_fire,
     input logic              wr_bq_empty,
     input logic              wr_rq_empty,
     input logic              wr_b_row_end,
@@ -33,7 +33,7 @@ module hvf_ingest_wr_chk #(
   else $error("%m: %0d rows in flight", wr_live_q);
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> !wr_bq_empty)
+  assert property (@(posedge clk) disable iff (!rst_n) wr_b_fire |-> !wr_bq_empty)
   else $error("%m: write response with no burst outstanding");
 
   a_row_known :

@@ -75,6 +75,8 @@ module hvf_ingest_wr (
   localparam integer WD_DEPTH = 4;
   localparam integer WD_CNT_W = $clog2(WD_DEPTH + 1);
   localparam integer WD_LAST = WD_DEPTH - 1;
+  localparam integer WF_DEPTH = 2;
+  localparam integer WF_CNT_W = $clog2(WF_DEPTH + 1);
   localparam integer RQ_W = HVF_BEAM_W + HVF_GEN_W + HVF_SEQ_W + ID_W;
   localparam integer RQ_DEPTH = 32;
 
@@ -195,10 +197,10 @@ module hvf_ingest_wr (
   reg [OUT_W-1:0] wr_out_q;
   reg [LIVE_W-1:0] wr_live_q;
 
-  wire wr_awq_full;
+  wire wr_aw_ready;
   wire wr_wl_full;
-  wire wr_bq_full;
   wire wr_rq_full;
+  wire wr_b_fire;
 
   wire [HVF_AXI_AW-1:0] wr_info_addr = rx_info_addr[wr_wq_bslot*HVF_AXI_AW+:HVF_AXI_AW];
   wire [SBS_W-1:0] wr_info_sbstride = rx_info_sbstride[wr_wq_bslot*SBS_W+:SBS_W];
@@ -262,10 +264,9 @@ module hvf_ingest_wr (
   wire [BEATS_W-1:0] wr_gen_beats = wr_gen_fits ? wr_gen_left_q[BEATS_W-1:0] : wr_gen_room;
   wire wr_gen_piece_end = wr_gen_fits;
   wire wr_gen_row_end = wr_gen_fits & (wr_gen_sb_left_q == {{(HVF_SBCNT_W - 1) {1'b0}}, 1'b1});
-  wire wr_gen_go = wr_gen_active_q & (wr_out_q != OUT_MAX) & ~wr_awq_full & ~wr_wl_full &
-      ~wr_bq_full;
-
-  wire wr_b_fire = m_axi_bvalid;
+  // the count still holds a response registered last cycle, which frees its burst now
+  wire wr_out_full = (wr_out_q == OUT_MAX) & ~wr_b_fire;
+  wire wr_gen_go = wr_gen_active_q & ~wr_out_full & wr_aw_ready & ~wr_wl_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,24 +349,20 @@ module hvf_ingest_wr (
   );
 
   // address channel
-  wire [AWQ_W-1:0] wr_awq_head;
-  wire wr_awq_empty;
+  wire [AWQ_W-1:0] wr_aw_data;
   wire [7:0] wr_gen_len = {{(8 - BEATS_W) {1'b0}}, wr_gen_beats - BEATS_ONE};
 
-  hvf_fifo #(
-      .WIDTH(AWQ_W),
-      .DEPTH(2)
-  ) u_awq_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (wr_gen_go),
-      .push_data  ({wr_gen_addr_q, wr_gen_len}),
-      .pop        (m_axi_awready & ~wr_awq_empty),
-      .pop_data   (wr_awq_head),
-      .full       (wr_awq_full),
-      .empty      (wr_awq_empty),
-      .almost_full(),
-      .count      ()
+  hvf_skid #(
+      .WIDTH(AWQ_W)
+  ) u_aw_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wr_gen_go),
+      .s_ready(wr_aw_ready),
+      .s_data ({wr_gen_addr_q, wr_gen_len}),
+      .m_valid(m_axi_awvalid),
+      .m_ready(m_axi_awready),
+      .m_data (wr_aw_data)
   );
 
   // bursts waiting for data, and for their response
@@ -391,9 +388,11 @@ module hvf_ingest_wr (
       .count      ()
   );
 
+  // a response leaves the queue a cycle after it arrives, while a new burst may
+  // already take its place, so the queue has room beyond the outstanding limit
   hvf_fifo #(
       .WIDTH(1),
-      .DEPTH(HVF_WR_OUTSTANDING)
+      .DEPTH(2 * HVF_WR_OUTSTANDING)
   ) u_bq_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -401,7 +400,7 @@ module hvf_ingest_wr (
       .push_data  (wr_gen_row_end),
       .pop        (wr_b_fire & ~wr_bq_empty),
       .pop_data   (wr_bq_head),
-      .full       (wr_bq_full),
+      .full       (),
       .empty      (wr_bq_empty),
       .almost_full(),
       .count      ()
@@ -473,45 +472,87 @@ module hvf_ingest_wr (
   assign wr_slot_free = wr_free_q;
   assign wr_slot_free_idx = wr_free_idx_q;
 
-  // data channel
-  wire [WD_W-1:0] wr_wd_head;
-  wire wr_wd_empty;
+  // data channel: a word read into an empty fifo goes straight to the slice, so
+  // it reaches the port in the cycle after its read
+  wire [WD_W-1:0] wr_wf_head;
+  wire [WD_W-1:0] wr_wd_data;
+  wire wr_wf_empty;
+  wire [WF_CNT_W-1:0] wr_wf_count;
+  wire wr_wd_ready;
+  wire wr_wd_spare;
+
+  wire wr_wf_pop = ~wr_wf_empty & wr_wd_ready;
+  wire wr_wf_push = wr_rd_pend_q & ~(wr_wf_empty & wr_wd_ready);
+  wire wr_wd_in_valid = wr_wd_ready & (~wr_wf_empty | wr_rd_pend_q);
+  wire [WD_W-1:0] wr_wd_in_data = wr_wf_empty ? {wr_rd_last_q, wr_buf_rdata} : wr_wf_head;
 
   /* verilator lint_off PINCONNECTEMPTY */
   hvf_fifo #(
       .WIDTH(WD_W),
-      .DEPTH(WD_DEPTH)
-  ) u_wd_fifo (
+      .DEPTH(WF_DEPTH)
+  ) u_wf_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push       (wr_rd_pend_q),
+      .push       (wr_wf_push),
       .push_data  ({wr_rd_last_q, wr_buf_rdata}),
-      .pop        (m_axi_wready & ~wr_wd_empty),
-      .pop_data   (wr_wd_head),
+      .pop        (wr_wf_pop),
+      .pop_data   (wr_wf_head),
       .full       (),
-      .empty      (wr_wd_empty),
+      .empty      (wr_wf_empty),
       .almost_full(),
-      .count      (wr_wd_count)
+      .count      (wr_wf_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  hvf_skid #(
+      .WIDTH(WD_W)
+  ) u_wd_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wr_wd_in_valid),
+      .s_ready(wr_wd_ready),
+      .s_data (wr_wd_in_data),
+      .m_valid(m_axi_wvalid),
+      .m_ready(m_axi_wready),
+      .m_data (wr_wd_data)
+  );
+
+  // words held in the fifo and the slice, which holds two while it refuses input
+  assign wr_wd_spare = m_axi_wvalid & ~wr_wd_ready;
+  assign wr_wd_count = {{(WD_CNT_W - WF_CNT_W) {1'b0}}, wr_wf_count} +
+      {{(WD_CNT_W - 1) {1'b0}}, m_axi_wvalid} + {{(WD_CNT_W - 1) {1'b0}}, wr_wd_spare};
+
   assign m_axi_awid = {HVF_AXI_IDW{1'b0}};
-  assign m_axi_awaddr = wr_awq_head[8+:HVF_AXI_AW];
-  assign m_axi_awlen = wr_awq_head[7:0];
+  assign m_axi_awaddr = wr_aw_data[8+:HVF_AXI_AW];
+  assign m_axi_awlen = wr_aw_data[7:0];
   assign m_axi_awsize = AXI_SIZE_32B;
   assign m_axi_awburst = AXI_BURST_INCR;
-  assign m_axi_awvalid = ~wr_awq_empty;
-  assign m_axi_wdata = wr_wd_head[HVF_AXI_DW-1:0];
+  assign m_axi_wdata = wr_wd_data[HVF_AXI_DW-1:0];
   assign m_axi_wstrb = {HVF_AXI_SW{1'b1}};
-  // wlast is gated by wvalid, because the data fifo head has no reset value
-  assign m_axi_wlast = wr_wd_head[HVF_AXI_DW] & ~wr_wd_empty;
-  assign m_axi_wvalid = ~wr_wd_empty;
+  // wlast is gated by wvalid, because the slice data has no reset value
+  assign m_axi_wlast = wr_wd_data[HVF_AXI_DW] & m_axi_wvalid;
   assign m_axi_bready = rst_n;
 
-  // responses, in order on one id
+  // responses, registered as they arrive and taken in order on one id
+  reg wr_b_valid_s0;
+  reg wr_b_err_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_b_valid_s0 <= 1'b0;
+      wr_b_err_s0   <= 1'b0;
+    end else begin
+      wr_b_valid_s0 <= m_axi_bvalid;
+      if (m_axi_bvalid) begin
+        wr_b_err_s0 <= m_axi_bresp != 2'b00;
+      end
+    end
+  end
+
   reg  wr_err_acc_q;
-  wire wr_b_err = m_axi_bresp != 2'b00;
+  wire wr_b_err = wr_b_err_s0;
   wire wr_b_row_end = wr_b_fire & wr_bq_head;
+  assign wr_b_fire = wr_b_valid_s0;
   assign wr_rq_pop = wr_b_row_end & ~wr_rq_empty;
 
   always @(posedge clk or negedge rst_n) begin
@@ -522,37 +563,22 @@ module hvf_ingest_wr (
     end
   end
 
-  reg wr_cp_valid_q;
-  reg wr_cp_err_q;
-  reg [RQ_W-1:0] wr_cp_row_q;
-  reg [HVF_EVT_W-1:0] wr_evt_q;
+  // row completions, in the cycle after the row's last response
+  wire wr_cp_err_now = wr_err_acc_q | wr_b_err;
+  reg [HVF_EVT_W-1:0] wr_evt_now;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_cp_valid_q <= 1'b0;
-      wr_cp_err_q   <= 1'b0;
-      wr_evt_q      <= {HVF_EVT_W{1'b0}};
-    end else begin
-      wr_cp_valid_q              <= wr_rq_pop;
-      wr_cp_err_q                <= wr_err_acc_q | wr_b_err;
-      wr_evt_q                   <= {HVF_EVT_W{1'b0}};
-      wr_evt_q[HVF_EVT_ROW_OK]   <= wr_rq_pop & ~(wr_err_acc_q | wr_b_err);
-      wr_evt_q[HVF_EVT_WR_ERROR] <= wr_b_fire & wr_b_err;
-    end
+  always @(*) begin
+    wr_evt_now = {HVF_EVT_W{1'b0}};
+    wr_evt_now[HVF_EVT_ROW_OK] = wr_rq_pop & ~wr_cp_err_now;
+    wr_evt_now[HVF_EVT_WR_ERROR] = wr_b_fire & wr_b_err;
   end
 
-  always @(posedge clk) begin
-    if (wr_rq_pop) begin
-      wr_cp_row_q <= wr_rq_head;
-    end
-  end
-
-  assign wr_cp_push = wr_cp_valid_q;
-  assign wr_cp_beam = wr_cp_row_q[RQ_W-1-:HVF_BEAM_W];
-  assign wr_cp_gen = wr_cp_row_q[ID_W+HVF_SEQ_W+:HVF_GEN_W];
-  assign wr_cp_seq = wr_cp_row_q[ID_W+:HVF_SEQ_W];
-  assign wr_cp_id = wr_cp_row_q[ID_W-1:0];
-  assign wr_cp_err = wr_cp_err_q;
-  assign wr_evt = wr_evt_q;
+  assign wr_cp_push = wr_rq_pop;
+  assign wr_cp_beam = wr_rq_head[RQ_W-1-:HVF_BEAM_W];
+  assign wr_cp_gen = wr_rq_head[ID_W+HVF_SEQ_W+:HVF_GEN_W];
+  assign wr_cp_seq = wr_rq_head[ID_W+:HVF_SEQ_W];
+  assign wr_cp_id = wr_rq_head[ID_W-1:0];
+  assign wr_cp_err = wr_cp_err_now;
+  assign wr_evt = wr_evt_now;
 
 endmodule
