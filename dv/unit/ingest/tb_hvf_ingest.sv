@@ -250,6 +250,13 @@ module tb_hvf_ingest;
   int exp_short[HVF_EVT_W];
   longint inv_counted[$];
 
+  // one burst whose data and response the memory holds back
+  bit hold_next_row = 1'b0;
+  int hold_burst = -1;
+  int hold_cycles = 0;
+  int hold_aw = 0;
+  logic [255:0] held_mem[longint];
+
   // stall model of the row buffer: rows held while the data channel is stopped
   bit stall_w = 1'b0;
   int stall_held = 0;
@@ -508,13 +515,6 @@ module tb_hvf_ingest;
   int lat_max = 1;
   int err_pct = 0;
   logic [255:0] mem[longint];
-
-  // one burst whose data and response the memory holds back
-  bit hold_next_row = 1'b0;
-  int hold_burst = -1;
-  int hold_cycles = 0;
-  int hold_aw = 0;
-  logic [255:0] held_mem[longint];
 
   // ------------------------------------------------------------------
   // mirror of the broadcast
