@@ -956,6 +956,34 @@ module tb_hvf_ingest;
     if (ing_bump_busy) fail("ing_bump_busy held for 200 cycles");
   endtask
 
+  task automatic next_phase();
+    phase++;
+    phase_nobuf[phase] = 0;
+  endtask
+
+  task automatic set_memory(input int aw_ready, input int w_ready, input int latency_min,
+                            input int latency_max);
+    aw_pct  = aw_ready;
+    w_pct   = w_ready;
+    lat_min = latency_min;
+    lat_max = latency_max;
+  endtask
+
+  // bank 1 with one beat per subband
+  task automatic small_bank();
+    bank_c[1] = 128;
+    bank_s[1] = 4;
+    bank_b[1] = 32;
+  endtask
+
+  // new ring geometry, taken up when ingest is enabled again
+  task automatic new_ring(input int bank, input int depth, input logic [AW-1:0] base);
+    cfg_ingest_en <= 1'b0;
+    configure(bank, depth, base);
+    cfg_ingest_en <= 1'b1;
+    bump();
+  endtask
+
   function automatic pkt_t make_pkt(input int beam, input int unsigned seq, input int nsamp);
     pkt_t p;
     p.beam_field = beam;
@@ -970,6 +998,11 @@ module tb_hvf_ingest;
 
   task automatic send(input pkt_t p);
     pkt_q.push_back(p);
+  endtask
+
+  task automatic send_next(input int beam, input int nsamp);
+    send(make_pkt(beam, next_seq[beam], nsamp));
+    next_seq[beam]++;
   endtask
 
   task automatic wait_drained();
@@ -1070,17 +1103,12 @@ module tb_hvf_ingest;
   task automatic full_rate(input int packets, input string tag);
     int lost;
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 200;
-    lat_max = 200;
+    next_phase();
+    set_memory(100, 100, 200, 200);
     err_pct = 0;
     for (int i = 0; i < packets; i++) begin
       b = $urandom_range(HVF_BEAMS - 1, 0);
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_quiet();
     check_quiet(tag);
@@ -1096,12 +1124,8 @@ module tb_hvf_ingest;
     int kind;
     int unsigned s;
     pkt_t p;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 60;
-    w_pct = 70;
-    lat_min = 1;
-    lat_max = 200;
+    next_phase();
+    set_memory(60, 70, 1, 200);
     err_pct = 0;
     for (int i = 0; i < packets; i++) begin
       b = $urandom_range(beams - 1, 0);
@@ -1149,17 +1173,12 @@ module tb_hvf_ingest;
 
   task automatic write_errors(input int packets, input int beams, input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 80;
-    w_pct = 80;
-    lat_min = 1;
-    lat_max = 60;
+    next_phase();
+    set_memory(80, 80, 1, 60);
     err_pct = 8;
     for (int i = 0; i < packets; i++) begin
       b = $urandom_range(beams - 1, 0);
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_quiet();
     err_pct = 0;
@@ -1169,19 +1188,14 @@ module tb_hvf_ingest;
   // the data channel stops: four rows fill the buffer, later packets find no room
   task automatic buffer_full(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 5;
-    lat_max = 5;
+    set_memory(100, 100, 5, 5);
     stall_w = 1'b1;
     stall_held = 0;
     for (int i = 0; i < 9; i++) begin
       b = i % 3;
-      send(make_pkt(b, next_seq[b], (i == 5) ? 7 : lay_c / 4));
-      next_seq[b]++;
+      send_next(b, (i == 5) ? 7 : lay_c / 4);
     end
     wait_drained();
     clocks(50);
@@ -1197,20 +1211,15 @@ module tb_hvf_ingest;
     int first_row;
     int last_burst;
     pkt_t p;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 5;
-    lat_max = 5;
+    set_memory(100, 100, 5, 5);
     stall_w = 1'b1;
     stall_held = 0;
     first_row = rows.size();
     for (int i = 0; i < 4; i++) begin
       b = 8 + i;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_drained();
     clocks(50);
@@ -1228,8 +1237,7 @@ module tb_hvf_ingest;
     // one packet takes the freed place, the next finds none
     for (int i = 0; i < 2; i++) begin
       b = 12 + i;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_drained();
     clocks(50);
@@ -1242,8 +1250,7 @@ module tb_hvf_ingest;
 
   task automatic discards(input string tag);
     pkt_t p;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     p = make_pkt(3, next_seq[3], 8);
     p.ptype = 4'h5;
     send(p);
@@ -1255,8 +1262,7 @@ module tb_hvf_ingest;
     p = make_pkt(3, next_seq[3], 8);
     p.hdr_last = 2;
     send(p);
-    send(make_pkt(3, next_seq[3], lay_c / 4));
-    next_seq[3]++;
+    send_next(3, lay_c / 4);
     wait_drained();
     clocks(20);
     cfg_ingest_en <= 1'b0;
@@ -1266,8 +1272,7 @@ module tb_hvf_ingest;
     clocks(2);
     cfg_ingest_en <= 1'b1;
     clocks(2);
-    send(make_pkt(3, next_seq[3], lay_c / 4));
-    next_seq[3]++;
+    send_next(3, lay_c / 4);
     wait_quiet();
     check_quiet(tag);
   endtask
@@ -1275,20 +1280,14 @@ module tb_hvf_ingest;
   // bumps: one in the middle of a packet with a new subband layout, one for new geometry
   task automatic bumps(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 20;
-    lat_max = 80;
+    next_phase();
+    set_memory(100, 100, 20, 80);
     for (int i = 0; i < 6; i++) begin
       b = i % 4;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_drained();
-    send(make_pkt(1, next_seq[1], lay_c / 4));
-    next_seq[1]++;
+    send_next(1, lay_c / 4);
     while (!(drv_busy && drv_beat > 24)) @(posedge clk);
     cfg_active_bank <= 1'b1;
     @(posedge clk);
@@ -1296,19 +1295,14 @@ module tb_hvf_ingest;
     wait_drained();
     for (int i = 0; i < 12; i++) begin
       b = i % 5;
-      send(make_pkt(b, next_seq[b], lay_c / 4 + ((i == 7) ? 1 : 0)));
-      next_seq[b]++;
+      send_next(b, lay_c / 4 + ((i == 7) ? 1 : 0));
     end
     wait_quiet();
     check_quiet({tag, " layout"});
-    cfg_ingest_en <= 1'b0;
-    configure(1, DEPTH1, BASE1);
-    cfg_ingest_en <= 1'b1;
-    bump();
+    new_ring(1, DEPTH1, BASE1);
     for (int i = 0; i < 30; i++) begin
       b = i % 3;
-      send(make_pkt(b, next_seq[b], ((i % 4) == 1) ? 9 : lay_c / 4));
-      next_seq[b]++;
+      send_next(b, ((i % 4) == 1) ? 9 : lay_c / 4);
     end
     wait_quiet();
     check_quiet({tag, " geometry"});
@@ -1317,12 +1311,8 @@ module tb_hvf_ingest;
   // a small layout whose subband pieces cross 256-byte blocks
   task automatic odd_layout(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 70;
-    w_pct = 70;
-    lat_min = 1;
-    lat_max = 100;
+    next_phase();
+    set_memory(70, 70, 1, 100);
     wait_quiet();
     bank_c[1] = 576;
     bank_s[1] = 6;
@@ -1333,8 +1323,7 @@ module tb_hvf_ingest;
     bump();
     for (int i = 0; i < 60; i++) begin
       b = $urandom_range(3, 0);
-      send(make_pkt(b, next_seq[b], ($urandom_range(4, 0) == 0) ? 20 : lay_c / 4));
-      next_seq[b]++;
+      send_next(b, ($urandom_range(4, 0) == 0) ? 20 : lay_c / 4);
     end
     wait_quiet();
     check_quiet(tag);
@@ -1343,14 +1332,12 @@ module tb_hvf_ingest;
   // reset in the middle of traffic, with a beat offered in the first cycle after it
   task automatic mid_reset(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     lat_min = 200;
     lat_max = 200;
     for (int i = 0; i < 8; i++) begin
       b = $urandom_range(HVF_BEAMS - 1, 0);
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     while (!(rows.size() >= 3 && drv_busy && drv_beat > 40)) @(posedge clk);
     @(negedge clk);
@@ -1389,8 +1376,7 @@ module tb_hvf_ingest;
     for (int k = 0; k < HVF_BEAMS; k++) next_seq[k] = 32'hFFFF_FFF0 + k;
     for (int i = 0; i < 10; i++) begin
       b = i % 4;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_quiet();
     check_quiet(tag);
@@ -1401,28 +1387,18 @@ module tb_hvf_ingest;
     int b;
     int first;
     int want;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 20;
-    lat_max = 40;
-    bank_c[1] = 128;
-    bank_s[1] = 4;
-    bank_b[1] = 32;
-    cfg_ingest_en <= 1'b0;
-    configure(1, 8, BASE1);
-    cfg_ingest_en <= 1'b1;
-    bump();
+    set_memory(100, 100, 20, 40);
+    small_bank();
+    new_ring(1, 8, BASE1);
     b = 5;
     first = next_seq[b];
     hold_cycles = 1500;
     hold_next_row = 1'b1;
     // the buffer holds the rows from a depth later on while they wait
     for (int i = 0; i < lay_depth + 3; i++) begin
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_quiet();
     hold_cycles = 0;
@@ -1456,21 +1432,13 @@ module tb_hvf_ingest;
   task automatic short_flood(input string tag);
     int b;
     int bank;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 20;
-    lat_max = 40;
-    cfg_ingest_en <= 1'b0;
-    configure(0, DEPTH0, BASE0);
-    cfg_ingest_en <= 1'b1;
-    bump();
+    set_memory(100, 100, 20, 40);
+    new_ring(0, DEPTH0, BASE0);
     for (int i = 0; i < 480; i++) begin
       b = i % HVF_BEAMS;
-      send(make_pkt(b, next_seq[b], 1));
-      next_seq[b]++;
+      send_next(b, 1);
     end
     // fill the range table before the first bump
     clocks(160);
@@ -1503,30 +1471,19 @@ module tb_hvf_ingest;
   // bump soon after, so that completions and the bump hold the row queue as long as they can
   task automatic row_queue(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 1;
-    lat_max = 1;
-    bank_c[1] = 128;
-    bank_s[1] = 4;
-    bank_b[1] = 32;
-    cfg_ingest_en <= 1'b0;
-    configure(1, 64, BASE1);
-    cfg_ingest_en <= 1'b1;
-    bump();
+    set_memory(100, 100, 1, 1);
+    small_bank();
+    new_ring(1, 64, BASE1);
 
     // start every beam and write a row on eight of them
     for (int i = 0; i < 40; i++) begin
       b = i % HVF_BEAMS;
-      send(make_pkt(b, next_seq[b], 1));
-      next_seq[b]++;
+      send_next(b, 1);
     end
     for (int i = 0; i < 8; i++) begin
-      send(make_pkt(i, next_seq[i], lay_c / 4));
-      next_seq[i]++;
+      send_next(i, lay_c / 4);
     end
     wait_quiet();
 
@@ -1537,8 +1494,7 @@ module tb_hvf_ingest;
     row_queue_max = 0;
     for (int i = 0; i < 20; i++) begin
       b = i % 8;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     while (hold_burst < 0 || b_ptr <= hold_burst) @(posedge clk);
 
@@ -1546,8 +1502,7 @@ module tb_hvf_ingest;
     clocks(6);
     for (int i = 0; i < 400; i++) begin
       b = 8 + i % 24;
-      send(make_pkt(b, next_seq[b], 1));
-      next_seq[b]++;
+      send_next(b, 1);
     end
     clocks(64);
     bump();
