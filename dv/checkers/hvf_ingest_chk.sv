@@ -58,8 +58,13 @@ module hvf_ingest_chk #(
     input logic                  rx_dec_nobuf,
     input logic                  rx_dec_start,
     input logic [    BEAM_W-1:0] rx_dec_beam,
+    input logic                  rx_dec_restart,
     input logic                  tk_push,
+    input logic                  tk_gap,
+    input logic                  tk_ok,
     input logic                  cp_push,
+    input logic [    BEAM_W-1:0] cp_beam,
+    input logic                  cp_err,
     input logic                  rg_is_tk,
     input logic                  rg_is_cp,
     input logic                  rg_rt_add,
@@ -275,6 +280,7 @@ module hvf_ingest_chk #(
   localparam int PK_SLOTS = 8;
   localparam int TK_SLOTS = 32;
   localparam int CP_SLOTS = 64;
+  localparam int WQ_SLOTS = 64;
 
   longint now;
   int spec_beat;
@@ -287,15 +293,31 @@ module hvf_ingest_chk #(
   bit pk_nobuf[PK_SLOTS];
   bit pk_start[PK_SLOTS];
   logic [BEAM_W-1:0] pk_beam[PK_SLOTS];
+  int unsigned pk_gen[PK_SLOTS];
   int pk_head;
   int pk_count;
 
   longint tk_at[TK_SLOTS];
+  logic [BEAM_W-1:0] tk_beam[TK_SLOTS];
+  int unsigned tk_gen[TK_SLOTS];
+  bit tk_range[TK_SLOTS];
   int tk_head;
   int tk_count;
   longint cp_at[CP_SLOTS];
+  logic [BEAM_W-1:0] cp_row_beam[CP_SLOTS];
+  int unsigned cp_gen[CP_SLOTS];
+  bit cp_range[CP_SLOTS];
   int cp_head;
   int cp_count;
+
+  // rows handed to the write engine, in the order their completions return
+  logic [BEAM_W-1:0] wq_beam[WQ_SLOTS];
+  int unsigned wq_gen[WQ_SLOTS];
+  int wq_head;
+  int wq_count;
+
+  // generation changes of each beam, bumps and restarts, counted without wrap
+  int unsigned beam_gen[BEAMS];
 
   bit b_seen;
   bit first_known[BEAMS];
@@ -319,6 +341,8 @@ module hvf_ingest_chk #(
   bit start_stale;
   bit push_off;
   bit cp_off;
+  bit cp_row_off;
+  bit old_stale;
   logic [BEAM_W-1:0] start_beam;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -333,10 +357,13 @@ module hvf_ingest_chk #(
       tk_count <= 0;
       cp_head <= 0;
       cp_count <= 0;
+      wq_head <= 0;
+      wq_count <= 0;
       b_seen <= 1'b0;
       for (int b = 0; b < BEAMS; b++) begin
         first_known[b]  <= 1'b0;
         view_started[b] <= 1'b0;
+        beam_gen[b] = 0;
       end
       row_late <= 1'b0;
       row_early <= 1'b0;
@@ -349,6 +376,8 @@ module hvf_ingest_chk #(
       start_stale <= 1'b0;
       push_off <= 1'b0;
       cp_off <= 1'b0;
+      cp_row_off <= 1'b0;
+      old_stale <= 1'b0;
     end else begin
       automatic int pk_h = pk_head;
       automatic int pk_n = pk_count;
@@ -356,6 +385,8 @@ module hvf_ingest_chk #(
       automatic int tk_n = tk_count;
       automatic int cp_h = cp_head;
       automatic int cp_n = cp_count;
+      automatic int wq_h = wq_head;
+      automatic int wq_n = wq_count;
       automatic bit late = 1'b0;
       automatic bit early = 1'b0;
       automatic bit c_late = 1'b0;
@@ -364,7 +395,12 @@ module hvf_ingest_chk #(
       automatic bit s_late = 1'b0;
       automatic bit off = 1'b0;
       automatic bit c_off = 1'b0;
+      automatic bit c_row_off = 1'b0;
       automatic bit found = 1'b0;
+      automatic int ok_slot = -1;
+      automatic bit t_stale = 1'b0;
+      automatic bit c_stale = 1'b0;
+      automatic bit o_stale = 1'b0;
 
       now <= now + 1;
 
@@ -414,12 +450,17 @@ module hvf_ingest_chk #(
                 pk_nobuf[to] = pk_nobuf[from];
                 pk_start[to] = pk_start[from];
                 pk_beam[to] = pk_beam[from];
+                pk_gen[to] = pk_gen[from];
               end
               pk_n--;
-            end else if (rx_dec_start && !first_known[rx_dec_beam]) begin
-              first_known[rx_dec_beam]  <= 1'b1;
-              first_seq_at[rx_dec_beam] <= pk_seq_at[slot];
-              first_row_at[rx_dec_beam] <= -1;
+            end else begin
+              if (rx_dec_restart) beam_gen[rx_dec_beam] = beam_gen[rx_dec_beam] + 1;
+              pk_gen[slot] = beam_gen[rx_dec_beam];
+              if (rx_dec_start && !first_known[rx_dec_beam]) begin
+                first_known[rx_dec_beam]  <= 1'b1;
+                first_seq_at[rx_dec_beam] <= pk_seq_at[slot];
+                first_row_at[rx_dec_beam] <= -1;
+              end
             end
           end
         end
@@ -427,9 +468,13 @@ module hvf_ingest_chk #(
 
       // a row reaches the pointer unit three edges after its event
       if (tk_push) begin
+        automatic int slot = (tk_h + tk_n) % TK_SLOTS;
+        tk_range[slot] = tk_gap || !tk_ok;
         if (pk_n > 0 && pk_decided[pk_h] && row_event(pk_h) >= 0) begin
           off = now != row_event(pk_h) + 3;
-          tk_at[(tk_h+tk_n)%TK_SLOTS] = row_event(pk_h);
+          tk_at[slot] = row_event(pk_h);
+          tk_beam[slot] = pk_beam[pk_h];
+          tk_gen[slot] = pk_gen[pk_h];
           if (pk_start[pk_h] && first_known[pk_beam[pk_h]] &&
               first_seq_at[pk_beam[pk_h]] == pk_seq_at[pk_h]) begin
             first_row_at[pk_beam[pk_h]] <= row_event(pk_h);
@@ -438,23 +483,45 @@ module hvf_ingest_chk #(
           pk_n--;
         end else begin
           off = 1'b1;
-          tk_at[(tk_h+tk_n)%TK_SLOTS] = now - 3;
+          tk_at[slot] = now - 3;
+          tk_beam[slot] = '0;
+          tk_gen[slot] = beam_gen[0];
         end
+        if (tk_ok) ok_slot = slot;
         tk_n++;
       end
 
-      // a row whose last write response came the edge before
+      // a row whose last write response came the edge before, of the oldest row written
       if (cp_push) begin
+        automatic int slot = (cp_h + cp_n) % CP_SLOTS;
         c_off = !b_seen;
-        cp_at[(cp_h+cp_n)%CP_SLOTS] = now - 1;
+        cp_at[slot] = now - 1;
+        cp_range[slot] = cp_err;
+        if (wq_n > 0) begin
+          c_row_off = wq_beam[wq_h] != cp_beam;
+          cp_row_beam[slot] = wq_beam[wq_h];
+          cp_gen[slot] = wq_gen[wq_h];
+          wq_h = (wq_h + 1) % WQ_SLOTS;
+          wq_n--;
+        end else begin
+          c_row_off = 1'b1;
+          cp_row_beam[slot] = cp_beam;
+          cp_gen[slot] = beam_gen[cp_beam];
+        end
         cp_n++;
       end
       b_seen <= m_axi_bvalid && m_axi_bready;
 
+      if (ok_slot >= 0) begin
+        wq_beam[(wq_h+wq_n)%WQ_SLOTS] = tk_beam[ok_slot];
+        wq_gen[(wq_h+wq_n)%WQ_SLOTS]  = tk_gen[ok_slot];
+        wq_n++;
+      end
+
       // the pointer unit acts on the row; an added range is in the ring views at the next edge
       if (rg_is_tk && tk_n > 0) begin
         if (rg_rt_add) begin
-          late  = now + 1 - tk_at[tk_h] > 6 + ROW_WAIT;
+          late  = tk_gen[tk_h] == beam_gen[tk_beam[tk_h]] && now + 1 - tk_at[tk_h] > 6 + ROW_WAIT;
           early = now + 1 - tk_at[tk_h] < 6;
         end
         tk_h = (tk_h + 1) % TK_SLOTS;
@@ -462,11 +529,17 @@ module hvf_ingest_chk #(
       end
       if (rg_is_cp && cp_n > 0) begin
         if (rg_rt_add) begin
-          c_late  = now + 1 - cp_at[cp_h] > 4 + ROW_WAIT;
+          c_late = cp_gen[cp_h] == beam_gen[cp_row_beam[cp_h]] &&
+              now + 1 - cp_at[cp_h] > 4 + ROW_WAIT;
           c_early = now + 1 - cp_at[cp_h] < 4;
         end
         cp_h = (cp_h + 1) % CP_SLOTS;
         cp_n--;
+      end
+
+      // a decision in the cycle of a bump belongs to the old generation, so the bump counts last
+      if (cfg_gen_bump) begin
+        for (int b = 0; b < BEAMS; b++) beam_gen[b] = beam_gen[b] + 1;
       end
 
       // first broadcast of a started beam: a candidate accepted four edges before its views
@@ -483,9 +556,26 @@ module hvf_ingest_chk #(
         end
       end
 
-      // rows and started beams that are overdue
-      tk_stale <= tk_n > 0 && now > tk_at[tk_h] + 5 + ROW_WAIT;
-      cp_stale <= cp_n > 0 && now > cp_at[cp_h] + 3 + ROW_WAIT;
+      // ranges and started beams that are overdue. rows and completions of an older generation add
+      // no range and can wait out any number of bumps, so only those that add a range to their
+      // beam's current generation are timed
+      for (int i = 0; i < tk_n; i++) begin
+        automatic int slot = (tk_h + i) % TK_SLOTS;
+        if (now > tk_at[slot] + 5 + ROW_WAIT) begin
+          if (tk_gen[slot] != beam_gen[tk_beam[slot]]) o_stale = 1'b1;
+          else if (tk_range[slot]) t_stale = 1'b1;
+        end
+      end
+      for (int i = 0; i < cp_n; i++) begin
+        automatic int slot = (cp_h + i) % CP_SLOTS;
+        if (now > cp_at[slot] + 3 + ROW_WAIT) begin
+          if (cp_gen[slot] != beam_gen[cp_row_beam[slot]]) o_stale = 1'b1;
+          else if (cp_range[slot]) c_stale = 1'b1;
+        end
+      end
+      tk_stale <= t_stale;
+      cp_stale <= c_stale;
+      old_stale <= o_stale;
       start_stale <= 1'b0;
       for (int b = 0; b < BEAMS; b++) begin
         if (first_known[b] && !view_started[b] && !(ing_bc_valid && ing_bc_beam == b) &&
@@ -501,6 +591,8 @@ module hvf_ingest_chk #(
       tk_count <= tk_n;
       cp_head <= cp_h;
       cp_count <= cp_n;
+      wq_head <= wq_h;
+      wq_count <= wq_n;
       row_late <= late;
       row_early <= early;
       cp_late <= c_late;
@@ -509,6 +601,7 @@ module hvf_ingest_chk #(
       start_late <= s_late;
       push_off <= off;
       cp_off <= c_off;
+      cp_row_off <= c_row_off;
     end
   end
 
@@ -527,6 +620,10 @@ module hvf_ingest_chk #(
   a_error_push :
   assert property (@(posedge clk) disable iff (!rst_n) !cp_off)
   else $error("%m: a row completed without a write response the edge before");
+
+  a_completion_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !cp_row_off)
+  else $error("%m: a completion that is not of the oldest row handed to the write engine");
 
   a_error_range_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) !cp_late && !cp_stale)
@@ -555,6 +652,14 @@ module hvf_ingest_chk #(
   a_completion_queue :
   assert property (@(posedge clk) disable iff (!rst_n) int'(cp_queue) <= CP_MAX)
   else $error("%m: %0d completions wait in the pointer unit, more than %0d", cp_queue, CP_MAX);
+
+  a_written_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_count < WQ_SLOTS)
+  else $error("%m: %0d rows handed to the write engine without a completion", wq_count);
+
+  // a row or completion of an older generation waits longer than a range may
+  c_old_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) old_stale);
 
   c_row_queue_ahead :
   cover property (@(posedge clk) disable iff (!rst_n) tk_queue >= 8 && cp_queue != 0);
