@@ -250,6 +250,23 @@ module tb_hvf_ingest;
   int exp_short[HVF_EVT_W];
   longint inv_counted[$];
 
+  // invalid rows of the current generation, each due in the broadcast from a given edge after its
+  // event and at most RANGE_WAIT cycles later
+  localparam int RANGE_WAIT = 64;
+
+  typedef struct {
+    int beam;
+    int gen;
+    int unsigned first;
+    int unsigned last;
+    longint at;
+    int seen_from;
+  } due_t;
+
+  due_t range_due[$];
+  int range_delay_max = 0;
+  int ranges_timed = 0;
+
   // one burst whose data and response the memory holds back
   bit hold_next_row = 1'b0;
   int hold_burst = -1;
@@ -295,6 +312,7 @@ module tb_hvf_ingest;
       exp_short[i] = 0;
     end
     inv_counted.delete();
+    range_due.delete();
     lay_valid  = 1'b0;
     stall_held = 0;
   endtask
@@ -341,6 +359,9 @@ module tb_hvf_ingest;
     int beam;
     int gen;
     bit range_add;
+    int unsigned range_first;
+    int unsigned range_last;
+    int event_beat;
     bit is_short;
     bit is_long;
   } pend_t;
@@ -360,6 +381,7 @@ module tb_hvf_ingest;
     int slot;
     int word;
     int row_idx;
+    int unsigned first;
     pend.valid = 1'b0;
     if (p.hdr_last != 0 || !cfg_ingest_en || !lay_valid || p.ptype != 4'hA || p.beam_field >= 32)
     begin
@@ -379,9 +401,11 @@ module tb_hvf_ingest;
       m_depth_hist[gen_key(b, m_gen[b])] = lay_depth;
     end
     d = sdiff(s, m_exp[b]);
+    first = s;
     if (d >= 0 && d < lay_depth) begin
-      take = 1'b1;
-      gap  = d > 0;
+      take  = 1'b1;
+      gap   = d > 0;
+      first = m_exp[b];
       for (int unsigned r = m_exp[b]; r != s; r++) begin
         m_status[row_key(b, m_gen[b], r)] = ST_INVALID;
       end
@@ -415,12 +439,17 @@ module tb_hvf_ingest;
       phase_nobuf[phase]++;
       m_status[row_key(b, m_gen[b], s)] = ST_INVALID;
       exp_evt[HVF_EVT_ROW_INVALID]++;
+      range_due.push_back('{beam: b, gen: m_gen[b], first: first, last: s, at: cycle,
+                          seen_from: 7});
       return;
     end
     pend.valid = 1'b1;
     pend.beam = b;
     pend.gen = m_gen[b];
     pend.range_add = gap || kind != 0;
+    pend.range_first = first;
+    pend.range_last = kind != 0 ? s : s - 1;
+    pend.event_beat = kind == 2 ? 1 + lay_c / 4 : 1 + p.nsamp;
     pend.is_short = kind == 1;
     pend.is_long = kind == 2;
     if (kind != 0) begin
@@ -472,6 +501,13 @@ module tb_hvf_ingest;
       exp_evt[HVF_EVT_ROW_INVALID]++;
       inv_counted.push_back(cycle);
     end
+  endtask
+
+  // the event of a taken row: its tlast, or its C/4-th sample beat when it is long
+  task automatic model_packet_event();
+    if (pend.range_add && pend.gen == m_gen[pend.beam])
+      range_due.push_back('{beam: pend.beam, gen: pend.gen, first: pend.range_first,
+                          last: pend.range_last, at: cycle, seen_from: 6});
   endtask
 
   function automatic logic [255:0] row_word(input int serial, input int w);
@@ -730,6 +766,52 @@ module tb_hvf_ingest;
     end
   endtask
 
+  // a range in the broadcast is seen by the rest of the block from this edge on
+  task automatic range_seen();
+    for (int i = range_due.size() - 1; i >= 0; i--) begin
+      if (range_due[i].beam == int'(ing_bc_beam) && range_due[i].gen == int'(ing_bc_gen) &&
+          newer_or_same(
+              range_due[i].first, ing_bc_range_first
+          ) && newer_or_same(
+              ing_bc_range_last, range_due[i].last
+          )) begin
+        int delay;
+        delay = int'(cycle - range_due[i].at);
+        if (delay < range_due[i].seen_from || delay > range_due[i].seen_from + RANGE_WAIT)
+          fail($sformatf(
+               "beam %0d range %0d..%0d seen %0d edges after its event, expected %0d to %0d",
+               range_due[i].beam,
+               range_due[i].first,
+               range_due[i].last,
+               delay,
+               range_due[i].seen_from,
+               range_due[i].seen_from + RANGE_WAIT
+               ));
+        if (delay > range_delay_max) range_delay_max = delay;
+        ranges_timed++;
+        range_due.delete(i);
+      end
+    end
+  endtask
+
+  // a row whose beam has left its generation needs no range
+  task automatic range_deadlines();
+    for (int i = range_due.size() - 1; i >= 0; i--) begin
+      if (range_due[i].gen != m_gen[range_due[i].beam]) begin
+        range_due.delete(i);
+      end else if (cycle - range_due[i].at > range_due[i].seen_from + RANGE_WAIT) begin
+        fail($sformatf(
+             "beam %0d range %0d..%0d not seen %0d edges after its event",
+             range_due[i].beam,
+             range_due[i].first,
+             range_due[i].last,
+             range_due[i].seen_from + RANGE_WAIT
+             ));
+        range_due.delete(i);
+      end
+    end
+  endtask
+
   // ------------------------------------------------------------------
   // one clock of the testbench: monitor, then drive
   bit in_reset = 1'b1;
@@ -746,8 +828,13 @@ module tb_hvf_ingest;
       rows[ri].done = 1'b1;
       k = row_key(rows[ri].beam, rows[ri].gen, rows[ri].seq);
       m_status[k] = rows[ri].err ? ST_INVALID : ST_OK;
-      if (!rows[ri].err) exp_evt[HVF_EVT_ROW_OK]++;
-      else if (rows[ri].gen == m_gen[rows[ri].beam]) exp_evt[HVF_EVT_ROW_INVALID]++;
+      if (!rows[ri].err) begin
+        exp_evt[HVF_EVT_ROW_OK]++;
+      end else if (rows[ri].gen == m_gen[rows[ri].beam]) begin
+        exp_evt[HVF_EVT_ROW_INVALID]++;
+        range_due.push_back('{beam: rows[ri].beam, gen: rows[ri].gen, first: rows[ri].seq,
+                            last: rows[ri].seq, at: cycle, seen_from: 4});
+      end
     end
   endtask
 
@@ -858,15 +945,18 @@ module tb_hvf_ingest;
 
       // broadcast
       if (ing_bc_valid) begin
+        if (ing_bc_range_op == HVF_RANGE_ADD) range_seen();
         mirror_event();
         if (ing_bc_range_clear) mirror_clear();
       end
+      range_deadlines();
 
       // stream
       if (!s_axis_spec_tready) fail("s_axis_spec_tready low outside reset");
       if (s_axis_spec_tvalid) begin
         last_act = cycle;
         if (drv_beat == 1 || (drv_beat == 0 && drv_pkt.hdr_last == 1)) model_packet(drv_pkt);
+        if (pend.valid && drv_beat == pend.event_beat) model_packet_event();
         if (drv_beat == drv_last) begin
           model_packet_end();
           drv_busy = 1'b0;
@@ -954,6 +1044,12 @@ module tb_hvf_ingest;
       n++;
     end
     if (ing_bump_busy) fail("ing_bump_busy held for 200 cycles");
+  endtask
+
+  // bump as a sequence beat is taken, so the packet before it is decided in the bump cycle
+  task automatic bump_at_sequence();
+    do @(negedge clk); while (!(drv_busy && drv_beat == 1));
+    bump();
   endtask
 
   task automatic next_phase();
@@ -1447,9 +1543,7 @@ module tb_hvf_ingest;
     for (int i = 0; i < 8; i++) begin
       bank = 1 - bank;
       cfg_active_bank <= bank[0];
-      // bump as a sequence beat is taken, so the packet before it is decided in the bump cycle
-      do @(negedge clk); while (!(drv_busy && drv_beat == 1));
-      bump();
+      bump_at_sequence();
     end
     if (pkt_q.size() == 0) fail($sformatf("%s: the flood ended before the last bump", tag));
     wait_quiet();
@@ -1514,6 +1608,62 @@ module tb_hvf_ingest;
     $display("FIGURE ingest_row_queue_max %0d", row_queue_max);
   endtask
 
+  // longest wait of a write completion in the ring pointer unit since the count was cleared
+  longint completion_clock = 0;
+  longint completion_pushed[$];
+  int completion_wait_max = 0;
+
+  // bumps back to back, each as soon as the hold before it ends, under a flood of 3-beat packets,
+  // with a window of writes held behind an error response that is released in the middle of the
+  // bumps: the completions of these rows, now of an older generation, wait through several holds
+  task automatic bump_chain(input string tag);
+    int rows_held;
+    longint release_at;
+    next_phase();
+    wait_quiet();
+    set_memory(100, 100, 1, 1);
+    small_bank();
+    new_ring(1, 64, BASE1);
+
+    // with one burst per subband these rows fill the outstanding bursts and leave the buffer free
+    rows_held = HVF_WR_OUTSTANDING / lay_s;
+    err_pct = 100;
+    hold_cycles = 900;
+    hold_next_row = 1'b1;
+    for (int i = 0; i < rows_held; i++) send_next(i % 8, lay_c / 4);
+    for (int i = 0; i < 600; i++) send_next(8 + i % 24, 1);
+    while (hold_burst < 0 || c_ptr <= hold_burst) @(posedge clk);
+    release_at = bursts[hold_burst].ready_at;
+
+    // the bumps start about three holds ahead of the release
+    while (cycle < release_at - 150 || drv_pkt.nsamp != 1) @(posedge clk);
+    busy_max = 0;
+    completion_wait_max = 0;
+    range_delay_max = 0;
+    ranges_timed = 0;
+    for (int i = 0; i < 14; i++) bump_at_sequence();
+    if (pkt_q.size() == 0) fail($sformatf("%s: the flood ended before the last bump", tag));
+    if (b_ptr <= hold_burst) fail($sformatf("%s: the held response came after the last bump", tag));
+
+    // rows of the current generation, failed as well, behind the flood
+    for (int i = 0; i < 16; i++) send_next(i, lay_c / 4);
+    wait_quiet();
+    err_pct = 0;
+    hold_cycles = 0;
+    hold_burst = -1;
+    check_quiet(tag);
+    $display("FIGURE ingest_chain_completion_wait_max %0d", completion_wait_max);
+    $display("FIGURE ingest_chain_ranges_timed %0d", ranges_timed);
+    $display("FIGURE ingest_chain_range_delay_max %0d", range_delay_max);
+    $display("FIGURE ingest_chain_bump_busy %0d", busy_max);
+    if (completion_wait_max <= 3 + RANGE_WAIT)
+      fail($sformatf("%s: no completion waited more than %0d cycles", tag, 3 + RANGE_WAIT));
+    if (busy_max > BUMP_BUSY_LIMIT)
+      fail($sformatf("%s: bump busy for %0d cycles, limit %0d", tag, busy_max, BUMP_BUSY_LIMIT));
+    if (phase_nobuf[phase] != 0)
+      fail($sformatf("%s: %0d packets found no buffer place", tag, phase_nobuf[phase]));
+  endtask
+
   initial begin
     int full_packets;
     int mix_packets;
@@ -1547,10 +1697,26 @@ module tb_hvf_ingest;
     held_response("held response");
     short_flood("short flood");
     row_queue("row queue");
+    bump_chain("bump chain");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
+  end
+
+  // after the stimulus, so that the random streams of the processes above stay as they were
+  always @(posedge clk) begin
+    completion_clock++;
+    if (in_reset) begin
+      completion_pushed.delete();
+    end else begin
+      if (dut.u_ring.u_cp_fifo.pop && completion_pushed.size() > 0) begin
+        if (completion_clock - completion_pushed[0] > completion_wait_max)
+          completion_wait_max = int'(completion_clock - completion_pushed[0]);
+        void'(completion_pushed.pop_front());
+      end
+      if (dut.u_ring.u_cp_fifo.push) completion_pushed.push_back(completion_clock);
+    end
   end
 
 endmodule
