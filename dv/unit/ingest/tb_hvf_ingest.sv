@@ -250,6 +250,30 @@ module tb_hvf_ingest;
   int exp_short[HVF_EVT_W];
   longint inv_counted[$];
 
+  // invalid rows of the current generation, each due in the broadcast from a given edge after its
+  // event and at most RANGE_WAIT cycles later
+  localparam int RANGE_WAIT = 64;
+
+  typedef struct {
+    int beam;
+    int gen;
+    int unsigned first;
+    int unsigned last;
+    longint at;
+    int seen_from;
+  } due_t;
+
+  due_t range_due[$];
+  int range_delay_max = 0;
+  int ranges_timed = 0;
+
+  // one burst whose data and response the memory holds back
+  bit hold_next_row = 1'b0;
+  int hold_burst = -1;
+  int hold_cycles = 0;
+  int hold_aw = 0;
+  logic [255:0] held_mem[longint];
+
   // stall model of the row buffer: rows held while the data channel is stopped
   bit stall_w = 1'b0;
   int stall_held = 0;
@@ -288,6 +312,7 @@ module tb_hvf_ingest;
       exp_short[i] = 0;
     end
     inv_counted.delete();
+    range_due.delete();
     lay_valid  = 1'b0;
     stall_held = 0;
   endtask
@@ -334,6 +359,9 @@ module tb_hvf_ingest;
     int beam;
     int gen;
     bit range_add;
+    int unsigned range_first;
+    int unsigned range_last;
+    int event_beat;
     bit is_short;
     bit is_long;
   } pend_t;
@@ -353,6 +381,7 @@ module tb_hvf_ingest;
     int slot;
     int word;
     int row_idx;
+    int unsigned first;
     pend.valid = 1'b0;
     if (p.hdr_last != 0 || !cfg_ingest_en || !lay_valid || p.ptype != 4'hA || p.beam_field >= 32)
     begin
@@ -372,9 +401,11 @@ module tb_hvf_ingest;
       m_depth_hist[gen_key(b, m_gen[b])] = lay_depth;
     end
     d = sdiff(s, m_exp[b]);
+    first = s;
     if (d >= 0 && d < lay_depth) begin
-      take = 1'b1;
-      gap  = d > 0;
+      take  = 1'b1;
+      gap   = d > 0;
+      first = m_exp[b];
       for (int unsigned r = m_exp[b]; r != s; r++) begin
         m_status[row_key(b, m_gen[b], r)] = ST_INVALID;
       end
@@ -408,12 +439,17 @@ module tb_hvf_ingest;
       phase_nobuf[phase]++;
       m_status[row_key(b, m_gen[b], s)] = ST_INVALID;
       exp_evt[HVF_EVT_ROW_INVALID]++;
+      range_due.push_back('{beam: b, gen: m_gen[b], first: first, last: s, at: cycle,
+                          seen_from: 7});
       return;
     end
     pend.valid = 1'b1;
     pend.beam = b;
     pend.gen = m_gen[b];
     pend.range_add = gap || kind != 0;
+    pend.range_first = first;
+    pend.range_last = kind != 0 ? s : s - 1;
+    pend.event_beat = kind == 2 ? 1 + lay_c / 4 : 1 + p.nsamp;
     pend.is_short = kind == 1;
     pend.is_long = kind == 2;
     if (kind != 0) begin
@@ -467,6 +503,13 @@ module tb_hvf_ingest;
     end
   endtask
 
+  // the event of a taken row: its tlast, or its C/4-th sample beat when it is long
+  task automatic model_packet_event();
+    if (pend.range_add && pend.gen == m_gen[pend.beam])
+      range_due.push_back('{beam: pend.beam, gen: pend.gen, first: pend.range_first,
+                          last: pend.range_last, at: cycle, seen_from: 6});
+  endtask
+
   function automatic logic [255:0] row_word(input int serial, input int w);
     logic [255:0] x;
     for (int k = 0; k < 8; k++) x[k*32+:32] = hash32(serial, w * 8 + k);
@@ -508,13 +551,6 @@ module tb_hvf_ingest;
   int lat_max = 1;
   int err_pct = 0;
   logic [255:0] mem[longint];
-
-  // one burst whose data and response the memory holds back
-  bit hold_next_row = 1'b0;
-  int hold_burst = -1;
-  int hold_cycles = 0;
-  int hold_aw = 0;
-  logic [255:0] held_mem[longint];
 
   // ------------------------------------------------------------------
   // mirror of the broadcast
@@ -730,6 +766,52 @@ module tb_hvf_ingest;
     end
   endtask
 
+  // a range in the broadcast is seen by the rest of the block from this edge on
+  task automatic range_seen();
+    for (int i = range_due.size() - 1; i >= 0; i--) begin
+      if (range_due[i].beam == int'(ing_bc_beam) && range_due[i].gen == int'(ing_bc_gen) &&
+          newer_or_same(
+              range_due[i].first, ing_bc_range_first
+          ) && newer_or_same(
+              ing_bc_range_last, range_due[i].last
+          )) begin
+        int delay;
+        delay = int'(cycle - range_due[i].at);
+        if (delay < range_due[i].seen_from || delay > range_due[i].seen_from + RANGE_WAIT)
+          fail($sformatf(
+               "beam %0d range %0d..%0d seen %0d edges after its event, expected %0d to %0d",
+               range_due[i].beam,
+               range_due[i].first,
+               range_due[i].last,
+               delay,
+               range_due[i].seen_from,
+               range_due[i].seen_from + RANGE_WAIT
+               ));
+        if (delay > range_delay_max) range_delay_max = delay;
+        ranges_timed++;
+        range_due.delete(i);
+      end
+    end
+  endtask
+
+  // a row whose beam has left its generation needs no range
+  task automatic range_deadlines();
+    for (int i = range_due.size() - 1; i >= 0; i--) begin
+      if (range_due[i].gen != m_gen[range_due[i].beam]) begin
+        range_due.delete(i);
+      end else if (cycle - range_due[i].at > range_due[i].seen_from + RANGE_WAIT) begin
+        fail($sformatf(
+             "beam %0d range %0d..%0d not seen %0d edges after its event",
+             range_due[i].beam,
+             range_due[i].first,
+             range_due[i].last,
+             range_due[i].seen_from + RANGE_WAIT
+             ));
+        range_due.delete(i);
+      end
+    end
+  endtask
+
   // ------------------------------------------------------------------
   // one clock of the testbench: monitor, then drive
   bit in_reset = 1'b1;
@@ -746,8 +828,13 @@ module tb_hvf_ingest;
       rows[ri].done = 1'b1;
       k = row_key(rows[ri].beam, rows[ri].gen, rows[ri].seq);
       m_status[k] = rows[ri].err ? ST_INVALID : ST_OK;
-      if (!rows[ri].err) exp_evt[HVF_EVT_ROW_OK]++;
-      else if (rows[ri].gen == m_gen[rows[ri].beam]) exp_evt[HVF_EVT_ROW_INVALID]++;
+      if (!rows[ri].err) begin
+        exp_evt[HVF_EVT_ROW_OK]++;
+      end else if (rows[ri].gen == m_gen[rows[ri].beam]) begin
+        exp_evt[HVF_EVT_ROW_INVALID]++;
+        range_due.push_back('{beam: rows[ri].beam, gen: rows[ri].gen, first: rows[ri].seq,
+                            last: rows[ri].seq, at: cycle, seen_from: 4});
+      end
     end
   endtask
 
@@ -858,15 +945,18 @@ module tb_hvf_ingest;
 
       // broadcast
       if (ing_bc_valid) begin
+        if (ing_bc_range_op == HVF_RANGE_ADD) range_seen();
         mirror_event();
         if (ing_bc_range_clear) mirror_clear();
       end
+      range_deadlines();
 
       // stream
       if (!s_axis_spec_tready) fail("s_axis_spec_tready low outside reset");
       if (s_axis_spec_tvalid) begin
         last_act = cycle;
         if (drv_beat == 1 || (drv_beat == 0 && drv_pkt.hdr_last == 1)) model_packet(drv_pkt);
+        if (pend.valid && drv_beat == pend.event_beat) model_packet_event();
         if (drv_beat == drv_last) begin
           model_packet_end();
           drv_busy = 1'b0;
@@ -956,6 +1046,40 @@ module tb_hvf_ingest;
     if (ing_bump_busy) fail("ing_bump_busy held for 200 cycles");
   endtask
 
+  // bump as a sequence beat is taken, so the packet before it is decided in the bump cycle
+  task automatic bump_at_sequence();
+    do @(negedge clk); while (!(drv_busy && drv_beat == 1));
+    bump();
+  endtask
+
+  task automatic next_phase();
+    phase++;
+    phase_nobuf[phase] = 0;
+  endtask
+
+  task automatic set_memory(input int aw_ready, input int w_ready, input int latency_min,
+                            input int latency_max);
+    aw_pct  = aw_ready;
+    w_pct   = w_ready;
+    lat_min = latency_min;
+    lat_max = latency_max;
+  endtask
+
+  // bank 1 with one beat per subband
+  task automatic small_bank();
+    bank_c[1] = 128;
+    bank_s[1] = 4;
+    bank_b[1] = 32;
+  endtask
+
+  // new ring geometry, taken up when ingest is enabled again
+  task automatic new_ring(input int bank, input int depth, input logic [AW-1:0] base);
+    cfg_ingest_en <= 1'b0;
+    configure(bank, depth, base);
+    cfg_ingest_en <= 1'b1;
+    bump();
+  endtask
+
   function automatic pkt_t make_pkt(input int beam, input int unsigned seq, input int nsamp);
     pkt_t p;
     p.beam_field = beam;
@@ -970,6 +1094,11 @@ module tb_hvf_ingest;
 
   task automatic send(input pkt_t p);
     pkt_q.push_back(p);
+  endtask
+
+  task automatic send_next(input int beam, input int nsamp);
+    send(make_pkt(beam, next_seq[beam], nsamp));
+    next_seq[beam]++;
   endtask
 
   task automatic wait_drained();
@@ -1070,17 +1199,12 @@ module tb_hvf_ingest;
   task automatic full_rate(input int packets, input string tag);
     int lost;
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 200;
-    lat_max = 200;
+    next_phase();
+    set_memory(100, 100, 200, 200);
     err_pct = 0;
     for (int i = 0; i < packets; i++) begin
       b = $urandom_range(HVF_BEAMS - 1, 0);
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_quiet();
     check_quiet(tag);
@@ -1096,12 +1220,8 @@ module tb_hvf_ingest;
     int kind;
     int unsigned s;
     pkt_t p;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 60;
-    w_pct = 70;
-    lat_min = 1;
-    lat_max = 200;
+    next_phase();
+    set_memory(60, 70, 1, 200);
     err_pct = 0;
     for (int i = 0; i < packets; i++) begin
       b = $urandom_range(beams - 1, 0);
@@ -1149,17 +1269,12 @@ module tb_hvf_ingest;
 
   task automatic write_errors(input int packets, input int beams, input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 80;
-    w_pct = 80;
-    lat_min = 1;
-    lat_max = 60;
+    next_phase();
+    set_memory(80, 80, 1, 60);
     err_pct = 8;
     for (int i = 0; i < packets; i++) begin
       b = $urandom_range(beams - 1, 0);
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_quiet();
     err_pct = 0;
@@ -1169,19 +1284,14 @@ module tb_hvf_ingest;
   // the data channel stops: four rows fill the buffer, later packets find no room
   task automatic buffer_full(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 5;
-    lat_max = 5;
+    set_memory(100, 100, 5, 5);
     stall_w = 1'b1;
     stall_held = 0;
     for (int i = 0; i < 9; i++) begin
       b = i % 3;
-      send(make_pkt(b, next_seq[b], (i == 5) ? 7 : lay_c / 4));
-      next_seq[b]++;
+      send_next(b, (i == 5) ? 7 : lay_c / 4);
     end
     wait_drained();
     clocks(50);
@@ -1197,20 +1307,15 @@ module tb_hvf_ingest;
     int first_row;
     int last_burst;
     pkt_t p;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 5;
-    lat_max = 5;
+    set_memory(100, 100, 5, 5);
     stall_w = 1'b1;
     stall_held = 0;
     first_row = rows.size();
     for (int i = 0; i < 4; i++) begin
       b = 8 + i;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_drained();
     clocks(50);
@@ -1228,8 +1333,7 @@ module tb_hvf_ingest;
     // one packet takes the freed place, the next finds none
     for (int i = 0; i < 2; i++) begin
       b = 12 + i;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_drained();
     clocks(50);
@@ -1242,8 +1346,7 @@ module tb_hvf_ingest;
 
   task automatic discards(input string tag);
     pkt_t p;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     p = make_pkt(3, next_seq[3], 8);
     p.ptype = 4'h5;
     send(p);
@@ -1255,8 +1358,7 @@ module tb_hvf_ingest;
     p = make_pkt(3, next_seq[3], 8);
     p.hdr_last = 2;
     send(p);
-    send(make_pkt(3, next_seq[3], lay_c / 4));
-    next_seq[3]++;
+    send_next(3, lay_c / 4);
     wait_drained();
     clocks(20);
     cfg_ingest_en <= 1'b0;
@@ -1266,8 +1368,7 @@ module tb_hvf_ingest;
     clocks(2);
     cfg_ingest_en <= 1'b1;
     clocks(2);
-    send(make_pkt(3, next_seq[3], lay_c / 4));
-    next_seq[3]++;
+    send_next(3, lay_c / 4);
     wait_quiet();
     check_quiet(tag);
   endtask
@@ -1275,20 +1376,14 @@ module tb_hvf_ingest;
   // bumps: one in the middle of a packet with a new subband layout, one for new geometry
   task automatic bumps(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 20;
-    lat_max = 80;
+    next_phase();
+    set_memory(100, 100, 20, 80);
     for (int i = 0; i < 6; i++) begin
       b = i % 4;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_drained();
-    send(make_pkt(1, next_seq[1], lay_c / 4));
-    next_seq[1]++;
+    send_next(1, lay_c / 4);
     while (!(drv_busy && drv_beat > 24)) @(posedge clk);
     cfg_active_bank <= 1'b1;
     @(posedge clk);
@@ -1296,19 +1391,14 @@ module tb_hvf_ingest;
     wait_drained();
     for (int i = 0; i < 12; i++) begin
       b = i % 5;
-      send(make_pkt(b, next_seq[b], lay_c / 4 + ((i == 7) ? 1 : 0)));
-      next_seq[b]++;
+      send_next(b, lay_c / 4 + ((i == 7) ? 1 : 0));
     end
     wait_quiet();
     check_quiet({tag, " layout"});
-    cfg_ingest_en <= 1'b0;
-    configure(1, DEPTH1, BASE1);
-    cfg_ingest_en <= 1'b1;
-    bump();
+    new_ring(1, DEPTH1, BASE1);
     for (int i = 0; i < 30; i++) begin
       b = i % 3;
-      send(make_pkt(b, next_seq[b], ((i % 4) == 1) ? 9 : lay_c / 4));
-      next_seq[b]++;
+      send_next(b, ((i % 4) == 1) ? 9 : lay_c / 4);
     end
     wait_quiet();
     check_quiet({tag, " geometry"});
@@ -1317,12 +1407,8 @@ module tb_hvf_ingest;
   // a small layout whose subband pieces cross 256-byte blocks
   task automatic odd_layout(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
-    aw_pct = 70;
-    w_pct = 70;
-    lat_min = 1;
-    lat_max = 100;
+    next_phase();
+    set_memory(70, 70, 1, 100);
     wait_quiet();
     bank_c[1] = 576;
     bank_s[1] = 6;
@@ -1333,8 +1419,7 @@ module tb_hvf_ingest;
     bump();
     for (int i = 0; i < 60; i++) begin
       b = $urandom_range(3, 0);
-      send(make_pkt(b, next_seq[b], ($urandom_range(4, 0) == 0) ? 20 : lay_c / 4));
-      next_seq[b]++;
+      send_next(b, ($urandom_range(4, 0) == 0) ? 20 : lay_c / 4);
     end
     wait_quiet();
     check_quiet(tag);
@@ -1343,14 +1428,12 @@ module tb_hvf_ingest;
   // reset in the middle of traffic, with a beat offered in the first cycle after it
   task automatic mid_reset(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     lat_min = 200;
     lat_max = 200;
     for (int i = 0; i < 8; i++) begin
       b = $urandom_range(HVF_BEAMS - 1, 0);
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     while (!(rows.size() >= 3 && drv_busy && drv_beat > 40)) @(posedge clk);
     @(negedge clk);
@@ -1389,8 +1472,7 @@ module tb_hvf_ingest;
     for (int k = 0; k < HVF_BEAMS; k++) next_seq[k] = 32'hFFFF_FFF0 + k;
     for (int i = 0; i < 10; i++) begin
       b = i % 4;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_quiet();
     check_quiet(tag);
@@ -1401,28 +1483,18 @@ module tb_hvf_ingest;
     int b;
     int first;
     int want;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 20;
-    lat_max = 40;
-    bank_c[1] = 128;
-    bank_s[1] = 4;
-    bank_b[1] = 32;
-    cfg_ingest_en <= 1'b0;
-    configure(1, 8, BASE1);
-    cfg_ingest_en <= 1'b1;
-    bump();
+    set_memory(100, 100, 20, 40);
+    small_bank();
+    new_ring(1, 8, BASE1);
     b = 5;
     first = next_seq[b];
     hold_cycles = 1500;
     hold_next_row = 1'b1;
     // the buffer holds the rows from a depth later on while they wait
     for (int i = 0; i < lay_depth + 3; i++) begin
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     wait_quiet();
     hold_cycles = 0;
@@ -1456,21 +1528,13 @@ module tb_hvf_ingest;
   task automatic short_flood(input string tag);
     int b;
     int bank;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 20;
-    lat_max = 40;
-    cfg_ingest_en <= 1'b0;
-    configure(0, DEPTH0, BASE0);
-    cfg_ingest_en <= 1'b1;
-    bump();
+    set_memory(100, 100, 20, 40);
+    new_ring(0, DEPTH0, BASE0);
     for (int i = 0; i < 480; i++) begin
       b = i % HVF_BEAMS;
-      send(make_pkt(b, next_seq[b], 1));
-      next_seq[b]++;
+      send_next(b, 1);
     end
     // fill the range table before the first bump
     clocks(160);
@@ -1479,9 +1543,7 @@ module tb_hvf_ingest;
     for (int i = 0; i < 8; i++) begin
       bank = 1 - bank;
       cfg_active_bank <= bank[0];
-      // bump as a sequence beat is taken, so the packet before it is decided in the bump cycle
-      do @(negedge clk); while (!(drv_busy && drv_beat == 1));
-      bump();
+      bump_at_sequence();
     end
     if (pkt_q.size() == 0) fail($sformatf("%s: the flood ended before the last bump", tag));
     wait_quiet();
@@ -1503,30 +1565,19 @@ module tb_hvf_ingest;
   // bump soon after, so that completions and the bump hold the row queue as long as they can
   task automatic row_queue(input string tag);
     int b;
-    phase++;
-    phase_nobuf[phase] = 0;
+    next_phase();
     wait_quiet();
-    aw_pct = 100;
-    w_pct = 100;
-    lat_min = 1;
-    lat_max = 1;
-    bank_c[1] = 128;
-    bank_s[1] = 4;
-    bank_b[1] = 32;
-    cfg_ingest_en <= 1'b0;
-    configure(1, 64, BASE1);
-    cfg_ingest_en <= 1'b1;
-    bump();
+    set_memory(100, 100, 1, 1);
+    small_bank();
+    new_ring(1, 64, BASE1);
 
     // start every beam and write a row on eight of them
     for (int i = 0; i < 40; i++) begin
       b = i % HVF_BEAMS;
-      send(make_pkt(b, next_seq[b], 1));
-      next_seq[b]++;
+      send_next(b, 1);
     end
     for (int i = 0; i < 8; i++) begin
-      send(make_pkt(i, next_seq[i], lay_c / 4));
-      next_seq[i]++;
+      send_next(i, lay_c / 4);
     end
     wait_quiet();
 
@@ -1537,8 +1588,7 @@ module tb_hvf_ingest;
     row_queue_max = 0;
     for (int i = 0; i < 20; i++) begin
       b = i % 8;
-      send(make_pkt(b, next_seq[b], lay_c / 4));
-      next_seq[b]++;
+      send_next(b, lay_c / 4);
     end
     while (hold_burst < 0 || b_ptr <= hold_burst) @(posedge clk);
 
@@ -1546,8 +1596,7 @@ module tb_hvf_ingest;
     clocks(6);
     for (int i = 0; i < 400; i++) begin
       b = 8 + i % 24;
-      send(make_pkt(b, next_seq[b], 1));
-      next_seq[b]++;
+      send_next(b, 1);
     end
     clocks(64);
     bump();
@@ -1557,6 +1606,62 @@ module tb_hvf_ingest;
     hold_burst = -1;
     check_quiet(tag);
     $display("FIGURE ingest_row_queue_max %0d", row_queue_max);
+  endtask
+
+  // longest wait of a write completion in the ring pointer unit since the count was cleared
+  longint completion_clock = 0;
+  longint completion_pushed[$];
+  int completion_wait_max = 0;
+
+  // bumps back to back, each as soon as the hold before it ends, under a flood of 3-beat packets,
+  // with a window of writes held behind an error response that is released in the middle of the
+  // bumps: the completions of these rows, now of an older generation, wait through several holds
+  task automatic bump_chain(input string tag);
+    int rows_held;
+    longint release_at;
+    next_phase();
+    wait_quiet();
+    set_memory(100, 100, 1, 1);
+    small_bank();
+    new_ring(1, 64, BASE1);
+
+    // with one burst per subband these rows fill the outstanding bursts and leave the buffer free
+    rows_held = HVF_WR_OUTSTANDING / lay_s;
+    err_pct = 100;
+    hold_cycles = 900;
+    hold_next_row = 1'b1;
+    for (int i = 0; i < rows_held; i++) send_next(i % 8, lay_c / 4);
+    for (int i = 0; i < 600; i++) send_next(8 + i % 24, 1);
+    while (hold_burst < 0 || c_ptr <= hold_burst) @(posedge clk);
+    release_at = bursts[hold_burst].ready_at;
+
+    // the bumps start about three holds ahead of the release
+    while (cycle < release_at - 150 || drv_pkt.nsamp != 1) @(posedge clk);
+    busy_max = 0;
+    completion_wait_max = 0;
+    range_delay_max = 0;
+    ranges_timed = 0;
+    for (int i = 0; i < 14; i++) bump_at_sequence();
+    if (pkt_q.size() == 0) fail($sformatf("%s: the flood ended before the last bump", tag));
+    if (b_ptr <= hold_burst) fail($sformatf("%s: the held response came after the last bump", tag));
+
+    // rows of the current generation, failed as well, behind the flood
+    for (int i = 0; i < 16; i++) send_next(i, lay_c / 4);
+    wait_quiet();
+    err_pct = 0;
+    hold_cycles = 0;
+    hold_burst = -1;
+    check_quiet(tag);
+    $display("FIGURE ingest_chain_completion_wait_max %0d", completion_wait_max);
+    $display("FIGURE ingest_chain_ranges_timed %0d", ranges_timed);
+    $display("FIGURE ingest_chain_range_delay_max %0d", range_delay_max);
+    $display("FIGURE ingest_chain_bump_busy %0d", busy_max);
+    if (completion_wait_max <= 3 + RANGE_WAIT)
+      fail($sformatf("%s: no completion waited more than %0d cycles", tag, 3 + RANGE_WAIT));
+    if (busy_max > BUMP_BUSY_LIMIT)
+      fail($sformatf("%s: bump busy for %0d cycles, limit %0d", tag, busy_max, BUMP_BUSY_LIMIT));
+    if (phase_nobuf[phase] != 0)
+      fail($sformatf("%s: %0d packets found no buffer place", tag, phase_nobuf[phase]));
   endtask
 
   initial begin
@@ -1592,10 +1697,26 @@ module tb_hvf_ingest;
     held_response("held response");
     short_flood("short flood");
     row_queue("row queue");
+    bump_chain("bump chain");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
+  end
+
+  // after the stimulus, so that the random streams of the processes above stay as they were
+  always @(posedge clk) begin
+    completion_clock++;
+    if (in_reset) begin
+      completion_pushed.delete();
+    end else begin
+      if (dut.u_ring.u_cp_fifo.pop && completion_pushed.size() > 0) begin
+        if (completion_clock - completion_pushed[0] > completion_wait_max)
+          completion_wait_max = int'(completion_clock - completion_pushed[0]);
+        void'(completion_pushed.pop_front());
+      end
+      if (dut.u_ring.u_cp_fifo.push) completion_pushed.push_back(completion_clock);
+    end
   end
 
 endmodule
