@@ -14,12 +14,16 @@ module hvf_cand_chk #(
     parameter int CAND_BEAM_W = 6,
     parameter int GEN_W = 8,
     parameter int JOB_BEAM_LSB = 0,
-    parameter int JOB_GEN_LSB = 0
+    parameter int JOB_GEN_LSB = 0,
+    parameter int SEQ_W = 32,
+    parameter int CAND_W = 128,
+    parameter int CAND_BEAM_LSB = 52
 ) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     s_axis_cand_tvalid,
     input logic                     s_axis_cand_tready,
+    input logic [       CAND_W-1:0] s_axis_cand_tdata,
     input logic                     cfg_active_valid,
     input logic                     cfg_intake_hold,
     input logic                     cfg_gen_bump,
@@ -50,10 +54,18 @@ module hvf_cand_chk #(
     input logic [       BEAM_W-1:0] ing_bc_beam,
     input logic                     ing_bc_started,
     input logic [        GEN_W-1:0] ing_bc_gen,
+    input logic [        SEQ_W-1:0] ing_bc_gen_start,
+    input logic [        SEQ_W-1:0] ing_bc_oldest,
+    input logic [        SEQ_W-1:0] ing_bc_committed,
+    input logic                     cand_out_ready,
     input logic                     cand_load6,
     input logic                     cand_valid5,
     input logic [  CAND_BEAM_W-1:0] cand_beam_s5,
-    input logic                     cand_started_s6
+    input logic                     cand_started_s6,
+    input logic [        GEN_W-1:0] cand_gen_s6,
+    input logic [        SEQ_W-1:0] cand_gen_start_s6,
+    input logic [        SEQ_W-1:0] cand_oldest_s6,
+    input logic [        SEQ_W-1:0] cand_committed_s6
 );
 
   wire cand_fire = s_axis_cand_tvalid && s_axis_cand_tready;
@@ -107,13 +119,17 @@ module hvf_cand_chk #(
   assert property (@(posedge clk) chk_after_first_edge && !rst_n |-> !s_axis_cand_tready)
   else $error("%m: tready high in reset");
 
+  a_no_intake_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !s_axis_cand_tready)
+  else $error("%m: tready high in the first cycle after reset");
+
   a_no_intake_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_full |-> !s_axis_cand_tready)
-  else $error("%m: tready high with the drop record buffer full");
+  assert property (@(posedge clk) disable iff (!rst_n) drop_full |=> !s_axis_cand_tready)
+  else $error("%m: tready high in the cycle after the drop record buffer was full");
 
   a_no_intake_on_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_intake_hold |-> !s_axis_cand_tready)
-  else $error("%m: tready high during the intake hold");
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_intake_hold |=> !s_axis_cand_tready)
+  else $error("%m: tready high in the cycle after the intake hold");
 
   a_ref_take :
   assert property (@(posedge clk) disable iff (!rst_n) cnd_ref_take == (cand_fire && cfg_active_valid))
@@ -188,87 +204,146 @@ module hvf_cand_chk #(
       (cnd_drop_job[REF_LSB] && bank_dmode[cnd_drop_job[BANK_LSB]]))
   else $error("%m: drop record delay mode differs from its bank's");
 
-  // started beams: a candidate's pointer snapshot, taken at the fifth edge after intake or later,
-  // sees every broadcast up to the edge before it
-  localparam int INTAKE_SLOTS = 8;
+  // pointer snapshot: a candidate moves one stage per edge from its intake and waits only in the
+  // skid register (during the hold, or while stage 1 is stuck) or behind a stage that cannot move,
+  // so it samples the ring view as stage 6 loads, at the fifth edge after intake when it never waits
+  localparam int STAGES = 7;
+  localparam int SNAP_STAGE = 6;
 
-  longint now;
-  longint intake_at[INTAKE_SLOTS];
-  int intake_head;
-  int intake_count;
+  bit [STAGES:0] model_busy;
+  logic [CAND_BEAM_W-1:0] model_beam[STAGES+1];
+  bit model_tready;
+  int model_gap;
+  bit [STAGES:1] model_load;
+  bit model_enter;
+  bit model_skid_next;
+  wire [CAND_BEAM_W-1:0] port_beam = s_axis_cand_tdata[CAND_BEAM_LSB+:CAND_BEAM_W];
+
+  always_comb begin
+    model_load[STAGES] = !model_busy[STAGES] || cand_out_ready;
+    for (int s = STAGES - 1; s >= 1; s--) model_load[s] = !model_busy[s] || model_load[s+1];
+    model_enter = (model_busy[0] || cand_fire) && model_load[1] && !cfg_intake_hold;
+    model_skid_next = (model_busy[0] || cand_fire) && !model_enter;
+  end
+
+  wire model_snap = model_load[SNAP_STAGE] && model_busy[SNAP_STAGE-1];
+  wire design_snap = cand_load6 && cand_valid5;
+
+  // ring view as every unit holds it, one edge after each broadcast
   bit view_started[BEAMS];
+  logic [GEN_W-1:0] view_gen[BEAMS];
+  logic [SEQ_W-1:0] view_gen_start[BEAMS];
+  logic [SEQ_W-1:0] view_oldest[BEAMS];
+  logic [SEQ_W-1:0] view_committed[BEAMS];
+
   bit snap_check;
-  bit snap_expect;
-  bit snap_soon;
   logic [CAND_BEAM_W-1:0] snap_beam;
+  bit snap_started;
+  logic [GEN_W-1:0] snap_gen;
+  logic [SEQ_W-1:0] snap_gen_start;
+  logic [SEQ_W-1:0] snap_oldest;
+  logic [SEQ_W-1:0] snap_committed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now <= 0;
-      intake_head <= 0;
-      intake_count <= 0;
+      model_busy <= '0;
+      model_tready <= 1'b0;
+      model_gap <= 0;
       snap_check <= 1'b0;
-      snap_soon <= 1'b0;
-      for (int b = 0; b < BEAMS; b++) view_started[b] <= 1'b0;
+      for (int b = 0; b < BEAMS; b++) begin
+        view_started[b] <= 1'b0;
+        view_gen[b] <= '0;
+        view_gen_start[b] <= '0;
+        view_oldest[b] <= '0;
+        view_committed[b] <= '0;
+      end
     end else begin
-      automatic int head = intake_head;
-      automatic int count = intake_count;
-      now <= now + 1;
-      if (cand_fire) begin
-        intake_at[(head+count)%INTAKE_SLOTS] = now;
-        count++;
+      automatic int gap = cand_fire ? 3 : (model_gap > 0 ? model_gap - 1 : 0);
+      for (int s = STAGES; s >= 2; s--) begin
+        if (model_load[s]) begin
+          model_busy[s] <= model_busy[s-1];
+          model_beam[s] <= model_beam[s-1];
+        end
       end
-      snap_check <= 1'b0;
-      snap_soon  <= 1'b0;
-      if (cand_load6 && cand_valid5 && count > 0) begin
-        snap_soon <= now < intake_at[head] + 5;
-        snap_check <= int'(cand_beam_s5) < BEAMS;
-        snap_expect <= view_started[cand_beam_s5[BEAM_W-1:0]];
-        snap_beam <= cand_beam_s5;
-        head = (head + 1) % INTAKE_SLOTS;
-        count--;
+      if (model_load[1]) begin
+        model_busy[1] <= model_enter;
+        model_beam[1] <= model_busy[0] ? model_beam[0] : port_beam;
       end
-      if (ing_bc_valid) view_started[ing_bc_beam] <= ing_bc_started;
-      intake_head  <= head;
-      intake_count <= count;
+      model_busy[0] <= model_skid_next;
+      if (cand_fire) model_beam[0] <= port_beam;
+      model_gap <= gap;
+      model_tready <= gap == 0 && !model_skid_next && !drop_full && !cfg_intake_hold;
+
+      snap_check <= model_snap && int'(model_beam[SNAP_STAGE-1]) < BEAMS;
+      if (model_snap) begin
+        automatic int b = int'(model_beam[SNAP_STAGE-1][BEAM_W-1:0]);
+        snap_beam <= model_beam[SNAP_STAGE-1];
+        snap_started <= view_started[b];
+        snap_gen <= view_gen[b];
+        snap_gen_start <= view_gen_start[b];
+        snap_oldest <= view_oldest[b];
+        snap_committed <= view_committed[b];
+      end
+      if (ing_bc_valid) begin
+        view_started[ing_bc_beam] <= ing_bc_started;
+        view_gen[ing_bc_beam] <= ing_bc_gen;
+        view_gen_start[ing_bc_beam] <= ing_bc_gen_start;
+        view_oldest[ing_bc_beam] <= ing_bc_oldest;
+        view_committed[ing_bc_beam] <= ing_bc_committed;
+      end
     end
   end
 
-  a_snapshot_pipeline :
-  assert property (@(posedge clk) disable iff (!rst_n) !snap_soon)
-  else $error("%m: pointer snapshot before the fifth edge after intake");
-
-  a_snapshot_started :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snap_check |-> cand_started_s6 == snap_expect)
+  a_tready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_cand_tready == model_tready)
   else
     $error(
-        "%m: beam %0d snapshot started %b, broadcasts up to the edge before say %b",
-        snap_beam,
-        cand_started_s6,
-        snap_expect
+        "%m: tready %b where the cycle before gives %b",
+        $sampled(s_axis_cand_tready),
+        $sampled(model_tready)
+    );
+
+  a_snapshot_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      design_snap == model_snap && (model_snap -> cand_beam_s5 == model_beam[SNAP_STAGE-1]))
+  else
+    $error(
+        "%m: pointer snapshot %b where the intake and the waits give %b (beam %0d)",
+        $sampled(design_snap),
+        $sampled(model_snap),
+        $sampled(model_beam[SNAP_STAGE-1])
+    );
+
+  a_snapshot_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_check |-> cand_started_s6 == snap_started && cand_gen_s6 == snap_gen &&
+      cand_gen_start_s6 == snap_gen_start && cand_oldest_s6 == snap_oldest &&
+      cand_committed_s6 == snap_committed)
+  else
+    $error(
+        "%m: beam %0d sampled started %b gen %0d committed %0d, the view at its edge holds %b %0d %0d",
+        $sampled(snap_beam),
+        $sampled(cand_started_s6),
+        $sampled(cand_gen_s6),
+        $sampled(cand_committed_s6),
+        $sampled(snap_started),
+        $sampled(snap_gen),
+        $sampled(snap_committed)
     );
 
   // generations: a bump moves every beam at once, and its broadcast can come up to the end of
   // the hold, so a beam counts as moved from the bump until its own announcement
-  logic [GEN_W-1:0] view_gen[BEAMS];
   bit bump_unseen[BEAMS];
   bit job_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_waiting <= 1'b0;
-      for (int b = 0; b < BEAMS; b++) begin
-        view_gen[b] <= '0;
-        bump_unseen[b] <= 1'b0;
-      end
+      for (int b = 0; b < BEAMS; b++) bump_unseen[b] <= 1'b0;
     end else begin
       job_waiting <= cnd_job_valid && !cnd_job_ready;
       for (int b = 0; b < BEAMS; b++) begin
-        if (ing_bc_valid && int'(ing_bc_beam) == b) begin
-          view_gen[b] <= ing_bc_gen;
-          bump_unseen[b] <= 1'b0;
-        end
+        if (ing_bc_valid && int'(ing_bc_beam) == b) bump_unseen[b] <= 1'b0;
         if (cfg_gen_bump) bump_unseen[b] <= 1'b1;
       end
     end

@@ -99,9 +99,11 @@ module hvf_top_chk #(
   assert property (@(posedge clk) !in_reset |-> m_axi_bready && m_axi_rready)
   else $error("%m: bready or rready low outside reset");
 
+  // the candidate tready is registered, so it rises in the second cycle after reset
   a_first_cycle :
-  assert property (@(posedge clk) !in_reset && was_in_reset |-> s_axis_cand_tready)
-  else $error("%m: s_axis_cand_tready low in the first cycle after reset");
+  assert property (@(posedge clk) !in_reset && was_in_reset |->
+      !s_axis_cand_tready ##1 (in_reset || s_axis_cand_tready))
+  else $error("%m: s_axis_cand_tready not low in the first cycle after reset and high in the second");
 
   // outputs known outside reset
   a_known :

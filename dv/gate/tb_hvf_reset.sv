@@ -103,6 +103,8 @@ module tb_hvf_reset;
         expect_level("m_axi_bready", m_axi_bready, 1'b1);
         expect_level("m_axi_rready", m_axi_rready, 1'b1);
         if (cycle == FIRST_RUNNING_CYCLE)
+          expect_level("s_axis_cand_tready", s_axis_cand_tready, 1'b0);
+        else if (cycle == FIRST_RUNNING_CYCLE + 1)
           expect_level("s_axis_cand_tready", s_axis_cand_tready, 1'b1);
       end
 

@@ -126,11 +126,12 @@ module hvf_cand_intake (
   localparam [PROD_W-1:0] ROUND_FINE = {{(PROD_W - 1) {1'b0}}, 1'b1} << (FINE_LSB - 1);
   localparam [HVF_WIN_W-1:0] WIN_MAX = HVF_WIN_MAX[HVF_WIN_W-1:0];
   localparam [1:0] GAP_CYCLES = 2'd3;
+  localparam integer SKID_W = HVF_SNR_W + HVF_TAG_W + HVF_WCODE_W + HVF_DM_W + HVF_SEQ_W +
+      HVF_CAND_BEAM_W + 3;
 
   // stage valids, a stage loads when it is empty or moves on
-  reg [STAGES:1] cand_valid_q;
+  reg  [STAGES:1] cand_valid_q;
   wire [STAGES:1] cand_load;
-  reg [1:0] cand_gap_q;
 
   assign cand_load[STAGES] = ~cand_valid_q[STAGES] | out_ready;
   genvar stage;
@@ -141,17 +142,62 @@ module hvf_cand_intake (
   endgenerate
 
   // intake, at most one candidate every fourth cycle
-  assign s_axis_cand_tready = rst_n & (cand_gap_q == 2'd0) & ~drop_full & ~cfg_intake_hold & cand_load[1];
-  assign cand_fire = s_axis_cand_tvalid & s_axis_cand_tready;
+  reg cand_tready_q;
+  reg [1:0] cand_gap_q;
+  reg cand_skid_valid_q;
+  reg [SKID_W-1:0] cand_skid_q;
+
+  assign s_axis_cand_tready = cand_tready_q;
+  assign cand_fire = s_axis_cand_tvalid & cand_tready_q;
   assign cnd_ref_take = cand_fire & cfg_active_valid;
+
+  // the bank and enables are latched with the beat, also when it waits in the skid register
+  wire [SKID_W-1:0] cand_port_s0 = {
+    cfg_enable,
+    cfg_active_valid,
+    cfg_active_bank,
+    s_axis_cand_tdata[HVF_CAND_SNR_LSB+:HVF_SNR_W],
+    s_axis_cand_tdata[HVF_CAND_TAG_LSB+:HVF_TAG_W],
+    s_axis_cand_tdata[HVF_CAND_WCODE_LSB+:HVF_WCODE_W],
+    s_axis_cand_tdata[HVF_CAND_DM_LSB+:HVF_DM_W],
+    s_axis_cand_tdata[HVF_CAND_SEQ_LSB+:HVF_SEQ_W],
+    s_axis_cand_tdata[HVF_CAND_BEAM_LSB+:HVF_CAND_BEAM_W]
+  };
+  wire [SKID_W-1:0] cand_in_s0 = cand_skid_valid_q ? cand_skid_q : cand_port_s0;
+
+  // tready follows the full flag and the hold a cycle late. A beat taken in the first cycle of a
+  // hold, or while stage 1 is stuck, waits in the skid register, and during a hold it waits for
+  // the new ring pointers before its checks.
+  wire cand_offer_s0 = cand_skid_valid_q | cand_fire;
+  wire cand_enter_s0 = cand_offer_s0 & cand_load[1] & ~cfg_intake_hold;
+  wire cand_skid_next = cand_offer_s0 & ~cand_enter_s0;
+  wire [1:0] cand_gap_next = cand_fire ? GAP_CYCLES :
+      (cand_gap_q != 2'd0) ? cand_gap_q - 2'd1 : 2'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_tready_q     <= 1'b0;
+      cand_gap_q        <= 2'd0;
+      cand_skid_valid_q <= 1'b0;
+    end else begin
+      cand_tready_q <= (cand_gap_next == 2'd0) & ~cand_skid_next & ~drop_full & ~cfg_intake_hold;
+      cand_gap_q <= cand_gap_next;
+      cand_skid_valid_q <= cand_skid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cand_fire) begin
+      cand_skid_q <= cand_port_s0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_q <= {STAGES{1'b0}};
-      cand_gap_q   <= 2'd0;
     end else begin
       if (cand_load[1]) begin
-        cand_valid_q[1] <= cand_fire;
+        cand_valid_q[1] <= cand_enter_s0;
       end
       if (cand_load[2]) begin
         cand_valid_q[2] <= cand_valid_q[1];
@@ -171,11 +217,6 @@ module hvf_cand_intake (
       if (cand_load[7]) begin
         cand_valid_q[7] <= cand_valid_q[6];
       end
-      if (cand_fire) begin
-        cand_gap_q <= GAP_CYCLES;
-      end else if (cand_gap_q != 2'd0) begin
-        cand_gap_q <= cand_gap_q - 2'd1;
-      end
     end
   end
 
@@ -192,15 +233,8 @@ module hvf_cand_intake (
 
   always @(posedge clk) begin
     if (cand_load[1]) begin
-      cand_beam_s1   <= s_axis_cand_tdata[HVF_CAND_BEAM_LSB+:HVF_CAND_BEAM_W];
-      cand_seq_s1    <= s_axis_cand_tdata[HVF_CAND_SEQ_LSB+:HVF_SEQ_W];
-      cand_dm_s1     <= s_axis_cand_tdata[HVF_CAND_DM_LSB+:HVF_DM_W];
-      cand_wcode_s1  <= s_axis_cand_tdata[HVF_CAND_WCODE_LSB+:HVF_WCODE_W];
-      cand_tag_s1    <= s_axis_cand_tdata[HVF_CAND_TAG_LSB+:HVF_TAG_W];
-      cand_snr_s1    <= s_axis_cand_tdata[HVF_CAND_SNR_LSB+:HVF_SNR_W];
-      cand_bank_s1   <= cfg_active_bank;
-      cand_active_s1 <= cfg_active_valid;
-      cand_enable_s1 <= cfg_enable;
+      {cand_enable_s1, cand_active_s1, cand_bank_s1, cand_snr_s1, cand_tag_s1, cand_wcode_s1,
+       cand_dm_s1, cand_seq_s1, cand_beam_s1} <= cand_in_s0;
     end
   end
 

@@ -202,6 +202,7 @@ module tb_hvf_cand;
   int drops_out = 0;
   int intakes = 0;
   int cand_last_take = 0;
+  longint cand_last_take_time = 0;
 
   function automatic logic [3:0] admission_reason(inout cand_t c);
     longint unsigned product;
@@ -791,6 +792,7 @@ module tb_hvf_cand;
 
   task automatic phase_rate();
     int first_take;
+    longint hold_time;
     int takes;
     int accepted;
     // back to back at the full rate
@@ -804,13 +806,23 @@ module tb_hvf_cand;
     if (cand_last_take - first_take > 4 * 39)
       fail($sformatf("40 candidates took %0d cycles", cand_last_take - first_take));
 
-    // no intake while held
-    cfg_intake_hold = 1'b1;
-    takes = intakes;
-    for (int i = 0; i < 4; i++) send(40, 32'd2000, 10, 0, 100);
+    // tready follows the hold a cycle late: the hold rises as the gap after an intake ends, so
+    // one candidate is taken in its first cycle, and it waits for the end of the hold before its
+    // checks
+    for (int i = 0; i < 5; i++) send(40, 32'd2000, 10, 0, 100);
+    do @(posedge clk); while (!(s_axis_cand_tvalid && s_axis_cand_tready));
+    repeat (3) @(posedge clk);
+    cfg_intake_hold <= 1'b1;
+    hold_time = $time;
+    #1 takes = intakes;
     repeat (50) @(posedge clk);
-    if (intakes != takes) fail("candidate taken during the intake hold");
-    cfg_intake_hold = 1'b0;
+    if (intakes - takes != 1)
+      fail($sformatf("%0d candidates taken during the intake hold, not 1", intakes - takes));
+    else if (cand_last_take_time != hold_time + CLOCK_PERIOD)
+      fail($sformatf("candidate taken %0t after the hold began", cand_last_take_time - hold_time));
+    else if (cands[cand_order[cand_order.size()-1]].done)
+      fail("candidate checked during the intake hold");
+    cfg_intake_hold <= 1'b0;
     wait_sent(200);
 
     // a full record buffer stops intake, and nothing is lost
@@ -960,7 +972,7 @@ module tb_hvf_cand;
     for (int i = phase_first; i < cand_order.size(); i++)
       if (cands[cand_order[i]].beam == 16 || cands[cand_order[i]].beam == 15)
         tags.push_back(cand_order[i]);
-    cfg_intake_hold = 1'b1;
+    cfg_intake_hold <= 1'b1;
     event_cycle = cycle;
     for (int b = 0; b < HVF_BEAMS; b++) begin
       beam_gen[b] = beam_gen[b] + 8'd1;
@@ -968,7 +980,7 @@ module tb_hvf_cand;
       beam_oldest[b] = beam_committed[b];
       announce(b);
     end
-    cfg_intake_hold = 1'b0;
+    cfg_intake_hold <= 1'b0;
     repeat (DROP_LATENCY + 20) @(posedge clk);
     foreach (tags[i])
       if (!cands[tags[i]].done) fail($sformatf("tag %0d survived the bump", tags[i]));
@@ -1214,7 +1226,10 @@ module tb_hvf_cand;
     #1 rst_n = 1'b1;
     @(posedge clk);
     #1;
-    if (intakes != 1) fail("candidate not taken in the first cycle after reset");
+    if (intakes != 0) fail("candidate taken in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    if (intakes != 1) fail("candidate not taken in the second cycle after reset");
     standard_beams();
     send(2, 32'd3000, 100, 0, 78);
     job_ready_percent  = 100;
@@ -1225,7 +1240,10 @@ module tb_hvf_cand;
 
   // last intake cycle, for the rate figure
   always @(posedge clk) begin
-    if (rst_n && s_axis_cand_tvalid && s_axis_cand_tready) cand_last_take = cycle;
+    if (rst_n && s_axis_cand_tvalid && s_axis_cand_tready) begin
+      cand_last_take = cycle;
+      cand_last_take_time = $time;
+    end
     if (!rst_n && s_axis_cand_tready) fail("tready high during reset");
   end
 
