@@ -47,7 +47,7 @@ Clock and reset
 
 The block has one clock, ``clk`` (425 MHz target), and one active-low asynchronous reset, ``rst_n``. APB, both streams and the AXI port run on ``clk``. The assertion of ``rst_n`` takes effect at once. Its release is synchronized inside the block by two flops, so the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
 
-While the block is in reset every port is idle: ``s_axis_spec_tready``, ``s_axis_cand_tready``, ``pready`` and ``pslverr`` are low, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready`` and ``m_axis_rec_tvalid`` are low, and ``irq`` is low. No transfer is accepted on any port. In the first cycle after reset ends, ``s_axis_spec_tready`` is high, ``s_axis_cand_tready`` is high, ``m_axi_bready`` and ``m_axi_rready`` are high, and an APB access that is in its access phase completes normally. A beat or access presented in that cycle is accepted.
+While the block is in reset every port is idle: ``s_axis_spec_tready``, ``s_axis_cand_tready``, ``pready`` and ``pslverr`` are low, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready`` and ``m_axis_rec_tvalid`` are low, and ``irq`` is low. No transfer is accepted on any port. In the first cycle after reset ends, ``s_axis_spec_tready``, ``m_axi_bready`` and ``m_axi_rready`` are high, and an APB access that is in its access phase completes normally. A beat or access presented in that cycle is accepted. ``s_axis_cand_tready`` is registered and is still low in that cycle. It is high in the second cycle after reset ends, and a candidate beat presented in the first cycle is accepted in the second.
 
 Reset clears every register to the reset value given in the register map, marks both table banks unwritten, makes neither bank active, empties the queue, the ring pointers and the invalid-range table, and sets every generation to zero. Table contents are not cleared. After reset the host must load a bank, switch to it and enable the block.
 
@@ -283,7 +283,7 @@ Candidate beat
    * - [127:96]
      - reserved, ignored
 
-``s_axis_cand_tready`` is low while the drop record buffer is full and during the hold that follows a generation bump. Otherwise the block accepts a candidate at least every fourth cycle.
+``s_axis_cand_tready`` is driven from a register and follows its conditions one cycle late. It is low in the cycle after each cycle in which the drop record buffer is full or admissions are held after a generation bump (see Generation), in the three cycles after each cycle in which a candidate is accepted, and while an accepted candidate waits to begin its checks. It is high in every other cycle outside reset. A candidate accepted in the first cycle of the hold waits until the hold ends before its checks, and one accepted in the first cycle in which the drop record buffer is full is checked without waiting. Otherwise a candidate waits to begin its checks only behind earlier candidates that the queue or the drop record buffer holds.
 
 Window and row range
 ~~~~~~~~~~~~~~~~~~~~
