@@ -193,7 +193,7 @@ The block keeps five sequence numbers per beam.
 
 Each beam also has an 8-bit generation number. A beam that has received no packet since reset is not started. The first packet of a beam that is not started sets expected, issued, committed, oldest valid and gen_start to its sequence number, and is then handled normally.
 
-The beam counts as started for admission once the ring pointer unit has taken the row of that first packet. A candidate accepted on ``s_axis_cand`` at the second clock edge after the edge at which the packet's ``tlast`` is accepted, or later, finds the beam started. Rows and write responses waiting in the ring pointer unit can delay this by as much as they delay an invalid range (see Invalid ranges). A candidate accepted before the third edge after the packet's sequence beat finds the beam not started, unless it waited before its checks because the queue or the drop record buffer was full.
+The beam counts as started for admission once the ring pointer unit has taken the row of that first packet. A candidate accepted on ``s_axis_cand`` at the second clock edge after the edge at which the packet's ``tlast`` is accepted, or later, finds the beam started. Rows and write responses waiting in the ring pointer unit can delay this by as much as they delay an invalid range (see Invalid ranges). A candidate accepted before the third edge after the packet's sequence beat finds the beam not started, unless it waited before its checks because the queue or the drop record buffer was full, or because it was accepted in the first cycle of the hold after a generation bump.
 
 A row r of a beam is readable when ``oldest valid <= r < committed`` and r lies in no invalid range of the beam.
 
