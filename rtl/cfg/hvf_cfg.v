@@ -140,7 +140,33 @@ module hvf_cfg (
 
   // unit state
   reg [1:0] ap_state_q;
+  reg ap_go_q;
+  reg [OB_AW-1:0] ap_word_q;
+  reg ap_bank_q;
   reg ap_write_q;
+  reg [HVF_APB_DW-1:0] ap_wdata_q;
+  reg ap_bad_q;
+  reg ap_own_q;
+  reg ap_fwd_q;
+  reg ap_geo_q;
+  reg ap_ctrl_q;
+  reg ap_switch_q;
+  reg ap_base_lo_q;
+  reg ap_base_hi_q;
+  reg ap_stride_lo_q;
+  reg ap_stride_hi_q;
+  reg ap_depth_q;
+  reg ap_margin_q;
+  reg ap_age_q;
+  reg ap_timeout_q;
+  reg ap_in_bank_q;
+  reg ap_bank_reg_q;
+  reg ap_window_q;
+  reg ap_tbl_delay_q;
+  reg ap_tbl_logfreq_q;
+  reg ap_tbl_gain_q;
+  reg ap_tbl_mask_q;
+  reg [HVF_CH_W-1:0] ap_tbl_index_q;
   reg ap_pready_q;
   reg ap_pslverr_q;
   reg [HVF_APB_DW-1:0] ap_prdata_q;
@@ -177,8 +203,13 @@ module hvf_cfg (
   wire eng_done;
   wire [HVF_APB_DW-1:0] eng_rdata;
 
-  // address decode
-  wire ap_start = psel & penable & ~ap_pready_q & (ap_state_q == APB_IDLE);
+  // setup phase decode
+  // an access whose setup phase fell in reset has no decode captured, so it is
+  // decoded in its first access cycle and served one cycle later
+  wire ap_idle = ~ap_pready_q & (ap_state_q == APB_IDLE);
+  wire ap_setup = psel & ~penable;
+  wire ap_late = psel & penable & ~ap_go_q & ap_idle;
+  wire ap_capture = ap_setup | ap_late;
   wire ap_aligned = (paddr[1:0] == 2'b00);
   wire ap_strb_ok = ~pwrite | (&pstrb);
 
@@ -210,7 +241,6 @@ module hvf_cfg (
 
   // bank windows
   wire ap_in_bank = paddr[HVF_APB_AW-1];
-  wire ap_bank = paddr[16];
   wire [31:0] ap_offset = {16'd0, paddr[15:0]};
   wire ap_t_delay = (ap_offset < DELAY_END);
   wire ap_t_logfreq = (ap_offset >= HVF_TBL_LOGFREQ) && (ap_offset < LOGFREQ_END);
@@ -220,32 +250,96 @@ module hvf_cfg (
   wire ap_t_window = (ap_offset >= HVF_TBL_WINDOW) && (ap_offset < WINDOW_END);
   wire ap_t_table = ap_t_delay | ap_t_logfreq | ap_t_gain | ap_t_mask;
   wire ap_t_any = ap_t_table | ap_t_param | ap_t_window;
-  wire ap_bank_open = ~(ep_active_valid & (ep_active_bank == ap_bank)) & ep_bank_free[ap_bank];
 
   wire [HVF_CH_W-1:0] ap_tbl_index = ap_t_delay ? paddr[HVF_CH_W+1:2] :
       ap_t_logfreq ? {1'b0, paddr[HVF_CH_W:2]} : ap_t_gain ? {2'b00, paddr[HVF_CH_W-1:2]} :
       {5'b00000, paddr[HVF_CH_W-4:2]};
 
-  // refusals
+  // refusals known from the setup phase
   wire ap_defined = ap_aligned & (ap_own | ap_fwd | (ap_in_bank & ap_t_any));
   wire ap_ro_write = pwrite & (ap_own_ro | ap_fwd_counter);
-  wire ap_bank_busy = ap_in_bank & ~ap_bank_open;
-  wire ap_geo_busy = pwrite & ap_geo & rg_ctrl_q[HVF_CTRL_INGEST_EN];
   wire ap_depth_bad = pwrite & ap_depth & ((pwdata[2:0] != 3'd0) || (pwdata < DEPTH_MIN) ||
       (pwdata > DEPTH_LIMIT));
-  wire ap_error = ~ap_defined | ~ap_strb_ok | ap_ro_write | ap_bank_busy | ap_geo_busy |
-      ap_depth_bad;
+  wire ap_bad = ~ap_defined | ~ap_strb_ok | ap_ro_write | ap_depth_bad;
+
+  // decode registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_go_q          <= 1'b0;
+      ap_word_q        <= {OB_AW{1'b0}};
+      ap_bank_q        <= 1'b0;
+      ap_write_q       <= 1'b0;
+      ap_wdata_q       <= {HVF_APB_DW{1'b0}};
+      ap_bad_q         <= 1'b0;
+      ap_own_q         <= 1'b0;
+      ap_fwd_q         <= 1'b0;
+      ap_geo_q         <= 1'b0;
+      ap_ctrl_q        <= 1'b0;
+      ap_switch_q      <= 1'b0;
+      ap_base_lo_q     <= 1'b0;
+      ap_base_hi_q     <= 1'b0;
+      ap_stride_lo_q   <= 1'b0;
+      ap_stride_hi_q   <= 1'b0;
+      ap_depth_q       <= 1'b0;
+      ap_margin_q      <= 1'b0;
+      ap_age_q         <= 1'b0;
+      ap_timeout_q     <= 1'b0;
+      ap_in_bank_q     <= 1'b0;
+      ap_bank_reg_q    <= 1'b0;
+      ap_window_q      <= 1'b0;
+      ap_tbl_delay_q   <= 1'b0;
+      ap_tbl_logfreq_q <= 1'b0;
+      ap_tbl_gain_q    <= 1'b0;
+      ap_tbl_mask_q    <= 1'b0;
+      ap_tbl_index_q   <= {HVF_CH_W{1'b0}};
+    end else begin
+      ap_go_q <= ap_capture;
+      if (ap_capture) begin
+        ap_word_q        <= paddr[OB_AW+1:2];
+        ap_bank_q        <= paddr[16];
+        ap_write_q       <= pwrite;
+        ap_wdata_q       <= pwdata;
+        ap_bad_q         <= ap_bad;
+        ap_own_q         <= ap_own;
+        ap_fwd_q         <= ap_fwd;
+        ap_geo_q         <= ap_geo;
+        ap_ctrl_q        <= ap_ctrl;
+        ap_switch_q      <= ap_switch;
+        ap_base_lo_q     <= ap_base_lo;
+        ap_base_hi_q     <= ap_base_hi;
+        ap_stride_lo_q   <= ap_stride_lo;
+        ap_stride_hi_q   <= ap_stride_hi;
+        ap_depth_q       <= ap_depth;
+        ap_margin_q      <= ap_margin;
+        ap_age_q         <= ap_age;
+        ap_timeout_q     <= ap_timeout;
+        ap_in_bank_q     <= ap_in_bank;
+        ap_bank_reg_q    <= ap_in_bank & (ap_t_param | ap_t_window);
+        ap_window_q      <= ap_t_window;
+        ap_tbl_delay_q   <= ap_in_bank & ap_t_delay;
+        ap_tbl_logfreq_q <= ap_in_bank & ap_t_logfreq;
+        ap_tbl_gain_q    <= ap_in_bank & ap_t_gain;
+        ap_tbl_mask_q    <= ap_in_bank & ap_t_mask;
+        ap_tbl_index_q   <= ap_tbl_index;
+      end
+    end
+  end
+
+  // access phase, from the decode registers only
+  wire ap_start = ap_go_q & ap_idle;
+  wire ap_bank_open = ~(ep_active_valid & (ep_active_bank == ap_bank_q)) & ep_bank_free[ap_bank_q];
+  wire ap_bank_busy = ap_in_bank_q & ~ap_bank_open;
+  wire ap_geo_busy = ap_write_q & ap_geo_q & rg_ctrl_q[HVF_CTRL_INGEST_EN];
+  wire ap_error = ap_bad_q | ap_bank_busy | ap_geo_busy;
 
   wire ap_accept = ap_start & ~ap_error;
-  wire ap_accept_wr = ap_accept & pwrite;
-  wire ap_bank_reg = ap_in_bank & (ap_t_param | ap_t_window);
-  wire ap_bank_tbl = ap_in_bank & ap_t_table;
+  wire ap_accept_wr = ap_accept & ap_write_q;
 
   // own register read data
   reg [HVF_APB_DW-1:0] ap_own_rdata;
   always @(*) begin
     ap_own_rdata = {HVF_APB_DW{1'b0}};
-    case (paddr[5:2])
+    case (ap_word_q[3:0])
       HVF_REG_ID[5:2]: ap_own_rdata = HVF_ID_VALUE;
       HVF_REG_BUILD[5:2]: ap_own_rdata = {BUILD_AXI_AW, BUILD_SUBBANDS, BUILD_CHANNELS};
       HVF_REG_BUILD2[5:2]: ap_own_rdata[15:0] = BUILD_WINDOW;
@@ -283,32 +377,32 @@ module hvf_cfg (
       rg_age_tick_q    <= 32'd0;
       rg_timeout_q     <= 32'hFFFF_FFFF;
     end else if (ap_accept_wr) begin
-      if (ap_ctrl) begin
-        rg_ctrl_q <= pwdata[CTRL_W-1:0];
+      if (ap_ctrl_q) begin
+        rg_ctrl_q <= ap_wdata_q[CTRL_W-1:0];
       end
-      if (ap_base_lo) begin
-        rg_ring_base_q[31:BASE_LSB] <= pwdata[31:BASE_LSB];
+      if (ap_base_lo_q) begin
+        rg_ring_base_q[31:BASE_LSB] <= ap_wdata_q[31:BASE_LSB];
       end
-      if (ap_base_hi) begin
-        rg_ring_base_q[HVF_AXI_AW-1:32] <= pwdata[HVF_AXI_AW-33:0];
+      if (ap_base_hi_q) begin
+        rg_ring_base_q[HVF_AXI_AW-1:32] <= ap_wdata_q[HVF_AXI_AW-33:0];
       end
-      if (ap_stride_lo) begin
-        rg_beam_stride_q[31:BASE_LSB] <= pwdata[31:BASE_LSB];
+      if (ap_stride_lo_q) begin
+        rg_beam_stride_q[31:BASE_LSB] <= ap_wdata_q[31:BASE_LSB];
       end
-      if (ap_stride_hi) begin
-        rg_beam_stride_q[HVF_AXI_AW-1:32] <= pwdata[HVF_AXI_AW-33:0];
+      if (ap_stride_hi_q) begin
+        rg_beam_stride_q[HVF_AXI_AW-1:32] <= ap_wdata_q[HVF_AXI_AW-33:0];
       end
-      if (ap_depth) begin
-        rg_depth_q <= pwdata[HVF_DEPTH_W-1:0];
+      if (ap_depth_q) begin
+        rg_depth_q <= ap_wdata_q[HVF_DEPTH_W-1:0];
       end
-      if (ap_margin) begin
-        rg_margin_q <= pwdata[15:0];
+      if (ap_margin_q) begin
+        rg_margin_q <= ap_wdata_q[15:0];
       end
-      if (ap_age) begin
-        rg_age_tick_q <= pwdata;
+      if (ap_age_q) begin
+        rg_age_tick_q <= ap_wdata_q;
       end
-      if (ap_timeout) begin
-        rg_timeout_q <= pwdata;
+      if (ap_timeout_q) begin
+        rg_timeout_q <= ap_wdata_q;
       end
     end
   end
@@ -317,7 +411,6 @@ module hvf_cfg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ap_state_q       <= APB_IDLE;
-      ap_write_q       <= 1'b0;
       ap_pready_q      <= 1'b0;
       ap_pslverr_q     <= 1'b0;
       ap_prdata_q      <= {HVF_APB_DW{1'b0}};
@@ -336,29 +429,28 @@ module hvf_cfg (
       case (ap_state_q)
         APB_IDLE: begin
           if (ap_start) begin
-            ap_write_q <= pwrite;
             if (ap_error) begin
               ap_pready_q      <= 1'b1;
               ap_pslverr_q     <= 1'b1;
               ap_evt_refused_q <= 1'b1;
-            end else if (ap_own) begin
+            end else if (ap_own_q) begin
               ap_pready_q <= 1'b1;
-              if (!pwrite) begin
+              if (!ap_write_q) begin
                 ap_prdata_q <= ap_own_rdata;
               end
-            end else if (ap_fwd) begin
-              ap_ob_wr_q    <= pwrite;
-              ap_ob_rd_q    <= ~pwrite;
-              ap_ob_addr_q  <= paddr[OB_AW+1:2];
-              ap_ob_wdata_q <= pwdata;
-              if (pwrite) begin
+            end else if (ap_fwd_q) begin
+              ap_ob_wr_q    <= ap_write_q;
+              ap_ob_rd_q    <= ~ap_write_q;
+              ap_ob_addr_q  <= ap_word_q;
+              ap_ob_wdata_q <= ap_wdata_q;
+              if (ap_write_q) begin
                 ap_pready_q <= 1'b1;
               end else begin
                 ap_state_q <= APB_OB_ISSUE;
               end
-            end else if (ap_bank_reg) begin
+            end else if (ap_bank_reg_q) begin
               ap_pready_q <= 1'b1;
-              if (!pwrite) begin
+              if (!ap_write_q) begin
                 ap_prdata_q <= bk_rd_data;
               end
             end else if (eng_done) begin
@@ -393,16 +485,16 @@ module hvf_cfg (
   hvf_cfg_bank u_bank (
       .clk            (clk),
       .rst_n          (rst_n),
-      .bank_wr        (ap_accept_wr & ap_bank_reg),
-      .bank_wr_bank   (ap_bank),
-      .bank_wr_window (ap_t_window),
-      .bank_wr_index  (paddr[BANK_INDEX_W+1:2]),
-      .bank_wr_data   (pwdata),
-      .bank_mark      (ap_accept_wr & ap_in_bank),
-      .bank_mark_bank (ap_bank),
-      .bank_rd_bank   (ap_bank),
-      .bank_rd_window (ap_t_window),
-      .bank_rd_index  (paddr[BANK_INDEX_W+1:2]),
+      .bank_wr        (ap_accept_wr & ap_bank_reg_q),
+      .bank_wr_bank   (ap_bank_q),
+      .bank_wr_window (ap_window_q),
+      .bank_wr_index  (ap_word_q[BANK_INDEX_W-1:0]),
+      .bank_wr_data   (ap_wdata_q),
+      .bank_mark      (ap_accept_wr & ap_in_bank_q),
+      .bank_mark_bank (ap_bank_q),
+      .bank_rd_bank   (ap_bank_q),
+      .bank_rd_window (ap_window_q),
+      .bank_rd_index  (ap_word_q[BANK_INDEX_W-1:0]),
       .bank_rd_data   (bk_rd_data),
       .bank_epoch     (ep_bank_epoch),
       .bank_written   (bk_written),
@@ -416,12 +508,12 @@ module hvf_cfg (
   hvf_cfg_epoch u_epoch (
       .clk(clk),
       .rst_n(rst_n),
-      .sw_req(ap_accept_wr & ap_switch & pwdata[0]),
+      .sw_req(ap_accept_wr & ap_switch_q & ap_wdata_q[0]),
       .bank_written(bk_written),
       .bank_consistent(bk_consistent),
       .bank_layout(bk_layout),
-      .geo_written(ap_accept_wr & ap_geo),
-      .ingest_rise       (ap_accept_wr & ap_ctrl & pwdata[HVF_CTRL_INGEST_EN] &
+      .geo_written(ap_accept_wr & ap_geo_q),
+      .ingest_rise       (ap_accept_wr & ap_ctrl_q & ap_wdata_q[HVF_CTRL_INGEST_EN] &
           ~rg_ctrl_q[HVF_CTRL_INGEST_EN]),
       .cnd_ref_take(cnd_ref_take),
       .out_ref_release(out_ref_release),
@@ -445,14 +537,14 @@ module hvf_cfg (
   hvf_cfg_tbl u_tbl (
       .clk              (clk),
       .rst_n            (rst_n),
-      .tbl_start_delay  (ap_accept & ap_bank_tbl & ap_t_delay),
-      .tbl_start_logfreq(ap_accept & ap_bank_tbl & ap_t_logfreq),
-      .tbl_start_gain   (ap_accept & ap_bank_tbl & ap_t_gain),
-      .tbl_start_mask   (ap_accept & ap_bank_tbl & ap_t_mask),
-      .tbl_write        (pwrite),
-      .tbl_bank         (ap_bank),
-      .tbl_index        (ap_tbl_index),
-      .tbl_wdata        (pwdata),
+      .tbl_start_delay  (ap_accept & ap_tbl_delay_q),
+      .tbl_start_logfreq(ap_accept & ap_tbl_logfreq_q),
+      .tbl_start_gain   (ap_accept & ap_tbl_gain_q),
+      .tbl_start_mask   (ap_accept & ap_tbl_mask_q),
+      .tbl_write        (ap_write_q),
+      .tbl_bank         (ap_bank_q),
+      .tbl_index        (ap_tbl_index_q),
+      .tbl_wdata        (ap_wdata_q),
       .tbl_done         (eng_done),
       .tbl_rdata        (eng_rdata),
       .dly_const_rd_en  (dly_const_rd_en),
