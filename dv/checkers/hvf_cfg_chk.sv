@@ -1,26 +1,33 @@
 module hvf_cfg_chk #(
     parameter int BP_W = 8,
-    parameter int BP_DMODE_LSB = 0
+    parameter int BP_DMODE_LSB = 0,
+    parameter int DECODE_W = 8
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              psel,
-    input logic              penable,
-    input logic [      17:0] paddr,
-    input logic              pready,
-    input logic              pslverr,
-    input logic              cfg_ob_wr,
-    input logic              cfg_ob_rd,
-    input logic              cfg_active_valid,
-    input logic              cfg_active_bank,
-    input logic [      31:0] bank_refs,
-    input logic              cnd_ref_take,
-    input logic              out_ref_release,
-    input logic              out_ref_bank,
-    input logic              cfg_gen_bump,
-    input logic              cfg_intake_hold,
-    input logic              ing_bump_busy,
-    input logic [2*BP_W-1:0] cfg_bank_param
+    input logic                clk,
+    input logic                rst_n,
+    input logic                psel,
+    input logic                penable,
+    input logic                pwrite,
+    input logic [        17:0] paddr,
+    input logic [        31:0] pwdata,
+    input logic [         3:0] pstrb,
+    input logic [DECODE_W-1:0] decode,
+    input logic [DECODE_W-1:0] decode_q,
+    input logic [        31:0] wdata_q,
+    input logic                pready,
+    input logic                pslverr,
+    input logic                cfg_ob_wr,
+    input logic                cfg_ob_rd,
+    input logic                cfg_active_valid,
+    input logic                cfg_active_bank,
+    input logic [        31:0] bank_refs,
+    input logic                cnd_ref_take,
+    input logic                out_ref_release,
+    input logic                out_ref_bank,
+    input logic                cfg_gen_bump,
+    input logic                cfg_intake_hold,
+    input logic                ing_bump_busy,
+    input logic [  2*BP_W-1:0] cfg_bank_param
 );
 
   logic [15:0] refs[2];
@@ -53,6 +60,37 @@ module hvf_cfg_chk #(
   a_access_bound :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> ##[0:3] pready)
   else $error("%m: access not complete within 4 cycles of its setup");
+
+  // the cycle before on the bus
+  logic        running_q = 1'b0;
+  logic        open_q = 1'b0;
+  logic [54:0] setup_q;
+  always @(posedge clk) begin
+    running_q <= rst_n;
+    open_q    <= psel && !(penable && pready);
+    setup_q   <= {paddr, pwrite, pwdata, pstrb};
+  end
+
+  wire held = {paddr, pwrite} == setup_q[54:36] && (!pwrite || {pwdata, pstrb} == setup_q[35:0]);
+
+  a_access_bound_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !running_q |-> ##[0:4] pready)
+  else $error("%m: access whose setup phase was in reset not complete within 5 cycles");
+
+  // accesses are served from the decode registers, so the master must hold its setup
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && running_q |-> open_q)
+  else $error("%m: access phase without a setup phase");
+
+  a_setup_held :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> held)
+  else $error("%m: address, direction, data or strobes changed in the access phase");
+
+  a_decode_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && running_q |-> decode_q == decode && (!pwrite || wdata_q == pwdata))
+  else $error("%m: access at %h served from the decode of another access", paddr);
 
   a_ob_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(cfg_ob_wr && cfg_ob_rd))

@@ -221,6 +221,20 @@ module tb_hvf_cfg;
     end
   end
 
+  // a switch shows at the ports in the cycle its pready is high, and is refused otherwise
+  logic prev_active_valid = 1'b0;
+  logic prev_active_bank = 1'b1;
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && pready && pwrite && paddr == HVF_REG_SWITCH && pwdata[0] &&
+        !pslverr) begin
+      if ((cfg_active_valid != prev_active_valid || cfg_active_bank != prev_active_bank) ==
+          cfg_evt[HVF_EVT_SWITCH_REFUSED])
+        fail("switch not taken at the edge before its pready");
+    end
+    prev_active_valid = cfg_active_valid;
+    prev_active_bank  = cfg_active_bank;
+  end
+
   // apb host; stimulus changes at the falling edge so the dut samples it at the next rising one
   logic hook_take = 1'b0;
   logic hook_release = 1'b0;
@@ -1296,6 +1310,18 @@ module tb_hvf_cfg;
     end
   endtask
 
+  task automatic counts_reset();
+    model_reset();
+    model_refs = '{0, 0};
+    bumps = 0;
+    evt_switch_done = 0;
+    evt_switch_refused = 0;
+    evt_gen_bump = 0;
+    ex_bumps = 0;
+    ex_switch_done = 0;
+    ex_switch_refused = 0;
+  endtask
+
   // reset in the middle of a read-modify-write, access in the first cycle after
   task automatic test_reset();
     logic [31:0] data;
@@ -1336,16 +1362,8 @@ module tb_hvf_cfg;
       @(negedge clk);
       if (pready) fail("pready in reset");
     end
-    model_reset();
+    counts_reset();
     sh_delay_ok[rmw_bank][1] = 0;
-    model_refs = '{0, 0};
-    bumps = 0;
-    evt_switch_done = 0;
-    evt_switch_refused = 0;
-    evt_gen_bump = 0;
-    ex_bumps = 0;
-    ex_switch_done = 0;
-    ex_switch_refused = 0;
     rst_n = 1'b1;
     waited = 0;
     do begin
@@ -1358,6 +1376,72 @@ module tb_hvf_cfg;
     psel    = 1'b0;
     penable = 1'b0;
     @(posedge clk);
+    check_registers();
+    check_exports();
+  endtask
+
+  // setup phase in reset, access phase from the first cycle after; the decode of such an access
+  // takes one more cycle, so it may need five
+  task automatic first_access(input logic write, input logic [17:0] addr, input logic [31:0] data,
+                              output logic [31:0] rdata, output logic err);
+    int waited;
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    counts_reset();
+    rst_n  = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!pready && waited < 8);
+    if (!pready || waited > 4)
+      fail($sformatf("access to %h after reset not complete in 5 cycles", addr));
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic test_reset_slow();
+    logic [31:0] data;
+    logic        err;
+    int          word;
+    $display("slow accesses after reset");
+    first_access(1'b0, HVF_REG_IRQ_STATUS, 32'h0, data, err);
+    if (err || data !== ob_value(7'(HVF_REG_IRQ_STATUS >> 2)))
+      fail($sformatf("forwarded read after reset: %h, error %0d", data, err));
+
+    word = 0;
+    while (word < GAIN_WORDS - 1 && !sh_gain_ok[0][2*word]) word++;
+    first_access(1'b0, bank_addr(0, HVF_TBL_GAIN + 4 * word), 32'h0, data, err);
+    if (!sh_gain_ok[0][2*word]) fail("no gain word written before the reset");
+    else if (err || data !== {sh_gain[0][2*word+1], sh_gain[0][2*word]})
+      fail($sformatf("gain word %0d read after reset: %h, error %0d", word, data, err));
+
+    first_access(1'b1, HVF_REG_RING_DEPTH, 32'd12, data, err);
+    if (!err) fail("bad ring depth after reset accepted");
+
+    // no bank is written after a reset, so the switch is refused
+    first_access(1'b1, HVF_REG_SWITCH, 32'h1, data, err);
+    if (err) fail("switch write after reset refused on the bus");
+    if (evt_switch_refused != 1) fail("switch after reset not refused");
+
+    first_access(1'b1, bank_addr(1, HVF_TBL_WINDOW + 12), 32'h0003_0002, data, err);
+    if (err) fail("window write after reset refused");
+    sh_win[1][3]  = 32'h0003_0002;
+    sh_written[1] = 1;
     check_registers();
     check_exports();
   endtask
@@ -1381,6 +1465,7 @@ module tb_hvf_cfg;
     test_epoch_wrap();
     test_random();
     test_reset();
+    test_reset_slow();
 
     // reload after reset and check the read ports again
     $display("reload after reset");
