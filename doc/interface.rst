@@ -619,7 +619,7 @@ Records are emitted in job completion order with drop records interleaved. Their
 Registers
 ---------
 
-All registers are 32 bits wide at word-aligned addresses. Writes must have ``pstrb`` all ones. A write with any other ``pstrb``, an access to an undefined address, a write to a read-only register, and the other cases listed below complete with ``pslverr`` high and change nothing. Every access completes in at most 4 cycles after its setup phase.
+All registers are 32 bits wide at word-aligned addresses. Writes must have ``pstrb`` all ones. A write with any other ``pstrb``, an access to an undefined address, a write to a read-only register, and the other cases listed below complete with ``pslverr`` high and change nothing. Every access completes in at most 4 cycles after its setup phase. An access whose setup phase falls in reset completes in at most 5 cycles after reset ends.
 
 .. list-table::
    :header-rows: 1

@@ -210,6 +210,22 @@ APB4 slave ports as at the top, plus:
      - ``HVF_EVT_W``
      - APB_REFUSED, SWITCH_REFUSED, SWITCH_DONE, GEN_BUMP
 
+The address, direction, write data and strobes are decoded in the setup phase into registers, and the access phase works from these registers only. No APB input reaches the tables, the bank registers or ``pslverr`` through logic, and the master must hold its setup values through the access as APB4 requires. An access is accepted or refused at the edge that ends its first access cycle, which is where a switch takes effect and where a refusal is decided against the bank references of that cycle. ``pready`` is high in the access cycle given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - ``pready`` high in access cycle
+   * - refused, own register, forwarded write, bank parameter or window entry, mask table write
+     - 2
+   * - delay or log-frequency table, mask table read, gain table write
+     - 3
+   * - forwarded read, gain table read
+     - 4
+
+An access whose setup phase falls in reset has no decode captured. It is decoded in its first access cycle and everything above happens one cycle later. Reset clears the bank registers, so a switch made this way is always refused.
+
 hvf_ingest
 ----------
 
