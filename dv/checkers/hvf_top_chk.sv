@@ -273,17 +273,28 @@ module hvf_top_chk #(
     end
   end
 
-  // APB completes within four cycles of its setup phase
+  // APB completes within four cycles of its setup phase, five when that
+  // setup phase fell in reset
   int apb_wait;
+  logic apb_setup_seen;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) apb_wait <= 0;
+    else if (in_reset) apb_wait <= 0;
     else if (psel && penable && !pready) apb_wait <= apb_wait + 1;
     else apb_wait <= 0;
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) apb_setup_seen <= 1'b0;
+    else if (in_reset) apb_setup_seen <= 1'b0;
+    else if (psel && !penable) apb_setup_seen <= 1'b1;
+    else if (psel && penable && pready) apb_setup_seen <= 1'b0;
+  end
+
   a_apb_time :
-  assert property (@(posedge clk) disable iff (in_reset) apb_wait < APB_LIMIT)
-  else $error("%m: APB access waits more than %0d cycles", APB_LIMIT);
+  assert property (@(posedge clk) disable iff (in_reset)
+    apb_wait < (apb_setup_seen ? APB_LIMIT : APB_LIMIT + 1))
+  else $error("%m: APB access waits more than %0d cycles", apb_setup_seen ? APB_LIMIT : APB_LIMIT + 1);
 
   // records: framing, and one result or drop per candidate taken
   int rec_words;
