@@ -126,6 +126,7 @@ class Block:
         self.timeline = [self.ring.copy()]
         self.settled = 0
         self.rows = [dict() for _ in range(m.BEAMS)]
+        self.contested = set()
         self.pending = []
         self.queue = []  # admitted jobs whose record is not yet covered
         self.unresolved = []  # resolved jobs waiting for a record barrier
@@ -458,8 +459,11 @@ class Block:
 
     # ingest
 
-    def packet(self, beam, seq, kind="good", data=None, ptype=0xA, write_error=False):
-        """Apply one spectrum packet.  kind: good, short, long, header_last."""
+    def packet(self, beam, seq, kind="good", data=None, ptype=0xA, write_error=False,
+               contested=False):
+        """Apply one spectrum packet.  kind: good, short, long, header_last.
+        A contested packet is written or refused for lack of row-buffer
+        space: it is kept as written, and every use of its row allows both."""
         layout = self.layout
         if (not self.ingest_enabled() or layout is None or ptype != 0xA or beam >= m.BEAMS
                 or kind == "header_last"):
@@ -500,7 +504,11 @@ class Block:
             ring.issued = seq_next(seq)
             ring.raise_oldest(m.seq_add(ring.issued, -depth))
             self.rows[beam][(ring.gen, seq)] = data
-            self.counters[m.CNT_ROW_OK].add()
+            self.counters[m.CNT_ROW_OK].add(1, certain=not contested)
+            if contested:
+                self.contested.add((beam, ring.gen, seq))
+                self.counters[m.CNT_NOBUF].add(1, certain=False)
+                self.counters[m.CNT_INVALID_RANGE].add(1, certain=False)
             result = "written"
         ring.committed = ring.expected
         self.ring.drop_dead_ranges()
@@ -912,6 +920,10 @@ class Block:
             sb = m.integrate_subband(bank, beam, cand, window, delays, j, row_data)
             if clipped[j * width:(j + 1) * width].any():
                 sb.flags |= m.FLAG_TABLE
+            if any((beam, v.gen, r) in self.contested for r in rows):
+                # a refused row makes the subband a token with GAP
+                sb.free_flags |= m.FLAG_GAP
+                sb.values_free = True
             rderr = self.read_error(layout, beam, j, rows, width, state_a)
             if rderr == "certain":
                 sb.flags |= m.FLAG_RDERR
@@ -993,7 +1005,8 @@ class Block:
             if not ring.started:
                 continue
             rows = {seq: data for (gen, seq), data in self.rows[beam].items()
-                    if gen == ring.gen and self.ring.readable(beam, seq)}
+                    if gen == ring.gen and self.ring.readable(beam, seq)
+                    and (beam, gen, seq) not in self.contested}
             window = self.bump_window.get(beam)
             starts = [ring.gen_start]
             if window and window[0] != window[1] and window[1] == ring.gen_start:

@@ -23,6 +23,8 @@ class Session:
         self.injected_index = {}
         self.captures = {}
         self.figures_expected = []
+        # port timing a case decides its outcomes from, for the comparison
+        self.timing = {}
         self.notes = []
         os.makedirs(outdir, exist_ok=True)
         self.spec_file = open(os.path.join(outdir, "spec.txt"), "w")
@@ -88,7 +90,8 @@ class Session:
         for p in packets:
             if p.write_error:
                 self.arm_write_error(p)
-            self.block.packet(p.beam, p.seq, p.kind, p.samples, p.ptype, p.write_error)
+            self.block.packet(p.beam, p.seq, p.kind, p.samples, p.ptype, p.write_error,
+                              p.contested)
             beats = p.beats()
             self.spec_file.write("p %d %d\n" % (p.idle, len(beats)))
             self.spec_file.write("".join("%08x %d\n" % (d, int(last)) for d, last in beats))
@@ -111,10 +114,11 @@ class Session:
                 out.append(Packet(beam, seq, sky.row(beam, seq), idle=idle))
         return out
 
-    def candidates(self, cands, idle=0):
-        for c in cands:
+    def candidates(self, cands, idle=0, idles=None):
+        """idles, when given, holds the idle cycles ahead of each candidate."""
+        for i, c in enumerate(cands):
             self.block.candidate(c)
-            self.cand_file.write("%d %032x\n" % (idle, c.tdata()))
+            self.cand_file.write("%d %032x\n" % (idle if idles is None else idles[i], c.tdata()))
         self.script.append("cand %d" % len(cands))
 
     def tag(self):
@@ -152,6 +156,20 @@ class Session:
         exp = self.block.expect_read(addr)
         self.script.append("apbr_first %05x" % addr)
         return exp
+
+    def edge_log(self):
+        """Log the edge of every stream transfer, AW and W beat from here on."""
+        self.script.append("edges")
+
+    def sync(self):
+        """Continue the script at the next falling edge, so that sources
+        released together start at the same rising edge."""
+        self.script.append("sync")
+
+    def w_gate(self, period, delay=-1):
+        """Memory takes W beats only at every period-th edge from delay edges
+        on (never while delay is negative); period 0 lifts the gate."""
+        self.script.append("wgate %d %d" % (period, delay))
 
     def memory(self, lat_min=20, lat_max=40, reorder=1, interleave=1, ar_stall=0, aw_stall=0,
                w_stall=0):
@@ -301,6 +319,7 @@ class Session:
             "captures": {str(k): v for k, v in self.captures.items()},
             "packets": len(self.packets_sent),
             "dram_check": dram_check,
+            "timing": self.timing,
         }
         with open(os.path.join(self.outdir, "expect.json"), "w") as f:
             json.dump(expect, f, default=json_default)

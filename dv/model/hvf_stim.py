@@ -190,7 +190,7 @@ def snr_level(tables, window, sigma, index, curvature, snr, subband_channels):
 
 class Packet:
     def __init__(self, beam, seq, samples, kind="good", ptype=0xA, idle=0, write_error=False,
-                 extra=0, cut=0, header_last_at=1):
+                 extra=0, cut=0, header_last_at=1, contested=False):
         self.beam = beam
         self.seq = seq & m.SEQ_MASK
         self.samples = samples
@@ -201,6 +201,8 @@ class Packet:
         self.extra = extra
         self.cut = cut
         self.header_last_at = header_last_at
+        # written, or refused for lack of row-buffer space, as its timing decides
+        self.contested = contested
 
     def beats(self):
         """(tdata, tlast) of every beat."""
