@@ -207,6 +207,49 @@ module tb_hvf_top;
     figure("read_beats", real'(dram.r_beats));
   endtask
 
+  // port edges of the timing cases: each transfer stamped with the rising edge that takes it
+  int          edge_fd = 0;
+  longint      port_edge = 0;
+  int          spec_beat = 0;
+  logic [ 5:0] spec_beam = '0;
+
+  always @(posedge clk) begin
+    port_edge++;
+    if (!rst_n) spec_beat = 0;
+    if (edge_fd != 0) begin
+      if (s_axis_cand_tvalid && s_axis_cand_tready)
+        $fwrite(edge_fd, "C %0d %0d\n", port_edge, s_axis_cand_tdata[95:80]);
+      else if (s_axis_cand_tvalid) $fwrite(edge_fd, "c %0d\n", port_edge);
+      if (s_axis_spec_tvalid && s_axis_spec_tready && spec_beat == 1)
+        $fwrite(edge_fd, "S %0d %0d %0d\n", port_edge, spec_beam, s_axis_spec_tdata);
+      if (s_axis_spec_tvalid && s_axis_spec_tready && s_axis_spec_tlast)
+        $fwrite(edge_fd, "L %0d %0d\n", port_edge, spec_beam);
+      if (m_axi_awvalid && m_axi_awready)
+        $fwrite(edge_fd, "A %0d %0h %0d\n", port_edge, m_axi_awaddr, m_axi_awlen);
+      if (m_axi_wvalid && m_axi_wready) $fwrite(edge_fd, "W %0d %0d\n", port_edge, m_axi_wlast);
+    end
+    if (s_axis_spec_tvalid && s_axis_spec_tready) begin
+      if (spec_beat == 0) spec_beam = s_axis_spec_tdata[5:0];
+      spec_beat = s_axis_spec_tlast ? 0 : spec_beat + 1;
+    end
+  end
+
+  // W gate: closed, or open at one edge in w_period from edge w_open on. The
+  // memory draws wready at the edge after this negedge, so the setting made
+  // here decides the transfer two edges on.
+  int          w_period = 0;
+  longint      w_open = -1;
+  int          w_stall_setting = 0;
+
+  always @(negedge clk) begin
+    if (w_period > 0) begin
+      if (w_open >= 0 && port_edge + 2 >= w_open &&
+          (port_edge + 2 - w_open) % longint'(w_period) == 0)
+        dram.w_stall = 0;
+      else dram.w_stall = 100;
+    end
+  end
+
   // script
   string case_dir;
   int    script_fd;
@@ -291,6 +334,15 @@ module tb_hvf_top;
         "mem": begin
           items = $fscanf(script_fd, "%d %d %d %d %d %d %d", a, b, c, d, e, f, g);
           dram.configure(a, b, c[0], d[0], e, f, g);
+          w_stall_setting = g;
+        end
+        "edges": edge_fd = $fopen({case_dir, "/edges.txt"}, "w");
+        "sync": @(negedge clk);
+        "wgate": begin
+          items = $fscanf(script_fd, "%d %d", a, b);
+          w_period = a;
+          w_open = (b < 0) ? -1 : port_edge + longint'(b);
+          if (a == 0) dram.w_stall = w_stall_setting;
         end
         "sink": begin
           items = $fscanf(script_fd, "%d", a);
@@ -352,6 +404,7 @@ module tb_hvf_top;
           $fwrite(fd, "done %0d\n", cycle);
           $fclose(fd);
           $fclose(figures_fd);
+          if (edge_fd != 0) $fclose(edge_fd);
           $display("testbench: script done after %0d cycles, %0d candidates taken, %0d records",
                    cycle, cand.accepted, sink.records);
           $finish;
