@@ -23,6 +23,8 @@ RES_LSB = 2.0 ** -m.RES_FRAC
 CHI_WEIGHT_LIMIT = 2.0 ** 20
 RESULT_WORDS = 5
 DROP_WORDS = 2
+# the edges around a bound at which the beam-start case offers candidates
+SPREAD = 20
 
 
 class Report:
@@ -496,6 +498,213 @@ def check_figures(outdir, expect, report, accuracy, figures, matched=None):
             report.error("figure %s is %g, target %s %g" % (name, got, op, value))
 
 
+def read_edges(outdir, report):
+    """Candidates taken (tag to edge), sequence beats and tlasts by beam and
+    sequence, and the AW and W transfers in order."""
+    edges = {"cand": {}, "seq": {}, "first": {}, "last": {}, "aw": [], "w": [], "stalls": 0}
+    pending = {}
+    for fields in read_lines(os.path.join(outdir, "edges.txt"), report):
+        kind, edge = fields[0], int(fields[1])
+        if kind == "C":
+            tag = int(fields[2])
+            if tag in edges["cand"]:
+                report.error("host tag %d taken twice on s_axis_cand" % tag)
+            edges["cand"][tag] = edge
+        elif kind == "c":
+            edges["stalls"] += 1
+        elif kind == "S":
+            beam, seq = int(fields[2]), int(fields[3])
+            edges["seq"][(beam, seq)] = edge
+            edges["first"].setdefault(beam, edge)
+            pending[beam] = edge
+        elif kind == "L":
+            beam = int(fields[2])
+            if beam in pending:
+                edges["last"].setdefault(pending.pop(beam), edge)
+        elif kind == "A":
+            edges["aw"].append((edge, int(fields[2], 16), int(fields[3]) + 1))
+        elif kind == "W":
+            edges["w"].append(edge)
+    return edges
+
+
+def record_kind(matched, tag):
+    """'generation' for a GENERATION drop, 'result', 'drop' or None."""
+    if tag not in matched:
+        return None
+    words = matched[tag][0]
+    kind = m.unpack_word0(words[0])["type"]
+    if kind == m.REC_RESULT:
+        return "result"
+    if m.unpack_word1(words[1])["reason"] == m.DROP_GENERATION:
+        return "generation"
+    return "drop"
+
+
+def check_beam_start(outdir, expect, report, matched, figures):
+    """A candidate taken before the third edge after the sequence beat of its
+    beam's first packet must find the beam not started, and one taken at the
+    second edge after that packet's tlast or later must find it started."""
+    probes = expect.get("timing", {}).get("beam_start")
+    if not probes:
+        return
+    edges = read_edges(outdir, report)
+    classes = {"before": 0, "between": 0, "after": 0}
+    dropped_between = 0
+    offsets = {}
+    hits = set()
+    for probe in probes:
+        tag, beam = probe["tag"], probe["beam"]
+        taken = edges["cand"].get(tag)
+        seq_edge = edges["first"].get(beam)
+        last_edge = edges["last"].get(seq_edge)
+        if taken is None or seq_edge is None or last_edge is None:
+            report.error("host tag %d: candidate, sequence beat or tlast of beam %d not seen"
+                         % (tag, beam))
+            continue
+        outcome = record_kind(matched, tag)
+        if outcome is None:
+            report.error("host tag %d: no record that matches the model" % tag)
+            continue
+        if taken < seq_edge + 3:
+            kind = "before"
+            legal = outcome == "generation"
+        elif taken >= last_edge + 2:
+            kind = "after"
+            legal = outcome != "generation"
+        else:
+            kind = "between"
+            legal = True
+            dropped_between += outcome == "generation"
+        classes[kind] += 1
+        if not legal:
+            report.error("host tag %d on beam %d taken at edge %d, sequence beat at %d, tlast at "
+                         "%d: %s, but the beam must count as %s"
+                         % (tag, beam, taken, seq_edge, last_edge,
+                            "GENERATION drop" if outcome == "generation" else outcome,
+                            "not started" if kind == "before" else "started"))
+        bound = seq_edge + 3 if probe["bound"] == "low" else last_edge + 2
+        offsets.setdefault(probe["window"], set()).add(taken - bound)
+        if last_edge + 2 == seq_edge + 3:
+            hits.add(taken - seq_edge)
+    for window, seen in sorted(offsets.items()):
+        inside = [o for o in seen if -SPREAD <= o <= SPREAD]
+        figure(figures, "start_offsets_%s" % window, len(inside))
+    for offset in (2, 3):
+        if offset not in hits:
+            report.error("no candidate of a one-beat first packet taken at its sequence beat + %d"
+                         % offset)
+    for kind, count in classes.items():
+        figure(figures, "start_%s" % kind, count)
+    figure(figures, "start_between_generation", dropped_between)
+    figure(figures, "start_cand_stalls", edges["stalls"])
+
+
+def row_writes(edges, timing):
+    """W edges of every row written, by (beam, sequence), in transfer order."""
+    base, stride = timing["base"], timing["stride"]
+    depth, width = timing["depth"], timing["sb_channels"]
+    rows = {}
+    position = 0
+    for _, addr, beats in edges["aw"]:
+        offset = addr - base
+        beam = offset // stride
+        slot = (offset % stride) % (depth * width) // width
+        seq = m.seq_add(timing["gen_start"].get(str(beam), 0), slot)
+        rows.setdefault((beam, seq), []).extend(edges["w"][position:position + beats])
+        position += beats
+    return rows
+
+
+def check_rowbuf(outdir, expect, report, matched, figures):
+    """A packet must be written when fewer than four earlier rows can hold a
+    row-buffer place at its sequence beat (edge n), and refused when four
+    surely do. A row surely freed its place if its last W beat was taken at
+    n + 3 or earlier, and surely held it if the W beat four places before
+    its last was taken at n + 1 or later."""
+    timing = expect.get("timing", {}).get("rowbuf")
+    if not timing:
+        return
+    edges = read_edges(outdir, report)
+    rows = row_writes(edges, timing)
+    apb = read_lines(os.path.join(outdir, "apb.txt"), report)
+    dram = {}
+    for fields in read_lines(os.path.join(outdir, "dram.txt"), report):
+        if not any(c in fields[1] for c in "xXzZ"):
+            dram[int(fields[0], 16)] = int(fields[1], 16).to_bytes(32, "little").hex()
+    counts = {"free": 0, "band": 0, "held": 0}
+    band_refused = 0
+    refused_before = 0
+    for trial in timing["trials"]:
+        beam, seq, tag = trial["beam"], trial["seq"], trial["tag"]
+        key = (beam, seq)
+        n = edges["seq"].get(key)
+        if n is None:
+            report.error("beam %d row %d: sequence beat not seen" % key)
+            continue
+        surely = 0
+        possibly = 0
+        earlier = []
+        for other, writes in rows.items():
+            start = edges["seq"].get(other)
+            if other == key or start is None or start >= n:
+                continue
+            if len(writes) < 5:
+                report.error("beam %d row %d has %d W beats, too few to judge its place"
+                             % (other + (len(writes),)))
+                continue
+            earlier.append((start, writes))
+            if writes[-1] <= n + 3:
+                continue
+            possibly += 1
+            if writes[-5] >= n + 1:
+                surely += 1
+        kind = "held" if surely >= 4 else "free" if possibly < 4 else "band"
+        counts[kind] += 1
+
+        written = key in rows
+        if trial["read"] >= len(apb) or any(c in apb[trial["read"]][2] for c in "xXzZ"):
+            report.error("beam %d row %d: refused-packet counter not read" % key)
+            continue
+        refused_count = int(apb[trial["read"]][2], 16)
+        counted = refused_count - refused_before
+        refused_before = refused_count
+        gap = None
+        if tag in matched and matched[tag][1] is not None:
+            flags = {vector_subband(matched[tag][1], j)["flags"] & m.FLAG_GAP
+                     for j in timing["subbands"]}
+            gap = bool(flags.pop()) if len(flags) == 1 else None
+        if gap is None:
+            report.error("host tag %d: no vector with GAP on all or none of the subbands over "
+                         "beam %d row %d" % ((tag,) + key))
+        if counted != (0 if written else 1) or (gap is not None and gap == written):
+            report.error("beam %d row %d: written %d, counted refused %d, GAP over it %s"
+                         % (key + (written, counted, gap)))
+        if written:
+            wrong = [a for a, data in trial["dram"] if dram.get(a) != data]
+            if wrong:
+                report.error("beam %d row %d written, but %d of its beats differ in DRAM"
+                             % (key + (len(wrong),)))
+        else:
+            band_refused += kind == "band"
+        if (kind == "held" and written) or (kind == "free" and not written):
+            report.error("beam %d row %d, sequence beat at edge %d: %s, but %d earlier rows "
+                         "surely and %d possibly hold a place"
+                         % (key + (n, "written" if written else "refused", surely, possibly)))
+        # the fourth row back is the one whose place the packet needs
+        detail = ""
+        if len(earlier) >= 4:
+            writes = sorted(earlier)[-4][1]
+            detail = ", fourth row back has W beats at n%+d (fifth last) and n%+d (last)" % (
+                writes[-5] - n, writes[-1] - n)
+        print("rowbuf: beam %d sweep %d period %d: %s, %s%s"
+              % (beam, trial["sweep"], trial["period"], kind,
+                 "written" if written else "refused", detail))
+    for kind, count in counts.items():
+        figure(figures, "rowbuf_%s" % kind, count)
+    figure(figures, "rowbuf_band_refused", band_refused)
+
+
 def main():
     outdir = sys.argv[1]
     report = Report()
@@ -510,6 +719,8 @@ def main():
     check_apb(outdir, expect, report)
     figures = {}
     check_dram(outdir, expect, report, figures)
+    check_beam_start(outdir, expect, report, matched, figures)
+    check_rowbuf(outdir, expect, report, matched, figures)
     check_figures(outdir, expect, report, accuracy, figures, matched)
     if report.errors:
         print("Error: %d mismatches" % report.errors)

@@ -683,3 +683,8 @@ SCENARIOS.update(EDGE_SCENARIOS)
 from scenarios_survey import SURVEY_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(SURVEY_SCENARIOS)
+
+# outcomes decided from the port edges the testbench logged
+from scenarios_timing import TIMING_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(TIMING_SCENARIOS)

@@ -1,0 +1,175 @@
+"""Directed top-level scenarios whose legal outcomes depend on exact port
+timing.  The model allows every outcome the timing may select, and the
+comparison decides which one was legal from the edges in edges.txt."""
+
+import hvf_model as m
+from hvf_block import ScenarioError
+from hvf_stim import Packet, Sky
+from scenarios import SIGMA, START, fill, inject, tables_for
+
+# candidates are offered at every edge within SPREAD of a bound, STEP apart on one beam
+SPREAD = 20
+STEP = 4
+
+
+def row(sky, beam, seq, **kw):
+    return Packet(beam, seq, sky.row(beam, seq), **kw)
+
+
+def beam_start(s, p):
+    """Candidates around the edges at which a beam's first packet makes it
+    count as started, for a first packet of one sample beat (whose two
+    bounds meet) and one of full length."""
+    t = tables_for(s, subbands=16, sb_channels=32)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 64
+    lead = p.get("lead", SPREAD)
+    wcode = 4
+    on, pre, post, guard = t.windows[wcode]
+    samples = t.channels // 4
+    s.memory(20, 40, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, margin=0, vector=True)
+    s.edge_log()
+
+    # bounds in edges after the header: not started before seq + 3, started from tlast + 2
+    windows = [("short", "low", 4), ("full", "low", 4), ("full", "high", samples + 3)]
+    probes = []
+    beam = 0
+    for kind, bound, offset in windows:
+        for phase in range(STEP):
+            first_row = START + 64 * beam
+            seq = first_row + 1 + pre + guard
+            burst = inject(s, sky, t, beam, seq, 0, wcode, index=float(phase - 1), snr=20.0)
+            cands = [burst]
+            edges = list(range(offset - SPREAD + phase, offset + SPREAD + 1, STEP))
+            while len(cands) < len(edges):
+                cands.append(s.candidate(beam, seq, 0, wcode, snr=burst.snr))
+            # both sources load at the first edge after the sync, the header is
+            # taken lead + 1 edges later and a candidate idle + 1 edges later
+            idles = [lead + edges[0]] + [STEP - 1] * (len(edges) - 1)
+            if idles[0] < 0:
+                raise ScenarioError("lead too short for the first candidate")
+            if kind == "short":
+                packet = row(sky, beam, first_row, kind="short", cut=samples - 1, idle=lead)
+            else:
+                packet = row(sky, beam, first_row, idle=lead)
+            s.sync()
+            s.packets([packet])
+            s.candidates(cands, idles=idles)
+            s.wait_cands()
+            probes += [{"tag": c.tag, "beam": beam, "window": "%s_%s" % (kind, bound),
+                        "bound": bound} for c in cands]
+            last = seq + on + guard + post - 1
+            fill(s, sky, [beam], first_row + 1, last - first_row + 1)
+            s.wait_ingest()
+            s.wait_records()
+            beam += 1
+    s.timing["beam_start"] = probes
+    for kind, bound, _ in windows:
+        s.target("start_offsets_%s_%s" % (kind, bound), "==", 2 * SPREAD + 1)
+    s.counters([m.CNT_SHORT, m.CNT_ADMIT, m.CNT_DROP_REASON0 + m.DROP_GENERATION])
+
+
+def covering(t, dm, wcode, lag):
+    """Subbands of a candidate at row P - lag whose span holds row P."""
+    on, pre, post, guard = t.windows[wcode]
+    delays, _ = t.delays(dm)
+    width = t.sb_channels
+    out = []
+    for j in range(t.subbands):
+        low = int(delays[j * width:(j + 1) * width].min()) - pre - guard
+        high = int(delays[j * width:(j + 1) * width].max()) + on + guard + post - 1
+        if low <= lag <= high:
+            out.append(j)
+    return out
+
+
+def rowbuf_place(s, p):
+    """Four rows fill the row buffer while the memory takes no W beat, and
+    the next packet's sequence beat is swept across the band in which the
+    first row's place may or may not be free again, with W beats taken at
+    every first, second or third edge once the gate opens."""
+    t = tables_for(s, subbands=16, sb_channels=32)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 64
+    samples = t.channels // 4
+    wcode = 4
+    dm = p.get("dm", 8)
+    lag = p.get("lag", 6)
+    sweeps = p.get("sweeps", [[1, 8, 14], [2, 19, 29], [3, 31, 43]])
+    opening = 3
+    on, pre, post, guard = t.windows[wcode]
+    big_d = m.largest_delay(dm, t.c_max)
+    subbands = covering(t, dm, wcode, lag)
+    if not 0 < len(subbands) < t.subbands:
+        raise ScenarioError("the probe row must lie in some subbands of its candidate, not all")
+    lead = lag + pre + guard - 4
+    trials = sum(high - low + 1 for _, low, high in sweeps)
+    if trials > m.BEAMS or trials > m.INVALID_RANGES:
+        raise ScenarioError("one beam per trial, and no more refusals than the range table holds")
+
+    s.memory(20, 40, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, margin=0, vector=True)
+    s.edge_log()
+    probe_row = START + lead + 4
+    cands = [inject(s, sky, t, beam, probe_row - lag, dm, wcode, index=float(beam % 7 - 3),
+                    snr=20.0) for beam in range(trials)]
+    if lead > 0:
+        fill(s, sky, range(trials), START, lead)
+        s.wait_ingest()
+
+    entries = []
+    beam = 0
+    for period, low, high in sweeps:
+        for sweep in range(low, high + 1):
+            s.w_gate(1)
+            s.packets([row(sky, beam, START + lead + i) for i in range(4)])
+            s.wait(4 * (samples + 2) + 100)
+            # the gate opens at the second edge after the sync and the sequence
+            # beat is taken at edge idle + 2, so idle is the sweep position
+            s.sync()
+            s.packets([row(sky, beam, probe_row, idle=sweep, contested=True)])
+            s.w_gate(period, opening)
+            s.wait_ingest()
+            s.w_gate(0)
+            s.read(m.REG_COUNTER0 + 4 * m.CNT_NOBUF)
+            entries.append({"beam": beam, "seq": probe_row, "period": period, "sweep": sweep,
+                            "tag": cands[beam].tag, "read": len(s.block.apb_expect) - 1,
+                            "dram": probe_beats(s, beam, probe_row)})
+            beam += 1
+
+    last = probe_row - lag + big_d + on + guard + post - 1
+    fill(s, sky, range(trials), probe_row + 1, last - probe_row + 1)
+    s.wait_ingest()
+    s.candidates(cands)
+    s.wait_records()
+    s.counters([m.CNT_NOBUF, m.CNT_INVALID_RANGE, m.CNT_GAP])
+    layout = s.block.layout
+    s.timing["rowbuf"] = {
+        "base": layout.base, "stride": layout.stride, "depth": layout.depth,
+        "sb_channels": layout.sb_channels, "subbands": subbands,
+        "gen_start": {str(b): START for b in range(trials)}, "trials": entries,
+    }
+    for name in ("free", "band", "held"):
+        s.target("rowbuf_%s" % name, ">=", 1)
+
+
+def probe_beats(s, beam, seq):
+    """Address and content of every beat of a row, as it lies in DRAM when written."""
+    layout = s.block.layout
+    ring = s.block.ring.beams[beam]
+    data = s.block.rows[beam][(ring.gen, seq)]
+    slot = m.seq_diff(seq, ring.gen_start) % layout.depth
+    beats = []
+    for j in range(layout.subbands):
+        piece = data[j * layout.sb_channels:(j + 1) * layout.sb_channels]
+        for o in range(0, layout.sb_channels, m.BEAT_BYTES):
+            beats.append([layout.address(beam, j, slot) + o,
+                          piece[o:o + m.BEAT_BYTES].tobytes().hex()])
+    return beats
+
+
+TIMING_SCENARIOS = {
+    "beam-start": beam_start,
+    "rowbuf-place": rowbuf_place,
+}
