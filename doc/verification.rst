@@ -346,6 +346,48 @@ case reports the captured fluence per pulse and mode as
 ``captured_gauss_linear_mean``), the Gaussian as a share of its whole
 fluence and the box in rows of its amplitude. These figures have no target.
 
+Port timing cases
+-----------------
+
+Some outcomes of the specification depend on the edge at which a transfer is
+taken. For these cases the model allows every outcome that timing could
+select, the testbench writes the edge of every candidate, sequence beat,
+``tlast``, AW and W transfer to ``edges.txt``, and ``dv/top/compare.py``
+decides from those edges which outcome was legal. Both cases run in
+``make test``.
+
+``beam-start`` starts twelve beams one after another and offers candidates
+on each beam around its first packet, four cycles apart, so that over four
+beams one candidate is taken at every edge from 20 before to 20 after a
+bound. A candidate taken before the third edge after the sequence beat must
+be dropped with GENERATION, and one taken at the second edge after ``tlast``
+or later must be admitted. Four beams start with a packet of one sample beat,
+whose two bounds fall on the same edge, and eight with a full-length packet,
+four around each bound. The candidates are otherwise admissible (DM 0,
+window entry 4, first row after the beam's first row, ``MARGIN`` 0), and
+neither the queue nor the drop record buffer fills. The case fails when a
+record breaks a bound, when no candidate of a one-beat packet is taken at
+the sequence beat + 2 or + 3, and when fewer than 41 offsets around a bound
+are covered (``start_offsets_short_low``, ``start_offsets_full_low`` and
+``start_offsets_full_high``). It reports the candidates taken before, between
+and after the bounds (``start_before``, ``start_between``, ``start_after``).
+
+``rowbuf-place`` runs 31 trials, each on a beam of its own. The memory takes
+no W beat while four rows fill the row buffer, and then takes one at every
+first, second or third edge from a fixed edge on, while the sequence beat of
+a fifth packet is placed from 8 to 43 edges after that edge. For that
+sequence beat at edge n, an earlier row surely freed its place when its last
+W beat was taken at n + 3 or earlier, and surely holds it when the W beat
+four before its last was taken at n + 1 or later. The packet must be written
+when fewer than four rows may hold a place, and refused when four surely do.
+The outcome is seen at the ports in three ways, which must agree: AW bursts
+to the row's slot, the step of the refused-packet counter read after each
+trial, and GAP on the subbands of a later candidate whose span holds the
+row. A written row must also hold its data in DRAM. The case reports how
+many packets fell in each class (``rowbuf_free``, ``rowbuf_band`` and
+``rowbuf_held``, each at least 1) and how many in the band were refused
+(``rowbuf_band_refused``).
+
 Full-traffic tests
 ------------------
 
