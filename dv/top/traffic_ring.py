@@ -13,8 +13,9 @@ SETTLE = 80
 # a candidate accepted this many cycles after the tlast of its beam's first packet finds the
 # beam started (specification, Pointers)
 STARTED_LATE = 66
-# an invalid range is seen this many cycles after the beat that ends its row, after the cycle
-# that follows a refused row's sequence beat, or after a failed row's last write response
+# an invalid range is seen this many cycles after the beat that ends its row (the C/4-th sample
+# beat of a long packet), after the cycle that follows a refused row's sequence beat, or after a
+# failed row's last write response; a gap's range goes with the row that reveals it
 # (specification, Invalid ranges)
 RANGE_LATE = 70
 # bursts presented on AR up to this many cycles after a bump's switch write may still be issued
@@ -31,13 +32,15 @@ HELD_BEHIND = 4
 
 
 class Row:
-    def __init__(self, generation, seq, packet, status, t_seq, t_last):
+    def __init__(self, generation, seq, packet, status, t_seq, t_last, t_end=None):
         self.generation = generation
         self.seq = seq
         self.packet = packet
         self.status = status
         self.t_seq = t_seq
         self.t_last = t_last
+        # the beat that ends the row: its tlast, or the C/4-th sample beat of a long packet
+        self.t_end = t_last if t_end is None else t_end
         self.samples = None
         self.expected_bursts = []
         self.bursts = []
@@ -47,6 +50,19 @@ class Row:
         self.held_w = None
         self.gap = None
         self.order_index = None
+        self.revealed_by = None
+
+    def range_times(self):
+        """Edges from which the range the row records is possibly and surely seen."""
+        if self.status == "werr":
+            return self.done[0], self.done[0] + RANGE_LATE
+        return self.gap_times()
+
+    def gap_times(self):
+        """The same for a gap that the row reveals, which enters with the row."""
+        if self.status == "nobuf":
+            return self.t_seq, self.t_seq + 1 + RANGE_LATE
+        return self.t_end, self.t_end + RANGE_LATE
 
 
 class Generation:
@@ -371,13 +387,18 @@ class Ring:
         samples = tlast_at - 1
         status = "good" if samples == samples_expected else "short" if samples < samples_expected \
             else "long"
+        t_end = t_seq + samples_expected if status == "long" else t_last
+        row = Row(generation, seq, packet.index, status, t_seq, t_last, t_end)
+        row.gap = gap
         if gap:
+            # timed once the row's outcome is known
             for offset in range(m.seq_diff(gap[1], gap[0]) + 1):
                 gap_seq = m.seq_add(gap[0], offset)
-                generation.order.append((t_seq, t_seq + SETTLE, t_seq, t_seq + SETTLE))
-                generation.rows[gap_seq] = Row(generation, gap_seq, None, "gap", t_seq, t_seq)
-        row = Row(generation, seq, packet.index, status, t_seq, t_last)
-        row.gap = gap
+                gap_row = Row(generation, gap_seq, None, "gap", t_seq, t_seq)
+                gap_row.revealed_by = row
+                generation.order.append(None)
+                gap_row.order_index = len(generation.order) - 1
+                generation.rows[gap_seq] = gap_row
         generation.rows[seq] = row
         generation.order.append(None)
         row.order_index = len(generation.order) - 1
@@ -390,8 +411,8 @@ class Ring:
             self.rows.append(row)
         else:
             self.misshapen.append(row)
-            row.issue = (t_seq, t_last + SETTLE)
-            row.done = (t_last, t_last + SETTLE)
+            row.issue = (t_seq, t_end + SETTLE)
+            row.done = (t_end, t_end + SETTLE)
 
     # writes
 
@@ -550,6 +571,10 @@ class Ring:
         for beam in self.beams:
             for generation in beam.generations:
                 for seq, row in generation.rows.items():
+                    if row.status == "gap":
+                        # a gap's rows count as recorded invalid with the row that reveals it
+                        early, _ = row.revealed_by.gap_times()
+                        row.done = (early, early + SETTLE)
                     if row.order_index is not None:
                         generation.order[row.order_index] = row.issue + row.done
 
@@ -558,13 +583,13 @@ class Ring:
             counter = m.CNT_SHORT if row.status == "short" else m.CNT_LONG
             surely, possibly = self.buffer_busy(row)
             if possibly < ROW_BUFFER:
-                self.count(counter, row.t_last)
+                self.count(counter, row.t_end)
             elif surely >= ROW_BUFFER:
                 self.count(m.CNT_NOBUF, row.t_seq)
             else:
                 # the ports leave open whether the last place was free, so exactly one of the
                 # two counters moves
-                self.possible.setdefault(counter, []).append((row.t_last, row.t_last + SETTLE))
+                self.possible.setdefault(counter, []).append((row.t_end, row.t_end + SETTLE))
                 self.possible.setdefault(m.CNT_NOBUF, []).append((row.t_seq, row.t_seq + SETTLE))
 
     def check_write_data(self, row):
@@ -593,22 +618,18 @@ class Ring:
                                        key=lambda item: generation.offset(item[0])):
                     if row.status == "gap":
                         continue
-                    # a gap goes with the row of its packet
-                    ends = row.t_seq + 1 if row.status == "nobuf" else row.t_last
+                    # a gap enters with the row of its packet, and a row with a write error is
+                    # recorded later on its own
                     if row.gap:
                         merged = row.status in ("short", "long", "nobuf")
                         last = row.seq if merged else row.gap[1]
-                        adds.append((row.t_seq, generation, row.gap[0], last, ends + RANGE_LATE))
+                        early, late = row.gap_times()
+                        adds.append((early, generation, row.gap[0], last, late))
                         if merged:
                             continue
-                    if row.status in ("short", "long"):
-                        adds.append((row.t_last, generation, row.seq, row.seq,
-                                     ends + RANGE_LATE))
-                    elif row.status == "nobuf":
-                        adds.append((row.t_seq, generation, row.seq, row.seq, ends + RANGE_LATE))
-                    elif row.status == "werr":
-                        adds.append((row.done[0], generation, row.seq, row.seq,
-                                     row.done[0] + RANGE_LATE))
+                    if row.status in ("short", "long", "nobuf", "werr"):
+                        early, late = row.range_times()
+                        adds.append((early, generation, row.seq, row.seq, late))
         adds.sort(key=lambda a: a[0])
         for beam in self.beams:
             for generation in beam.generations:
