@@ -69,6 +69,12 @@ class ReadOrder:
         self.ring = ring
         self.limit = board.logs.eras.limit(era)
         self.reads = sorted(ring.reads, key=lambda b: b.hs)
+        self.position = {id(b): k for k, b in enumerate(self.reads)}
+
+        # the last return of every burst issued up to each one
+        self.release = []
+        for burst in self.reads:
+            self.release.append(max(burst.last_cycle, self.release[-1] if self.release else -1))
         recorded = sorted([j for j in jobs if j.record is not None], key=lambda j: j.record.first)
         self.dispatched = [j for j in recorded if reads_possible(j)]
         self.abandoned = [j for j in jobs if j.record is None]
@@ -107,28 +113,17 @@ class ReadOrder:
             plan = self.plans.get(id(job))
             if plan is None:
                 continue
-            job.claimed = [[] for _ in plan]
-            remaining = Counter(key for expected in plan for key in expected)
-            for j, expected in enumerate(plan):
-                for addr, beats in expected:
-                    while cursor < len(reads) and not remaining[
-                            (reads[cursor].addr, reads[cursor].length)] and not self.fits_from(
-                                reads[cursor], position + 1):
-                        self.stray(reads[cursor], previous)
-                        cursor += 1
-                    remaining[(addr, beats)] -= 1
-                    if cursor == len(reads):
-                        break
-                    burst = reads[cursor]
+            claimed, after, strays = self.walk(job, plan, position, cursor)
 
-                    # a subband with an invalid row is flagged GAP and never read, so it must
-                    # not take the bursts of the job dispatched after it
-                    if (burst.addr, burst.length) == (addr, beats) and (
-                            job.cycle < burst.hs < job.record.first) and (
-                                ready_cycle(job) < burst.valid) and self.returned(
-                                burst, job) and (job.claimed[j] or self.readable(job, j, burst)):
-                        job.claimed[j].append(burst)
-                        cursor += 1
+            # a GENERATION drop may come from the queue, where a job never reads, so its
+            # claim stands only if a generation check after the change could have dropped it
+            if any(claimed) and job.record.kind == m.REC_DROP and not self.dropped_reading(
+                    job, plan, claimed, after):
+                claimed, after, strays = [[] for _ in plan], cursor, []
+            for burst in strays:
+                self.stray(burst, previous)
+            job.claimed = claimed
+            cursor = after
             if any(job.claimed):
                 previous = job
             self.check_drop_reads(job)
@@ -144,6 +139,50 @@ class ReadOrder:
         self.board.figures["read_bursts_attributed"] = self.board.figures.get(
             "read_bursts_attributed", 0) + sum(
                 len(c) for j in self.dispatched if j.claimed for c in j.claimed)
+
+    def walk(self, job, plan, position, cursor):
+        """The bursts the job takes from the cursor on, the cursor after them, and the bursts
+        passed over as belonging to no job."""
+        reads = self.reads
+        claimed = [[] for _ in plan]
+        strays = []
+        remaining = Counter(key for expected in plan for key in expected)
+        for j, expected in enumerate(plan):
+            for addr, beats in expected:
+                while cursor < len(reads) and not remaining[
+                        (reads[cursor].addr, reads[cursor].length)] and not self.fits_from(
+                            reads[cursor], position + 1):
+                    strays.append(reads[cursor])
+                    cursor += 1
+                remaining[(addr, beats)] -= 1
+                if cursor == len(reads):
+                    break
+                burst = reads[cursor]
+
+                # a subband with an invalid row is flagged GAP and never read, so it must
+                # not take the bursts of the job dispatched after it
+                if (burst.addr, burst.length) == (addr, beats) and (
+                        job.cycle < burst.hs < job.record.first) and (
+                            ready_cycle(job) < burst.valid) and self.returned(
+                            burst, job) and (claimed[j] or self.readable(job, j, burst)):
+                    claimed[j].append(burst)
+                    cursor += 1
+        return claimed, cursor, strays
+
+    def dropped_reading(self, job, plan, claimed, after):
+        """Whether a job that issued the claimed bursts can have been dropped with GENERATION.
+
+        It was dropped by a check at or after the change of its generation: the return check
+        of a burst, which can wait for every burst issued before it, or an issue check that
+        stopped its reads, after which the next burst on AR is presented."""
+        generation = max(job.generations, key=lambda g: g.start_cycle)
+        change = generation.end_cycle
+        last = max(self.position[id(b)] for c in claimed for b in c)
+        if self.release[last] + SETTLE >= change:
+            return True
+        stopped = sum(len(c) for c in claimed) < sum(len(p) for p in plan)
+        return stopped and (last + 1 == len(self.reads)
+                            or self.reads[last + 1].valid >= change - BUMP_ISSUE)
 
     def readable(self, job, subband, burst):
         """Whether no row of the subband's span was surely invalid when the burst was presented."""
