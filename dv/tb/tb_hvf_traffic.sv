@@ -7,7 +7,7 @@ module tb_hvf_traffic;
   localparam int CLOCK_HALF_PS = 1176;
   localparam int READS_MAX = 32;
   localparam int COUNTERS = 31;
-  localparam int TABLE_SETS = 16;
+  localparam int TABLE_SETS = 32;
   // well inside the 100-cycle bound, since one service call can hold the bus for about 12 cycles
   localparam int DRAIN_POLL = 60;
   localparam int SWITCH_TRIES = 8;

@@ -26,7 +26,8 @@ SWITCH_LIMIT = 2000
 SWITCH_DONE_WAIT = 8
 READS_OUTSTANDING = 32
 HOLD_MIN = 35
-MODE_FIGURES = ("records_checked", "result_records", "subbands_exact")
+MODE_FIGURES = ("records_checked", "result_records", "subbands_exact", "clipped_jobs",
+                "clipped_subbands", "clipped_exact")
 INTAKE_REASONS = (m.DROP_DISABLED, m.DROP_BAD_PARAM, m.DROP_BAD_DM, m.DROP_TOO_LONG,
                   m.DROP_GENERATION, m.DROP_EXPIRED, m.DROP_FUTURE)
 CHECKED_COUNTERS = (m.CNT_ROW_OK, m.CNT_INVALID_RANGE, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF,
@@ -567,6 +568,11 @@ class Scoreboard:
             if self.figures[figure] < least:
                 self.report.error("%d %s, the case asks for at least %d"
                                   % (self.figures[figure], what, least))
+        for mode, least in zip(compare.MODE_NAMES.values(), self.params.get("min_clipped", [])):
+            seen = self.figures["clipped_exact_" + mode]
+            if seen < least:
+                self.report.error("%d subbands with a clipped delay compared exactly in %s "
+                                  "mode, the case asks for at least %d" % (seen, mode, least))
 
     def print_figures(self):
         figures = self.figures

@@ -28,7 +28,9 @@ WINDOWS = [(4, 8, 8, 2), (2, 4, 4, 1), (1, 1, 1, 0), (8, 8, 8, 2), (2, 2, 2, 0)]
 INVALID_WINDOW = 5
 TAG_LIMIT = 0xFFFF
 # table sets the testbench can hold
-TABLE_FILES = 16
+TABLE_FILES = 32
+# a clipped table set declares C_MAX as this share of its largest delay constant
+CLIP_SHARE = [0.5, 0.85]
 NEVER = float("inf")
 
 DEFAULTS = {
@@ -85,6 +87,10 @@ DEFAULTS = {
     # change that starves the reads around a bump fail the case instead of checking nothing.
     "min_results": 0,
     "min_generation_drops": 0,
+    # share of the bank loads that declare a C_MAX below the largest delay constant, and the
+    # fewest subbands with a clipped delay, nearest and linear, that must be compared exactly
+    "clip_share": 0.5,
+    "min_clipped": [0, 0],
 }
 
 
@@ -99,6 +105,7 @@ class Plan:
         # delay modes draw from a stream of their own, which keeps the spectra, candidates and
         # layout changes of a seed
         self.mode_rng = np.random.default_rng([self.seed, 1])
+        self.clip_rng = np.random.default_rng([self.seed, 2])
         self.channels = self.p["channels"]
         if self.channels > self.build.channels:
             raise SystemExit("channels %d exceed the build" % self.channels)
@@ -109,10 +116,12 @@ class Plan:
         self.depth = self.p["depth"]
         self.margin = self.p["margin"]
         self.tables = self.make_tables()
-        if 2 * len(self.tables) > TABLE_FILES:
-            raise SystemExit("%d table sets in both delay modes exceed the testbench's %d"
-                             % (2 * len(self.tables), TABLE_FILES))
+        if 4 * len(self.tables) > TABLE_FILES:
+            raise SystemExit("%d table sets in both delay modes, clipped or not, exceed the "
+                             "testbench's %d" % (4 * len(self.tables), TABLE_FILES))
         self.first_mode = int(self.mode_rng.integers(0, 2))
+        self.clip_shares = [float(self.clip_rng.uniform(*CLIP_SHARE))
+                            for _ in range(2 * len(self.tables))]
         self.sky = Sky(self.channels, self.seed, sigma=SIGMA)
         self.packets = []
         self.cands = []
@@ -139,15 +148,18 @@ class Plan:
     def window(self, code):
         return self.tables[0].windows[code]
 
-    # bring-up loads file 0, so the files start with the sets in the first mode drawn
-    def table_file(self, index, mode):
-        return index + len(self.tables) * (mode ^ self.first_mode)
+    # bring-up loads file 0, so the files start with the unclipped sets in the first mode drawn
+    def table_file(self, index, mode, clip=False):
+        return index + len(self.tables) * ((mode ^ self.first_mode) + 2 * clip)
 
     def table_files(self):
         out = []
-        for position in range(2 * len(self.tables)):
-            t = copy.copy(self.tables[position % len(self.tables)])
-            t.delay_mode = (position // len(self.tables)) ^ self.first_mode
+        count = len(self.tables)
+        for position in range(4 * count):
+            t = copy.copy(self.tables[position % count])
+            t.delay_mode = (position // count) % 2 ^ self.first_mode
+            if position >= 2 * count:
+                t.c_max = int(int(t.delay.max()) * self.clip_shares[position - 2 * count])
             out.append(t)
         return out
 
@@ -450,7 +462,8 @@ class Plan:
             if target // 2 != current // 2:
                 self.bumps.append(t)
                 self.layout_bumps.append(t)
-            out.append(("load", self.table_file(target, mode)))
+            clip = bool(self.clip_rng.random() < p["clip_share"])
+            out.append(("load", self.table_file(target, mode, clip)))
             out.append(("switch", 0))
             current = target
             current_mode = mode
@@ -496,7 +509,7 @@ class Plan:
             "watchdog": self.case["watchdog"],
             "packets": len(self.packets),
             "candidates": len(self.cands),
-            "tables": 2 * len(self.tables),
+            "tables": 4 * len(self.tables),
             "ctrl": ctrl,
             "quiet": p["quiet"],
             "lat_min": p["lat"][0],
@@ -564,7 +577,7 @@ class Plan:
             "packets": len(self.packets),
             "candidates": len(self.cands),
             "tables": [{"subbands": t.subbands, "sb_channels": t.sb_channels,
-                        "fit_mode": t.fit_mode, "delay_mode": t.delay_mode}
+                        "fit_mode": t.fit_mode, "delay_mode": t.delay_mode, "c_max": t.c_max}
                        for t in self.table_files()],
             "quiet_beams": {str(b): list(r) for b, r in self.quiet.items()},
             "restarts": [list(k) for k in self.restarts],

@@ -113,14 +113,19 @@ class ResultCheck:
                          self.ended_by(generation), max(returns)))
             return
 
+        if clipped.any():
+            self.board.tally("clipped_jobs", self.mode)
         results = []
         for sb in subbands:
+            sb.clipped = bool(clipped[sb.index * width:(sb.index + 1) * width].any())
+            if sb.clipped:
+                self.board.tally("clipped_subbands", self.mode)
             sb.need, sb.allow, sb.why = self.read_flags(sb, end)
             sb.model = None
             if not sb.need:
                 sb.model = m.integrate_subband(tables, cand.beam, cand, window, delays, sb.index,
                                                self.row_samples)
-                if clipped[sb.index * width:(sb.index + 1) * width].any():
+                if sb.clipped:
                     sb.model.flags |= m.FLAG_TABLE
                 sb.model.settle_neg()
             if record.vector is not None:
@@ -239,6 +244,15 @@ class ResultCheck:
             self.fail("subband %d flags %02x: %s not allowed for the observed reads and pointers"
                       % (sb.index, flags, flag_names(read & ~sb.allow)))
             return
+
+        # TABLE comes from the delays alone; the specification leaves it open on a token
+        token = flags & m.FLAG_GAP and not flags & m.FLAG_MASKED and (
+            got["f"], got["q"], got["p"], got["n"], got["x"]) == (0, 0, 0, 0, 0)
+        if bool(flags & m.FLAG_TABLE) != sb.clipped and not token:
+            self.fail("subband %d flags %02x: TABLE %s, but %s channel meets the TABLE "
+                      "condition" % (sb.index, flags, "set" if flags & m.FLAG_TABLE else "clear",
+                                     "a" if sb.clipped else "no"))
+            return
         if read:
             if flags & m.FLAG_GAP and not sb.bursts:
                 if (got["f"], got["q"], got["p"], got["n"], got["x"]) != (0, 0, 0, 0, 0) or (
@@ -256,6 +270,8 @@ class ResultCheck:
             return
         self.board.exact += 1
         self.board.tally("subbands_exact", self.mode)
+        if sb.clipped:
+            self.board.tally("clipped_exact", self.mode)
 
     # fit
 
@@ -291,12 +307,17 @@ class ResultCheck:
         for sb in self.subbands:
             model = sb.model
             allow |= sb.allow
+            if sb.clipped:
+                if (sb.need | sb.allow) & m.FLAG_GAP:
+                    allow |= m.FLAG_TABLE
+                else:
+                    need |= m.FLAG_TABLE
             if sb.need:
                 need |= m.FLAG_GAP if sb.need & m.FLAG_GAP else sb.need & m.FLAG_RDERR
                 choices.append([False])
                 views.append(None)
                 continue
-            need |= model.flags
+            need |= model.flags & ~m.FLAG_TABLE
             allow |= model.flags
             views.append(View(model.f, model.q, model.n, model.x, model.p))
             options = [] if model.flags else [True]
