@@ -26,6 +26,10 @@ SWITCH_LIMIT = 2000
 SWITCH_DONE_WAIT = 8
 READS_OUTSTANDING = 32
 HOLD_MIN = 35
+# a read may take a register's value at any edge from its setup phase on, and an access
+# completes at most 4 cycles after that phase, so an event is surely in a counter read only
+# when it came this many cycles before the read completed
+READ_SAMPLE = 5
 MODE_FIGURES = ("records_checked", "result_records", "subbands_exact", "clipped_jobs",
                 "clipped_subbands", "clipped_exact")
 INTAKE_REASONS = (m.DROP_DISABLED, m.DROP_BAD_PARAM, m.DROP_BAD_DM, m.DROP_TOO_LONG,
@@ -222,12 +226,16 @@ class Scoreboard:
         job.bank = bank
         job.epoch = epoch if bank is not None else 0
         job.tables = config.tables(epoch) if bank is not None else None
+        # a candidate accepted at the edge of a switch latches the bank active before it, and
+        # the block may check it against the ring pointers from before the bump as well
         for ctrl in config.ctrl.span(job.cycle - 1, job.cycle + 1):
             for margin in config.margin.span(job.cycle - 1, job.cycle + 1):
                 for early in (True, False):
-                    job.intake.add(self.admission(job, ctrl, margin, config, ring, early))
+                    for at in (job.cycle - 1, job.cycle):
+                        job.intake.add(self.admission(job, ctrl, margin, config, ring, early,
+                                                      at))
 
-    def admission(self, job, ctrl, margin, config, ring, early):
+    def admission(self, job, ctrl, margin, config, ring, early, at):
         cand = job.cand
         tables = job.tables
         if not ctrl & m.CTRL_ENABLE or tables is None:
@@ -237,18 +245,18 @@ class Scoreboard:
             return m.DROP_BAD_PARAM
         first, last, big_d = m.row_range(cand, window, tables.c_max, m.delay_mode_of(tables))
         job.first, job.last, job.big_d = first, last, big_d
-        layout = config.layout_at(job.cycle)
-        depth = layout.depth if layout else config.depth_register.at(job.cycle)
+        layout = config.layout_at(at)
+        depth = layout.depth if layout else config.depth_register.at(at)
         if big_d >= depth or big_d >= 65536:
             return m.DROP_BAD_DM
         if m.seq_diff(last, first) + 1 > depth - margin:
             return m.DROP_TOO_LONG
-        generation = self.generation(ring, cand.beam, job.cycle, early)
+        generation = self.generation(ring, cand.beam, at, early)
         if generation is None or m.older(first, generation.gen_start):
             return m.DROP_GENERATION
-        if m.older(first, m.seq_add(generation.oldest(job.cycle, early), margin)):
+        if m.older(first, m.seq_add(generation.oldest(at, early), margin)):
             return m.DROP_EXPIRED
-        if m.seq_diff(last, generation.committed(job.cycle, early)) >= depth:
+        if m.seq_diff(last, generation.committed(at, early)) >= depth:
             return m.DROP_FUTURE
         job.generations = getattr(job, "generations", set()) | {generation}
         return m.DROP_NONE
@@ -532,7 +540,7 @@ class Scoreboard:
             clear = clears[bisect.bisect_left(clears, cycle) - 1]
             lo = hi = 0
             for early, late, surely, possibly in events.get(index, []):
-                if early > clear and late <= cycle:
+                if early > clear and late + READ_SAMPLE <= cycle:
                     lo += surely
                 if late >= clear and early <= cycle:
                     hi += possibly
