@@ -27,11 +27,21 @@ BEAM_STRIDE = 0x10000
 FIRST_SEQ = 5000
 SECOND_SEQ = 7000
 GAP_SEQ = FIRST_SEQ + 30
+LONG_SEQ = FIRST_SEQ + 36
 SHORT_SEQ = FIRST_SEQ + 40
+LONG_EXTRA = 8
 WINDOW = m.Window(on=4, pre=8, post=8, guard=1)
 PHASE_A_ROWS = 60
 PHASE_B_ROWS = 20
 FILL = int("5a" * 32, 16)
+C_MAX = 127 << 14
+# declared C_MAX of the linear bank of the first era and of the nearest bank of the second,
+# below their largest delay constant, so the last channels meet the TABLE condition
+LINEAR_C_MAX = 100 << 14
+NEAREST_C_MAX = 96 << 14
+# the layout after the bump of the second era
+WIDE_CHANNELS = 256
+WIDE_SB_CHANNELS = 64
 WORD_MASK = (1 << 64) - 1
 DELAY_MODE_BIT = 1 << 22
 
@@ -52,7 +62,7 @@ class Emulator:
         self.layout = m.Layout(RING_BASE, BEAM_STRIDE, DEPTH, CHANNELS, SUBBANDS, SB_CHANNELS)
         self.rows = {}
         self.issue = {}
-        self.invalid = {(0, GAP_SEQ), (1, SHORT_SEQ)}
+        self.invalid = {(0, GAP_SEQ), (0, LONG_SEQ), (1, SHORT_SEQ)}
         self.counters = {}
         self.read_id = 0
         self.reads = 0
@@ -60,6 +70,10 @@ class Emulator:
         self.bursts_of = {}
         self.packets = 0
         self.gen_start = FIRST_SEQ
+        self.beam_start = {}
+        self.held = None
+        self.job_lines = {}
+        self.unclipped = {}
 
     def count(self, index, n=1):
         self.counters[index] = self.counters.get(index, 0) + n
@@ -70,60 +84,73 @@ class Emulator:
         self.files["apb"].append("W %d %05x %08x f %d" % (self.t, addr, data, err))
         self.t += 3
 
-    def read(self, addr, data):
-        self.files["apb"].append("R %d %05x %08x 0" % (self.t, addr, data))
-        self.t += 3
+    def read(self, addr, data, cycle=None):
+        self.files["apb"].append("R %d %05x %08x 0" % (self.t if cycle is None else cycle, addr,
+                                                       data))
+        if cycle is None:
+            self.t += 3
 
-    def load_bank(self, index, det_thresh, delay_mode=m.DELAY_NEAREST):
+    def load_bank(self, index, det_thresh, delay_mode=m.DELAY_NEAREST, c_max=C_MAX,
+                  channels=CHANNELS, sb_channels=SB_CHANNELS, current=True):
         base = m.BANK_BASE[index]
-        bank = self.bank
-        for k in range(CHANNELS):
+        bank = m.Bank(m.Build("hvf"))
+        for k in range(channels):
             bank.delay[k] = k << 14
             self.write(base + m.TBL_DELAY + 4 * k, k << 14)
-        for i in range(CHANNELS // 2):
+        for i in range(channels // 2):
             lo = (2 * i - 64) * 40
             hi = (2 * i + 1 - 64) * 40
             bank.logfreq[2 * i] = lo
             bank.logfreq[2 * i + 1] = hi
             self.write(base + m.TBL_LOGFREQ + 4 * i, (lo & 0xFFFF) | ((hi & 0xFFFF) << 16))
         for beam in (0, 1):
-            i = beam * 32
-            bank.gain[2 * i] = 256
-            bank.gain[2 * i + 1] = 300
-            self.write(base + m.TBL_GAIN + 4 * i, 256 | (300 << 16))
-        params = {m.TBL_CHANNELS: CHANNELS, m.TBL_SUBBANDS: SUBBANDS,
-                  m.TBL_SB_CHANNELS: SB_CHANNELS, m.TBL_C_MAX: 127 << 14, m.TBL_FIT_MODE: 0,
+            for i in range(beam * 32, beam * 32 + (channels + 127) // 128):
+                bank.gain[2 * i] = 256
+                bank.gain[2 * i + 1] = 300
+                self.write(base + m.TBL_GAIN + 4 * i, 256 | (300 << 16))
+        subbands = channels // sb_channels
+        params = {m.TBL_CHANNELS: channels, m.TBL_SUBBANDS: subbands,
+                  m.TBL_SB_CHANNELS: sb_channels, m.TBL_C_MAX: c_max, m.TBL_FIT_MODE: 0,
                   m.TBL_MASK_MULT: 16 * 256, m.TBL_DET_THRESH: det_thresh,
                   m.TBL_DELAY_MODE: delay_mode}
         for offset, value in params.items():
             self.write(base + offset, value)
         self.write(base + m.TBL_WINDOW, WINDOW.on | (WINDOW.pre << 16))
         self.write(base + m.TBL_WINDOW + 4, WINDOW.post | (WINDOW.guard << 16))
-        bank.channels, bank.subbands, bank.sb_channels = CHANNELS, SUBBANDS, SB_CHANNELS
-        bank.c_max, bank.mask_mult, bank.det_thresh = 127 << 14, 16 * 256, det_thresh
+        bank.channels, bank.subbands, bank.sb_channels = channels, subbands, sb_channels
+        bank.c_max, bank.mask_mult, bank.det_thresh = c_max, 16 * 256, det_thresh
         bank.delay_mode = delay_mode
         bank.window[0] = m.Window(WINDOW.on, WINDOW.pre, WINDOW.post, WINDOW.guard)
+        if current:
+            self.bank = bank
+        return bank
 
-    def status(self, active, epoch, draining, written):
-        value = 1 | (active << 1) | (draining << 2) | (epoch << 8) | (written << 16)
+    def status(self, active, epoch, draining, written, busy=0):
+        value = (1 | (active << 1) | (draining << 2) | (busy << 3) | (epoch << 8)
+                 | (written << 16))
         self.read(m.REG_STATUS, value)
 
     # spectra and writes
 
-    def packet(self, beam, seq, pulses):
-        samples = self.rng.integers(0, 20, CHANNELS)
+    def packet(self, beam, seq, pulses, hold=False, refused=False):
+        layout = self.layout
+        channels = layout.channels
+        samples = self.rng.integers(0, 20, channels)
         for cand_seq, dm in pulses.get(beam, []):
-            big_d = m.largest_delay(dm, 127 << 14)
-            for k in range(CHANNELS):
+            big_d = m.largest_delay(dm, C_MAX)
+            for k in range(channels):
                 d = min(big_d, ((dm * (k << 14)) + (1 << 19)) >> 20)
                 if 0 <= m.seq_diff(seq, cand_seq) - d < WINDOW.on:
-                    samples[k] += int(60 * (1.0 + k / CHANNELS) ** -2)
+                    samples[k] += int(60 * (1.0 + k / channels) ** -2)
         samples = samples.astype(np.uint8)
         short = beam == 1 and seq == SHORT_SEQ
+        long = beam == 0 and seq == LONG_SEQ
         beats = [0xA0000000 | beam, seq]
-        count = 10 if short else CHANNELS // 4
+        count = 10 if short else channels // 4
         beats += [int.from_bytes(samples[4 * i:4 * i + 4].tobytes(), "little")
                   for i in range(count)]
+        if long:
+            beats += [0x5A5A5A5A] * LONG_EXTRA
         idle = 6
         self.files["spec"].append("p %d %d" % (idle, len(beats)))
         for i, beat in enumerate(beats):
@@ -134,30 +161,67 @@ class Emulator:
         self.files["spec_log"].append("P %d %d %d" % (self.packets, first, last))
         self.packets += 1
         self.t = last + 1
+        sequence_beat = first + 1
+
+        # a gap enters with the row of the packet that reveals it, at that row's tlast
+        if beam == 0 and seq == GAP_SEQ + 1:
+            self.read_ranges = sequence_beat + 10
+            self.read(m.REG_COUNTER0 + 4 * m.CNT_INVALID_RANGE,
+                      self.counters.get(m.CNT_INVALID_RANGE, 0), self.read_ranges)
+            self.count(m.CNT_INVALID_RANGE)
         if short:
             self.count(m.CNT_SHORT)
             self.count(m.CNT_INVALID_RANGE)
-            return
+            return first
+        if long:
+            # a long packet's range is counted from its C/4-th sample beat, so it is surely
+            # counted 86 cycles later, while the same time from its tlast has not yet passed
+            self.count(m.CNT_LONG)
+            self.count(m.CNT_INVALID_RANGE)
+            self.read_long = sequence_beat + channels // 4 + 86
+            self.read(m.REG_COUNTER0 + 4 * m.CNT_INVALID_RANGE,
+                      self.counters[m.CNT_INVALID_RANGE], self.read_long)
+            return first
+        if refused:
+            self.count(m.CNT_NOBUF)
+            return first
         self.rows[(beam, seq)] = samples
-        slot = (seq - self.gen_start) % DEPTH
+        slot = (seq - self.beam_start.get(beam, self.gen_start)) % DEPTH
         aw = last + 2
         self.issue[(beam, seq)] = aw - 1
-        for j in range(SUBBANDS):
-            addr = self.layout.address(beam, j, slot)
-            data = int.from_bytes(samples[j * SB_CHANNELS:(j + 1) * SB_CHANNELS].tobytes(),
-                                  "little")
-            self.files["dram"].append("AW %d %d 0 %x 0" % (aw + j, aw + j, addr))
-            self.files["dram"].append("W %d %x %s" % (aw + j + 1, addr, beat_hex(data)))
-            self.files["dram"].append("B %d 0 0 %x" % (aw + j + 20, addr))
-            self.memory.setdefault(addr, []).append((aw + j + 1, data))
+        width = layout.sb_channels
+        writes = []
+        for j in range(layout.subbands):
+            addr = layout.address(beam, j, slot)
+            piece = samples[j * width:(j + 1) * width].tobytes()
+            self.files["dram"].append("AW %d %d 0 %x %d" % (aw + j, aw + j, addr,
+                                                           width // 32 - 1))
+            writes += [(addr + 32 * k, int.from_bytes(piece[32 * k:32 * k + 32], "little"))
+                       for k in range(width // 32)]
         self.count(m.CNT_ROW_OK)
+        if hold:
+            # W beats are held back until the writes are released
+            self.held.append(writes)
+        else:
+            self.write_beats(writes, aw + 1)
+        return first
+
+    def write_beats(self, writes, start):
+        """W beats from a cycle on, one per cycle, and a response to each burst 20 later."""
+        width = self.layout.sb_channels
+        for k, (addr, data) in enumerate(writes):
+            self.files["dram"].append("W %d %x %s" % (start + k, addr, beat_hex(data)))
+            self.memory.setdefault(addr, []).append((start + k, data))
+            if (k + 1) % (width // 32) == 0:
+                burst = addr - (width // 32 - 1) * 32
+                self.files["dram"].append("B %d 0 0 %x" % (start + k + 20, burst))
+        return start + len(writes)
 
     def spectra(self, rows, pulses):
         for i in rows:
             for beam in (0, 1):
                 seq = self.gen_start + i
                 if beam == 0 and seq == GAP_SEQ:
-                    self.count(m.CNT_INVALID_RANGE)
                     continue
                 self.packet(beam, seq, pulses)
 
@@ -202,6 +266,7 @@ class Emulator:
         subbands = []
         first_read = self.reads
         self.bursts_of[cand.tag] = []
+        lines = self.job_lines.setdefault(cand.tag, [])
         for j, (lo, hi) in enumerate(spans):
             issued = []
             self.bursts_of[cand.tag].append(issued)
@@ -224,14 +289,13 @@ class Emulator:
                 rid = self.read_id
                 self.read_id = (rid + 1) % 4
                 self.reads += 1
-                self.files["dram"].append("AR %d %d %d %x %d" % (t, t, rid, burst[0][0],
-                                                                 len(burst) - 1))
+                lines.append("AR %d %d %d %x %d" % (t, t, rid, burst[0][0], len(burst) - 1))
                 issued.append((t, rid, [addr for addr, _ in burst]))
                 r_time = max(r_time + 1, t + latency)
                 for k, (addr, r) in enumerate(burst):
                     data = self.content(addr, r_time)
-                    self.files["dram"].append("R %d %d %x 0 %d %s" % (
-                        r_time, rid, addr, k == len(burst) - 1, beat_hex(data)))
+                    lines.append("R %d %d %x 0 %d %s" % (r_time, rid, addr, k == len(burst) - 1,
+                                                         beat_hex(data)))
                     if k < len(burst) - 1:
                         r_time += 1
                 oldest = burst[0][1]
@@ -242,10 +306,17 @@ class Emulator:
                                      lambda r, beam=cand.beam: self.rows[(beam, r)])
             if clipped[j * SB_CHANNELS:(j + 1) * SB_CHANNELS].any():
                 sb.flags |= m.FLAG_TABLE
+                if not race and mode == m.DELAY_NEAREST:
+                    # F as a block that ignores C_MAX would find it
+                    raw = (cand.dm * bank.delay[:CHANNELS] + (1 << 19)) >> 20
+                    free = m.integrate_subband(bank, cand.beam, cand, WINDOW, raw, j,
+                                               lambda r, beam=cand.beam: self.rows[(beam, r)])
+                    self.unclipped.setdefault(cand.tag, {})[j] = free.f
             if race:
                 sb.flags |= m.FLAG_RACE
             sb.settle_neg()
             subbands.append(sb)
+        self.files["dram"] += lines
         self.reads_of[cand.tag] = (first_read, self.reads)
         self.last_issue = t - 1
         self.last_return = r_time
@@ -291,12 +362,12 @@ class Emulator:
 
     # the run
 
-    def bring_up(self):
+    def bring_up(self, c_max=C_MAX):
         self.write(m.REG_RING_BASE_LO, RING_BASE)
         self.write(m.REG_BEAM_STRIDE_LO, BEAM_STRIDE)
         self.write(m.REG_RING_DEPTH, DEPTH)
         self.write(m.REG_MARGIN, MARGIN)
-        self.load_bank(0, 1)
+        self.load_bank(0, 1, c_max=c_max)
         self.write(m.REG_SWITCH, 1)
         self.count(m.CNT_SWITCH_DONE)
         self.count(m.CNT_GEN_BUMP)
@@ -341,7 +412,7 @@ class Emulator:
         self.t = apb_start
         self.write(m.BANK_BASE[0] + m.TBL_C_MAX, 5, err=1)
         self.count(m.CNT_APB_REFUSED)
-        self.load_bank(1, 2, m.DELAY_LINEAR)
+        self.load_bank(1, 2, m.DELAY_LINEAR, c_max=LINEAR_C_MAX)
         self.write(m.REG_SWITCH, 1)
         self.count(m.CNT_SWITCH_DONE)
         cycle = self.t
@@ -402,16 +473,63 @@ class Emulator:
         self.t += 10
         self.counters = {}
         self.gen_start = SECOND_SEQ
-        self.bring_up()
+        self.bring_up(NEAREST_C_MAX)
         self.t += 50
         self.spectra(range(30), {0: [(SECOND_SEQ + 13, 2)]})
         self.t += 100
-        c7 = self.candidate(0, SECOND_SEQ + 13, 2, 0, 300, 7)
-        end = self.job(c7, 1, self.t + 10)
-        self.t = end + 50
+        self.load_bank(1, 1, channels=WIDE_CHANNELS, sb_channels=WIDE_SB_CHANNELS, current=False)
+        self.t += 50
+        self.second_era()
         self.read_counters()
         self.files["start"].append("E %d" % self.t)
         self.save()
+
+    def second_era(self):
+        """Two jobs on the same rows, the second dropped in the queue at a bump that comes
+        after the first has read them, and a row refused just before that bump."""
+        c7 = self.candidate(0, SECOND_SEQ + 13, 2, 0, 300, 7)
+        c15 = self.candidate(0, SECOND_SEQ + 13, 2, 0, 290, 15)
+        self.count(m.CNT_ADMIT)
+        job_start = self.t + 200
+
+        # four rows whose W beats wait until after the sequence beat of the next packet
+        self.t = job_start + 300
+        self.held = []
+        self.held_rows = []
+        for i in (30, 31):
+            for beam in (0, 1):
+                self.held_rows.append(self.packet(beam, SECOND_SEQ + i, {}, hold=True))
+        refused = self.packet(0, SECOND_SEQ + 32, {}, refused=True)
+        after = self.t
+        self.refused_beat = refused + 1
+        start = self.refused_beat + 5
+        self.held_beats = []
+        for writes in self.held:
+            self.held_beats.append((start, len(writes)))
+            start = self.write_beats(writes, start)
+
+        # the bump follows the refused row's sequence beat by 10 cycles
+        bump = self.refused_beat + 10
+        end = self.job(c7, 1, job_start, record_after=bump + 40)
+        self.t = bump + 1
+        self.write(m.REG_SWITCH, 1)
+        self.count(m.CNT_SWITCH_DONE)
+        self.count(m.CNT_GEN_BUMP)
+        self.status(1, 2, 1, 3, busy=1)
+        self.drop(c15, 1, m.DROP_GENERATION, bump + 20)
+        self.t = end + 20
+        self.status(1, 2, 0, 3)
+
+        # the new generation starts at each beam's expected row, after the refused one
+        self.t = after
+        self.layout = m.Layout(RING_BASE, BEAM_STRIDE, DEPTH, WIDE_CHANNELS,
+                               WIDE_CHANNELS // WIDE_SB_CHANNELS, WIDE_SB_CHANNELS)
+        self.beam_start = {0: SECOND_SEQ + 33, 1: SECOND_SEQ + 32}
+        self.packet(1, SECOND_SEQ + 32, {})
+        for i in (33, 34):
+            for beam in (0, 1):
+                self.packet(beam, SECOND_SEQ + i, {})
+        self.t = max(self.t, end) + 100
 
     def save(self):
         os.makedirs(self.out, exist_ok=True)
@@ -491,6 +609,92 @@ def fault_race_cleared(lines):
 def fault_p_word(lines):
     vector, j = clean_subband(lines, 11)
     return rewrite_word(lines, vector[4 + m.VEC_SB_WORDS * j], lambda w: w ^ 1)
+
+
+def subband_flags(lines, index):
+    return (int(lines[index].split()[2], 16) >> 40) & 0xFF
+
+
+def fault_table_cleared(lines):
+    vector = record_lines(lines, 7, m.REC_VECTOR)[0]
+    result = record_lines(lines, 7, m.REC_RESULT)[0]
+    flagged = [vector[3 + m.VEC_SB_WORDS * j] for j in range(SUBBANDS)
+               if subband_flags(lines, vector[3 + m.VEC_SB_WORDS * j]) & m.FLAG_TABLE]
+    assert len(flagged) == 1, "tag 7 should have one subband flagged TABLE"
+    rewrite_word(lines, flagged[0], lambda w: w & ~(m.FLAG_TABLE << 40))
+    return rewrite_word(lines, result[1], lambda w: w & ~(m.FLAG_TABLE << 30))
+
+
+def fault_table_on_race(lines):
+    # a subband that carries RACE and a clipped channel must still show TABLE
+    vector = record_lines(lines, 6, m.REC_VECTOR)[0]
+    for j in range(SUBBANDS):
+        index = vector[3 + m.VEC_SB_WORDS * j]
+        flags = subband_flags(lines, index)
+        if flags & m.FLAG_RACE and flags & m.FLAG_TABLE:
+            return rewrite_word(lines, index, lambda w: w & ~(m.FLAG_TABLE << 40))
+    raise AssertionError("the lapped job has no clipped RACE subband")
+
+
+def unclipped_fluence(run):
+    """F of a clipped subband as it would be with its delays not clipped to D."""
+    (j, f), = run.unclipped[7].items()
+
+    def change(lines):
+        vector = record_lines(lines, 7, m.REC_VECTOR)[0]
+        index = vector[1 + m.VEC_SB_WORDS * j]
+        assert int(lines[index].split()[2], 16) != f & WORD_MASK, "clipping leaves F unchanged"
+        return rewrite_word(lines, index, lambda w: f & WORD_MASK)
+    return change
+
+
+def counter_at(cycle, index, change):
+    def edit_read(lines):
+        addr = "%05x" % (m.REG_COUNTER0 + 4 * index)
+        for k, line in enumerate(lines):
+            fields = line.split()
+            if fields[0] == "R" and int(fields[1]) == cycle and fields[2] == addr:
+                fields[3] = "%08x" % (int(fields[3], 16) + change)
+                lines[k] = " ".join(fields)
+                return lines
+        raise AssertionError("no read of COUNTER[%d] at cycle %d" % (index, cycle))
+    return edit_read
+
+
+def read_twice(run):
+    """The reads of tag 7 are issued a second time just before its own, as if the job that the
+    bump dropped from the queue had read the same rows."""
+    lines = run.job_lines[7]
+    issues = [int(line.split()[1]) for line in lines if line.startswith("AR ")]
+    returns = [int(line.split()[1]) for line in lines if line.startswith("R ")]
+    shift = max(returns) - min(issues) + 10
+
+    def change(dram):
+        copies = []
+        for line in lines:
+            fields = line.split()
+            fields[1] = str(int(fields[1]) - shift)
+            if fields[0] == "AR":
+                fields[2] = str(int(fields[2]) - shift)
+            copies.append(" ".join(fields))
+        return sort_dram(dram + copies)
+    return change
+
+
+def held_row_freed(run):
+    """The oldest of the four rows held at the refused row's sequence beat is written before
+    it, so a place was free and the refusal is a lost row."""
+    start, count = run.held_beats[0]
+    moved = run.refused_beat - 10
+
+    def change(lines):
+        for k, line in enumerate(lines):
+            fields = line.split()
+            if fields[0] == "W" and start <= int(fields[1]) < start + count:
+                fields[1] = str(int(fields[1]) - start + moved)
+                lines[k] = " ".join(fields)
+        return sort_dram(lines)
+    return change
 
 
 def fault_mode_cleared(lines):
@@ -707,12 +911,28 @@ def faults(run):
         ("dispatch counter one high", "apb_log.txt", counter_off(m.CNT_DISPATCH)),
         ("GAP counter one high", "apb_log.txt", counter_off(m.CNT_GAP)),
         ("irq pulse with no cause enabled", "irq_log.txt", irq_pulse),
+        ("TABLE cleared on a clipped subband", "rec_log.txt", fault_table_cleared),
+        ("TABLE cleared on a clipped RACE subband", "rec_log.txt", fault_table_on_race),
+        ("F of a clipped subband with its delays unclipped", "rec_log.txt",
+         unclipped_fluence(run)),
+        ("gap range counted before its row's tlast", "apb_log.txt",
+         counter_at(run.read_ranges, m.CNT_INVALID_RANGE, 1)),
+        ("long packet's range counted only from its tlast", "apb_log.txt",
+         counter_at(run.read_long, m.CNT_INVALID_RANGE, -1)),
+        ("reads of a job dropped from the queue", "dram_log.txt", read_twice(run)),
+        ("row refused before a bump with a place free", "dram_log.txt", held_row_freed(run)),
     ]
 
 
 # faults whose report must name what was planted, not a side effect
 REPORTS = {"overlapping jobs' bursts interleaved": "not the next burst of any job",
-           "read burst issued before the job is ready": "not the next burst of any job"}
+           "read burst issued before the job is ready": "not the next burst of any job",
+           "reads of a job dropped from the queue": "not the next burst of any job",
+           "row refused before a bump with a place free": "spectrum lost",
+           "TABLE cleared on a clipped subband": "TABLE clear",
+           "TABLE cleared on a clipped RACE subband": "TABLE clear",
+           "gap range counted before its row's tlast": "COUNTER[1]",
+           "long packet's range counted only from its tlast": "COUNTER[1]"}
 
 
 def scoreboard(case_dir):
