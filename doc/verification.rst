@@ -462,7 +462,11 @@ traffic. Every bank load also takes a delay mode drawn from a random
 stream of its own, so the choice of modes leaves the spectra,
 candidates and layout schedule of a seed unchanged. A share of the switches
 within one layout (parameter ``mode_only_share``) changes only the delay
-mode, which bumps no generation. The memory has a latency of 120 to 200
+mode, which bumps no generation. Half of the bank loads (parameter
+``clip_share``, drawn from a third stream) declare ``C_MAX`` as 0.5 to 0.85
+of the largest delay constant instead of that constant. A job at a large
+enough DM then has channels whose delays are clipped to D and flagged TABLE,
+in either delay mode. The memory has a latency of 120 to 200
 cycles with 5% of bursts up to 420, reorders between IDs, interleaves beats,
 and stalls every channel at random (as gaps in valid on R and B, whose ready
 the block holds high). It answers 2 in 1,000 read bursts and 1 in 1,000
@@ -675,7 +679,14 @@ linear-mode job must read the extra row of every span and a nearest-mode job
 must not. A GENERATION drop counts as a dispatched job only when its last
 row can have been committed before the drop began. A job dropped while it
 waited in the queue never read, and its drop can leave ahead of the result
-of a job that read the same rows. A burst the job did not issue, because the
+of a job that read the same rows. A GENERATION drop therefore keeps the
+bursts it would take only when a generation check after the change of its
+generation can have dropped it: the return of one of those bursts, or of a
+burst issued before them, no more than 80 cycles before the change, or an
+issue check that stopped its reads, which requires bursts of its span left
+unissued and the next burst on AR presented no earlier than 4 cycles before
+the change. Otherwise it takes no burst, and the bursts stay with the job
+that read them. A burst the job did not issue, because the
 subband or the burst was not read or the job was dropped, is skipped, and
 the missing beats then call for GAP or a GENERATION drop. A burst that is
 neither the next burst of the current job nor one of a later job is
@@ -697,14 +708,23 @@ the result must leave after its last burst returned. A subband that read a
 wrong beat must carry RACE or GAP, and one with an error response must carry
 RDERR. A subband without GAP, RACE or RDERR must equal the model exactly in
 F, Q, P, n, x and its flags, computed from the packets as sent in the delay
-mode of the job's bank. RACE on a subband whose beats were all right is
+mode of the job's bank and with every delay clipped to D of the bank's
+``C_MAX``. TABLE must be set exactly on the subbands with a channel that
+meets the TABLE condition, whatever their other flags, except on a token,
+for which the specification does not say whether TABLE is kept. Without a
+vector, TABLE in the result flags is required when a clipped subband cannot
+be a token and allowed when it can. RACE on a subband whose beats were all right is
 accepted only when, by the record, ``issued`` had passed the burst's oldest
 row by more than ``RING_DEPTH``, ``oldest valid`` had passed it or the
 generation had ended. The fit is compared with a float64 fit of the block's
 own fluences within the tolerances of the Fit section of the specification.
 Drop reasons are checked against the admission order at intake and, for
 queue drops, against the pointers, ``MARGIN``, ``TIMEOUT`` and the possible
-queue occupancy up to the record. Bit 22 of word 1 must show the delay mode
+queue occupancy up to the record. The intake checks are made with the
+pointers of the edge at which the candidate was accepted and of the edge
+before. A candidate accepted at the edge of a switch latches the bank that
+was active before it, and the block may check it against the ring as it
+was before the bump, admit it and drop it with GENERATION after the hold. Bit 22 of word 1 must show the delay mode
 of the job's bank in a result and must be 0 in a drop.
 
 A switch must complete within 2,000 cycles of the last record of the old
@@ -713,19 +733,25 @@ vector when it has one, which is when the block raised SWITCH_DONE in every
 run. When a job of the old epoch is abandoned by a reset, the old bank
 stays referenced until the reset, and every STATUS read after the switch
 must then show DRAINING. Each counter read must lie between the events
-that surely happened since the last clear and those that possibly did.
+that surely happened since the last clear and those that possibly did. A
+read may take the value at any edge of its access, which begins at most 4
+cycles before it completes, so an event is surely counted only when it came
+5 cycles or more before the read completed.
 Every counter is checked this way. A write error whose last response comes
 after its generation ended may or may not add an invalid range, because
 the specification leaves open whether a range is recorded for a row that
 can never be read again.
 
-An invalid range is seen from the edge that the interface specification
-gives for its event, and at the latest 70 cycles after that event
-(``RANGE_LATE``). The event is the beat that ends the row for a short or
-long packet, the cycle after the sequence beat for a refused row, and the
-last write response for a row with a write error. A gap is timed from the
-end of the row of the packet that reveals it. A range whose generation ends
-within those 70 cycles may or may not be counted, as for a late write error.
+An invalid range is seen from the edge of its event, and at the latest 70
+cycles after that event (``RANGE_LATE``). The event is the ``tlast`` beat
+for a short row, the C/4-th sample beat for a long packet (which is earlier
+than its ``tlast``), the sequence beat for a refused row, which is seen one
+cycle later, and the last write response for a row with a write error. A
+gap enters with the row of the packet that reveals it and takes that row's
+event, the ``tlast`` beat when the row is written, and only from then on do
+the rows of the gap count as recorded invalid for ``committed``. A range
+whose generation ends within those 70 cycles may or may not be counted, as
+for a late write error.
 When the invalid-range table is full, every entry that may have reached the
 table before the oldest one was surely there may be the one retired, so the
 move of ``oldest valid`` it causes is only possible.
@@ -743,9 +769,10 @@ switch). It must be high 80 cycles after an error response or refusal, and
 cleared or IRQ_ENABLE changed in between. A read error response is timed
 from the last beat of its burst.
 
-A case can ask for a least number of result records (``min_results``) and of
-GENERATION drops of jobs that had issued reads (``min_generation_drops``),
-and fails below either.
+A case can ask for a least number of result records (``min_results``), of
+GENERATION drops of jobs that had issued reads (``min_generation_drops``)
+and of subbands with a clipped delay compared exactly, in nearest and in
+linear mode (``min_clipped``), and fails below any of them.
 
 The scoreboard prints one ``Error:`` line per fault (the first 50) and the
 figures below, which it also appends to ``figures.txt``.
@@ -761,6 +788,11 @@ figures below, which it also appends to ``figures.txt``.
        ``subbands_exact_MODE``
      - the same counts for jobs of a bank in delay mode MODE (``nearest``
        or ``linear``)
+   * - ``clipped_jobs_MODE``, ``clipped_subbands_MODE``,
+       ``clipped_exact_MODE``
+     - results in delay mode MODE with a channel that meets the TABLE
+       condition, their subbands with such a channel, and how many of these
+       were compared exactly with the model
    * - ``drop_records_REASON``
      - drop records per reason
    * - ``generation_drops_dispatched``
@@ -783,11 +815,22 @@ figures below, which it also appends to ``figures.txt``.
 ``make top-traffic-scoreboard`` runs ``dv/top/test_traffic_check.py``, which
 builds a small run of its own that must pass and then plants one fault at a
 time. The clean run contains a linear-mode job and two jobs whose reads
-overlap, and the test fails if those reads do not overlap. The scoreboard
-must report each fault below, and must accept 32 read bursts outstanding and
-the vector of the last result cut by the reset. The two faults marked with
-an asterisk must be reported as a burst that is not the next burst of any
-job, not through a later effect.
+overlap, and the test fails if those reads do not overlap. Its linear bank
+in the first reset era and its nearest bank in the second declare a
+``C_MAX`` below their largest delay constant, so every job of these banks
+has a subband flagged TABLE. It has a long packet, and a counter read
+placed so that the range of the long packet and that of a gap must be
+timed from the events above. In the second era a job waits in the queue
+on the rows that another job reads, and is dropped with GENERATION at a
+layout change after those reads, with its record ahead of the other job's
+result. The sequence beat of a row refused for lack of row-buffer space
+comes 10 cycles before that change, so the row belongs to the old
+generation and the first row of the new one is written to its slot of the
+new layout. The scoreboard must report each fault below, and must accept
+32 read bursts outstanding and the vector of the last result cut by the
+reset. The faults marked with an asterisk must be reported by the check
+they target (a burst that is not the next burst of any job, a TABLE flag,
+a counter read or a lost row), not through a later effect.
 
 .. list-table::
    :header-rows: 1
@@ -829,7 +872,23 @@ job, not through a later effect.
      - memory
    * - a burst issued before the commit of its job's last row (*)
      - memory
+   * - a burst for each burst of a job, issued ahead of them, as if the job
+       dropped from the queue on the same rows had read them (*)
+     - memory
+   * - the oldest of the four rows held at the refused row's sequence beat
+       written before that beat, so that a place was free (*)
+     - memory
+   * - TABLE cleared on a clipped subband, and on a clipped RACE subband (*)
+     - records
+   * - F of a clipped subband as computed with its delays not clipped
+     - records
    * - the dispatch and GAP counters read one high
+     - APB
+   * - the invalid-range counter read one high between a gap's revealing
+       sequence beat and that row's ``tlast`` (*)
+     - APB
+   * - the invalid-range counter read one low 86 cycles after a long
+       packet's C/4-th sample beat (*)
      - APB
    * - an interrupt pulse with no cause
      - interrupt
