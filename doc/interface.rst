@@ -845,6 +845,10 @@ Same-cycle rules
      - outcome
    * - a switch and a candidate intake in the same cycle
      - a switch takes effect at the clock edge that ends the first cycle of its APB access phase, one edge before the edge at which ``pready`` is seen high; a candidate accepted on ``s_axis_cand`` at that edge or earlier latches the bank that was active before the switch and its reference is counted on that bank, and a candidate accepted later latches the new bank
+   * - a switch that starts a generation bump and a candidate accepted at its edge
+     - the candidate latches the bank that was active before the switch, as above; its checks may see its beam's pointers from before or after the bump, so a candidate that needs rows of the old generation is dropped with GENERATION either at intake or from the queue when the hold ends
+   * - an APB read of a counter and a counter event
+     - the value read includes every event of the counter that occurred 5 or more cycles before the edge at which ``pready`` is seen high; a later event may or may not be included
    * - a switch and a record retirement in the same cycle
      - the retirement is applied first, so a switch whose target's last reference retires in that cycle is accepted
    * - an APB table write and a candidate intake in the same cycle
