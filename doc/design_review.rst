@@ -207,6 +207,26 @@ The findings below came up while the units, the protocol models and the tests we
      - high
      - No dispatch starts while the admission hold is high, and the bump marks a job at every stage of the dispatch pipeline, so a job of the old generation is dropped at dispatch or handed over marked.
      - ``top-traffic-bump``; ``test-tb_hvf_cand`` (bump swept across a dispatch); ``hvf_cand_chk`` assertion on the generation of every unmarked job
+   * - L22
+     - The whole top laid out in one run missed setup at the slow corner by up to 138 ps on three paths through ports: from ``paddr`` through the address decode of the access phase into the table engine and a window entry of ``hvf_cfg``, and from the victim tree of ``hvf_cand`` through the intake conditions to ``s_axis_cand_tready``. The unit layouts met these paths against the port budgets, which the longer wires of the whole die used up.
+     - medium
+     - The APB request is decoded in its setup phase into registers, ``s_axis_cand_tready`` is driven from a register with a skid register for a candidate taken as a bump's hold begins, the write address and data leave through register slices and the write response is registered as it arrives. The microarchitecture lists what lies between every port of the top and its register. The specification gives the new tready conditions, the second cycle after reset for the first candidate and one more cycle for an access whose setup phase fell in reset.
+     - ``make pnr-whole``; ``make pnr-hvf_cfg``, ``make pnr-hvf_cand``, ``make pnr-hvf_ingest``; ``test-tb_hvf_cfg`` (access set up in reset), ``test-tb_hvf_cand`` (``a_tready_exact``), ``top-switch-intake``, ``top-reset``
+   * - L23
+     - A pointer snapshot of the intake up to 32 cycles late passed every test and assertion, because no test placed a candidate within a few cycles of its beam's first packet and the checker accepted any sampling edge from the fifth on.
+     - low
+     - The intake checker models the intake pipeline and its skid register and asserts the edge and the values of the snapshot, and a directed case offers a candidate at every edge within 20 of both bounds of a beam's start, with a one-beat first packet whose two bounds meet.
+     - ``hvf_cand_chk`` (``a_snapshot_edge``, ``a_snapshot_pointers``); ``top-beam-start``
+   * - L24
+     - The ingest checker timed rows and write completions of an older generation against the 64-cycle bound of an invalid range. They add no range, so under bumps back to back with a held window of write responses the assertion fired with no fault.
+     - low
+     - Only rows and completions that add a range to their beam's current generation are timed, with the generation counted in the checker itself.
+     - ``test-tb_hvf_ingest`` (bump-chain phase, completions waiting up to 327 cycles)
+   * - L25
+     - The full-traffic tables always declared the largest delay constant as ``C_MAX``, so no job was clipped under traffic, and the scoreboard timed a long packet's invalid range from its ``tlast`` and a gap's range from its sequence beat. A job dropped with GENERATION from the queue could take a burst of another job.
+     - low
+     - Half of the bank loads declare a smaller ``C_MAX``, and the scoreboard checks TABLE and the clipped delays through F exactly. Ranges are timed from the edges the specification gives, and a job dropped from the queue claims bursts only where a generation check could have dropped it after them.
+     - ``top-traffic-NAME`` (figures ``clipped_jobs``, ``clipped_subbands``, ``clipped_exact`` per delay mode); ``top-traffic-scoreboard``
 
 Delay interpolation
 -------------------
