@@ -935,6 +935,51 @@ a counter read or a lost row), not through a later effect.
    * - an interrupt pulse with no cause
      - interrupt
 
+Ring pointer unit timing
+------------------------
+
+The ingest checker times a row or write completion waiting in the ring pointer unit only when it adds an invalid range to its beam's current generation, and it counts each beam's bumps and restarts itself to decide this. Rows and completions of an older generation add no range and can wait through any number of bumps, so they are not timed. The bump-chain phase of ``test-tb_hvf_ingest`` bumps 14 times back to back under a flood of 3-beat packets while the completions of a held window of failed writes wait up to 327 cycles (``ingest_chain_completion_wait_max``). It checks that every range of the current generation is seen from its stated edge and at most 64 cycles later, that the hold stays within 80 cycles and that no packet is refused.
+
+Faults shown to fail the new checks
+-----------------------------------
+
+Each check below was added or tightened to close a gap that a real fault could pass. Each was shown to fail once, with the fault applied to a throw-away copy of the RTL or the testbench and run against the unchanged check. None of these faults is a switch in the product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - check
+     - fault applied to a copy
+     - result
+   * - ``a_snapshot_edge`` of the intake checker, ``top-beam-start``
+     - RTL: every candidate held one cycle in the intake's skid register, so the ring pointers are sampled one edge late
+     - the assertion fired in ``test-tb_hvf_cand`` (about 6,500 times, while the unit test's own scoreboard passed), ``top-basic`` (20) and ``top-restart-fence`` (6); ``top-beam-start`` failed on the assertion and, on its own comparison, on a candidate taken at the second edge after a one-beat first packet's sequence beat that gave a result
+   * - ``a_snapshot_pointers`` of the intake checker
+     - RTL: the sampled pointers taken one edge late at the right sampling edge
+     - fired 18 times in ``test-tb_hvf_cand`` and once in ``top-traffic-mixed``; it did not fire in ``top-basic`` or ``top-restart-fence``, where no pointer changed in that cycle
+   * - ``top-beam-start``
+     - testbench: each bound, and the observed edges of the first packet, moved by one edge in the comparison
+     - failed in every case
+   * - ``top-rowbuf-place``
+     - testbench: the held bound moved one edge earlier
+     - failed on three trials; the free bound moved one edge later still passes, because the block frees a place with a cycle to spare there
+   * - waiting-time assertions of the ingest checker
+     - the earlier checker run with the bump-chain phase of ``test-tb_hvf_ingest``; RTL: the range of a current-generation row, or of a failed write, held 70 cycles before it is added
+     - the earlier checker fired with no fault (301 cycles); with the held range the limited assertions fired (634 and 518 cycles), as did the testbench's own range timing
+   * - APB decode assertions of the ``hvf_cfg`` checker
+     - testbench: ``paddr`` changed in mid-access, and an access phase with no setup phase; RTL: the decode of an access set up in reset removed, and the table index captured in the setup phase only
+     - ``a_setup_held`` and ``a_decode_registered``, ``a_access_after_setup``, ``a_access_bound_after_reset`` and ``a_decode_registered`` fired
+   * - TABLE and F of clipped jobs in the full-traffic scoreboard
+     - model without the clip of nearest mode, or of linear mode; the clipped mark of a subband cleared
+     - ``top-traffic-mixed`` reported 16,030, 17,901 (8 of them in F) and 1,106 mismatches
+   * - range timing, queue drops and a row refused before a bump in the scoreboard
+     - scoreboard: a long packet's range timed from ``tlast``, a gap's from its sequence beat, the earlier attribution of bursts to a queue drop, and the data check of written rows removed
+     - the planted cases of ``top-traffic-scoreboard`` passed with each earlier rule and fail with the new one, and the clean run failed without the data check
+   * - outstanding write bursts of ``test-tb_hvf_ingest``
+     - RTL: the write burst queue set back to 64 entries, one short now that a response leaves it a cycle after it arrives
+     - ``a_no_push_full`` of the queue fired, then ``a_b_expected`` and ``a_row_known``
+
 Figures
 -------
 
