@@ -379,14 +379,22 @@ module tb_hvf_traffic;
     end
   end
 
-  // every port transfers in the first cycle after a reset in mid-traffic
+  // every port transfers in the first cycle after a reset in mid-traffic, but
+  // the candidate port, whose registered tready takes the beat in the second
   logic was_running = 1'b0;
+  logic cand_due = 1'b0;
   always @(posedge clk) begin
+    if (cand_due && !(s_axis_cand_tvalid && s_axis_cand_tready))
+      $error("tb: no candidate in the second cycle after reset");
+    cand_due = 1'b0;
     if (era > 0 && blk_running && !was_running) begin
       if (!spec.idle() && !(s_axis_spec_tvalid && s_axis_spec_tready))
         $error("tb: no spectrum beat in the first cycle after reset");
-      if (!cand.idle() && !(s_axis_cand_tvalid && s_axis_cand_tready))
-        $error("tb: no candidate in the first cycle after reset");
+      if (!cand.idle()) begin
+        if (!s_axis_cand_tvalid) $error("tb: no candidate offered in the first cycle after reset");
+        if (s_axis_cand_tready) $error("tb: candidate tready high in the first cycle after reset");
+        cand_due = 1'b1;
+      end
       if (!(psel && penable)) $error("tb: no APB access phase in the first cycle after reset");
       if (!m_axis_rec_tready) $error("tb: sink not ready in the first cycle after reset");
     end
