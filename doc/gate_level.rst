@@ -115,7 +115,9 @@ with the linear delay mode, by the same commands that ``make pnr`` runs,
 issued one by one: ``make equiv EQ_FROM=routed`` on the layouts given in the
 layout document, three checks at a time on a loaded machine, and
 ``make gate-test`` and ``make gate-reset`` on the ``hvf_top`` netlist of
-``make synth``.
+``make synth``. The routed netlists of ``hvf_cfg``, ``hvf_cand`` and
+``hvf_ingest``, and both gate-level runs, were checked again on the RTL whose
+ports are registered, whose ``make synth`` netlist they used.
 
 .. list-table::
    :header-rows: 1
@@ -137,7 +139,7 @@ layout document, three checks at a time on a loaded machine, and
      - 39
    * - ``hvf_cfg``
      - proved
-     - 59
+     - 32
    * - ``hvf_fetch``
      - proved
      - 46
@@ -146,13 +148,13 @@ layout document, three checks at a time on a loaded machine, and
      - 76
    * - ``hvf_ingest``
      - proved
-     - 128
+     - 80
    * - ``hvf_mask``
      - proved
      - 138
    * - ``hvf_cand``
      - proved
-     - 231
+     - 157
 
 .. list-table::
    :header-rows: 1
@@ -162,10 +164,10 @@ layout document, three checks at a time on a loaded machine, and
      - Time (s)
    * - ``make gate-test`` (``basic``)
      - passed, the records equal to those of the reference model
-     - 624
+     - 323
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 14
+     - 11
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
      - 1

@@ -112,7 +112,11 @@ Results
 
 Measured by ``make pnr-TOP`` for every unit, one unit after another, with
 ``JOBS=4`` and ``PNR_THREADS=4``, on the RTL with the linear delay mode and
-a shared machine of eight cores that ran simulations at the same time. The
+a shared machine of eight cores that ran simulations at the same time.
+``hvf_cfg``, ``hvf_cand`` and ``hvf_ingest`` were laid out again, with
+``PNR_THREADS=3`` and several layouts at once, on the RTL whose ports are
+registered (see the microarchitecture). The other seven units have the same
+RTL as before. The
 target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
@@ -172,15 +176,15 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 5.0
    * - ``hvf_cfg``
-     - 66,812
-     - 25,054
-     - 315
-     - 888
-     - 22.4
-     - 33.8
+     - 67,731
+     - 25,119
+     - 285
+     - 889
+     - 62.3
+     - 35.2
      - 0
      - 0
-     - 9.8
+     - 5.0
    * - ``hvf_fetch``
      - 65,922
      - 12,900
@@ -202,12 +206,12 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 10.1
    * - ``hvf_ingest``
-     - 97,597
-     - 19,499
-     - 421
-     - 980
-     - 60.4
-     - 6.2
+     - 95,156
+     - 19,384
+     - 440
+     - 951
+     - 52.7
+     - 3.7
      - 0
      - 0
      - 5.5
@@ -222,19 +226,19 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 29.1
    * - ``hvf_cand``
-     - 136,304
-     - 18,478
-     - 127
-     - 322
-     - 37.3
-     - 19.0
+     - 136,857
+     - 18,466
+     - 136
+     - 360
+     - 49.3
+     - 19.8
      - 0
      - 0
-     - 12.1
+     - 10.2
 
-The smallest setup margins are those of ``hvf_cand``, 127 ps at WC and
-322 ps at BC. The smallest hold margins are at BC, 4.7 ps in ``hvf_mask``
-and 5.6 ps in ``hvf_fetch``. ``hvf_mask`` took 29.1 minutes, close to the
+The smallest setup margins are those of ``hvf_cand``, 136 ps at WC and
+360 ps at BC. The smallest hold margins are at BC, 3.7 ps in ``hvf_ingest``
+and 4.7 ps in ``hvf_mask``. ``hvf_mask`` took 29.1 minutes, close to the
 30-minute limit of a unit, because the machine was loaded by simulations.
 
 The 1R1W wrapper does not use ``fakeregfile_128x64``. With it, the layouts

@@ -24,6 +24,9 @@ Results
 Measured at the slow corner on the RTL with the linear delay mode,
 ``hvf_top`` by ``make synth`` and the units by the synthesis step of
 ``make pnr-TOP``, which runs the same command as ``make synth-TOP``.
+``hvf_top``, ``hvf_cfg``, ``hvf_cand`` and ``hvf_ingest`` were synthesized
+again on the RTL whose ports are registered. The other units have the same
+RTL as before.
 
 .. list-table::
    :header-rows: 1
@@ -34,20 +37,20 @@ Measured at the slow corner on the RTL with the linear delay mode,
      - Worst setup slack (ps)
      - Latest path
    * - ``hvf_cfg``
-     - 43,504
-     - 23,093
-     - 25
-     - ``paddr`` to a word of the static mask RAM of bank 0
-   * - ``hvf_ingest``
-     - 82,669
-     - 18,386
+     - 43,856
+     - 23,111
      - 48
-     - expected sequence to the sequence difference in ``hvf_ingest_rx``
+     - bank reference port of the record stream to a word of the static mask RAM of bank 1
+   * - ``hvf_ingest``
+     - 81,272
+     - 18,350
+     - 3.7
+     - beam of the packet context to the low beam offset of the row address in ``hvf_ingest_rx``
    * - ``hvf_cand``
-     - 114,469
-     - 16,896
-     - 74
-     - entry rank of the queue to a tag of the dispatch tree
+     - 115,086
+     - 16,952
+     - 9.9
+     - entry rank of the queue to a tag of the victim tree
    * - ``hvf_delay``
      - 12,582
      - 12,844
@@ -84,14 +87,17 @@ Measured at the slow corner on the RTL with the linear delay mode,
      - 55
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 561,273
-     - 141,436
-     - 18
-     - centred moment term to an upper partial product of a weighted moment
+     - 561,179
+     - 141,335
+     - 2.4
+     - centred moment term to a lower partial product of a weighted moment
        product in ``hvf_fit``
 
-``make synth`` took 15 minutes on a loaded machine. The smallest margin is
-that of ``hvf_mask`` (9.8 ps), on a variance product in pass two. It is an
+``make synth`` took 4 minutes on a loaded machine. The smallest margin is
+that of ``hvf_top`` (2.4 ps), on a weighted moment product of ``hvf_fit``,
+whose RTL did not change; the same path had 18 ps in the run before. The
+smallest margin of a unit run alone is that of ``hvf_ingest`` (3.7 ps), on
+the row address of ``hvf_ingest_rx``, whose RTL did not change either. It is an
 estimate before placement, and the routed unit is timed in the layout
 document.
 
