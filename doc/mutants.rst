@@ -124,8 +124,13 @@ SymbiYosys with smtbmc and yices, depth 5, on each partition and every bit
 of a net in one partition. Nets named as unmatched are not used as cut
 points (the design is flattened first), so a register whose reset value
 changed stays inside a partition together with the registers that decide
-when it is read, and the proof compares them over cycles. The reset input
-stays free, so the proof covers every run that starts with a reset. The
+when it is read, and the proof compares them over cycles. The registers of
+gold start undefined and an undefined gold bit is not compared, while those
+of gate start at any value. The reset input stays free, so the proof covers
+every run that starts with a reset. A matched net is a free input of each
+partition that reads it, so the list must also hold any decode that carries
+the read condition of the changed register, and not only the registers
+behind it. The
 mutant counts as proved only if eqy proves the two equal within
 ``MUTANT_PROOF_TIMEOUT`` seconds (1800 by default); otherwise the row fails.
 A passed proof keeps only its eqy script and log under ``build/mutants/<id>``.
@@ -368,3 +373,15 @@ as follows.
        trace that the design cannot take. The wrapper therefore gives every
        unmasked output out through a register. The same proof fails, as it
        must, when ``ST_VEC_READ`` loads the counter with 1 instead of 0.
+   * - m49
+     - Proved by eqy on ``hvf_cfg`` with ``ap_fwd_q``, ``ap_go_q`` and
+       ``ap_start`` unmatched. The changed line is the reset value of the
+       forwarded-access decode ``ap_fwd_q``, which is read only while
+       ``ap_start`` is high. That needs ``ap_go_q``, which is set only in the
+       cycle after a capture, and every capture loads ``ap_fwd_q``. With
+       ``ap_start`` matched, the partitions of the access state machine took
+       it as a free input, and the proof failed two cycles after a reset
+       with a start that the design cannot take. The proof took 4.5 minutes
+       on eight shared cores. It fails, as it must, against a gold whose
+       ``ap_go_q`` also resets to 1, because an access then starts in the
+       first cycle after reset and reads the reset value of ``ap_fwd_q``.
