@@ -258,9 +258,7 @@ module hvf_cfg (
   // refusals known from the setup phase
   wire ap_defined = ap_aligned & (ap_own | ap_fwd | (ap_in_bank & ap_t_any));
   wire ap_ro_write = pwrite & (ap_own_ro | ap_fwd_counter);
-  wire ap_depth_bad = pwrite & ap_depth & ((pwdata[2:0] != 3'd0) || (pwdata < DEPTH_MIN) ||
-      (pwdata > DEPTH_LIMIT));
-  wire ap_bad = ~ap_defined | ~ap_strb_ok | ap_ro_write | ap_depth_bad;
+  wire ap_bad = ~ap_defined | ~ap_strb_ok | ap_ro_write;
 
   // decode registers
   always @(posedge clk or negedge rst_n) begin
@@ -330,7 +328,12 @@ module hvf_cfg (
   wire ap_bank_open = ~(ep_active_valid & (ep_active_bank == ap_bank_q)) & ep_bank_free[ap_bank_q];
   wire ap_bank_busy = ap_in_bank_q & ~ap_bank_open;
   wire ap_geo_busy = ap_write_q & ap_geo_q & rg_ctrl_q[HVF_CTRL_INGEST_EN];
-  wire ap_error = ap_bad_q | ap_bank_busy | ap_geo_busy;
+
+  // the depth range is checked on the registered write data, because a compare
+  // of pwdata in the setup phase missed the input budget of the port
+  wire ap_depth_bad = ap_write_q & ap_depth_q & ((ap_wdata_q[2:0] != 3'd0) ||
+      (ap_wdata_q < DEPTH_MIN) || (ap_wdata_q > DEPTH_LIMIT));
+  wire ap_error = ap_bad_q | ap_depth_bad | ap_bank_busy | ap_geo_busy;
 
   wire ap_accept = ap_start & ~ap_error;
   wire ap_accept_wr = ap_accept & ap_write_q;
