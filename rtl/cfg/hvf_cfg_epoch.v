@@ -33,6 +33,7 @@ module hvf_cfg_epoch (
   localparam integer LAYOUT_W = 40;
 
   localparam [REFS_W-1:0] REFS_ONE = 1;
+  localparam [REFS_W-1:0] REFS_TWO = 2;
   localparam [HVF_EPOCH_W-1:0] EPOCH_FIRST = 1;
   localparam [HVF_EPOCH_W-1:0] EPOCH_LAST = {HVF_EPOCH_W{1'b1}};
 
@@ -93,6 +94,8 @@ module hvf_cfg_epoch (
   reg     [      BANKS-1:0] ep_take;
   reg     [      BANKS-1:0] ep_release;
   reg     [      BANKS-1:0] ep_free;
+  reg     [      BANKS-1:0] ep_zero_next;
+  reg     [      BANKS-1:0] ep_one_next;
   reg     [            1:0] ep_bump_state_next;
   reg     [ BUMP_CNT_W-1:0] ep_bump_cnt_next;
   reg                       ep_bump_pending_next;
@@ -100,7 +103,10 @@ module hvf_cfg_epoch (
 
   integer                   bank;
 
-  // reference counts, a retirement applied before a switch in the same cycle
+  // reference counts, a retirement applied before a switch in the same cycle.
+  // The take and the release come from the stream ports in their acceptance
+  // cycle, so the zero and one flags of each outcome are formed from the
+  // registered count and only selected by them.
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       ep_take[bank] = cnd_ref_take & ep_active_valid_q & (ep_active_bank_q == bank[0]);
@@ -111,14 +117,20 @@ module hvf_cfg_epoch (
         2'b10: begin
           ep_refs_next[bank] = ep_refs_q[bank] + REFS_ONE;
           ep_free[bank] = 1'b0;
+          ep_zero_next[bank] = (ep_refs_q[bank] == {REFS_W{1'b1}});
+          ep_one_next[bank] = ep_refs_zero_q[bank];
         end
         2'b01: begin
           ep_refs_next[bank] = ep_refs_q[bank] - REFS_ONE;
           ep_free[bank] = ep_refs_one_q[bank];
+          ep_zero_next[bank] = ep_refs_one_q[bank];
+          ep_one_next[bank] = (ep_refs_q[bank] == REFS_TWO);
         end
         default: begin
           ep_refs_next[bank] = ep_refs_q[bank];
           ep_free[bank] = ep_refs_zero_q[bank];
+          ep_zero_next[bank] = ep_refs_zero_q[bank];
+          ep_one_next[bank] = ep_refs_one_q[bank];
         end
       endcase
     end
@@ -134,8 +146,8 @@ module hvf_cfg_epoch (
     end else begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         ep_refs_q[bank] <= ep_refs_next[bank];
-        ep_refs_zero_q[bank] <= (ep_refs_next[bank] == {REFS_W{1'b0}});
-        ep_refs_one_q[bank] <= (ep_refs_next[bank] == REFS_ONE);
+        ep_refs_zero_q[bank] <= ep_zero_next[bank];
+        ep_refs_one_q[bank] <= ep_one_next[bank];
       end
     end
   end
