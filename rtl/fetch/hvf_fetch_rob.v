@@ -238,12 +238,12 @@ module hvf_fetch_rob (
     end
   end
 
+  // the payload is taken every cycle and used only with its valid, so rvalid
+  // drives one flop and not the enables of the whole beat
   always @(posedge clk) begin
-    if (m_axi_rvalid) begin
-      fch_id_r1   <= m_axi_rid;
-      fch_data_r1 <= m_axi_rdata;
-      fch_err_r1  <= m_axi_rresp[1];
-    end
+    fch_id_r1   <= m_axi_rid;
+    fch_data_r1 <= m_axi_rdata;
+    fch_err_r1  <= m_axi_rresp[1];
   end
 
   reg [BEAT_IDX_W-1:0] fch_beat_q[0:HVF_RD_IDS-1];
