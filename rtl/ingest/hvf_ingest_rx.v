@@ -152,10 +152,10 @@ module hvf_ingest_rx (
     end
   end
 
+  // the data is taken every cycle and used only with its valid, so tvalid
+  // drives two flops and not the enables of the beat
   always @(posedge clk) begin
-    if (s_axis_spec_tvalid) begin
-      ing_in_data_s0 <= s_axis_spec_tdata;
-    end
+    ing_in_data_s0 <= s_axis_spec_tdata;
   end
 
   // layout, latched at a generation bump
