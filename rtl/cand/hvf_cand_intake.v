@@ -186,8 +186,10 @@ module hvf_cand_intake (
     end
   end
 
+  // the skid register follows the port while it is empty, so tvalid does not
+  // reach its enables
   always @(posedge clk) begin
-    if (cand_fire) begin
+    if (!cand_skid_valid_q) begin
       cand_skid_q <= cand_port_s0;
     end
   end
