@@ -78,7 +78,7 @@ The AXI address and write data channels and the record stream leave through ``hv
      - asserts at once, released through the two flops of ``hvf_reset_sync``
    * - ``s_axis_spec_tvalid``, ``_tdata``
      - in
-     - flops, tvalid also enables the data flops
+     - flops taken in every cycle
    * - ``s_axis_spec_tlast``
      - in
      - AND with tvalid into a flop
@@ -123,7 +123,7 @@ The AXI address and write data channels and the record stream leave through ``hv
      - enables of the address slice
    * - ``m_axi_rvalid``, ``rid``, ``rdata``, ``rresp``
      - in
-     - flops, rvalid also enables the others, and only bit 1 of rresp is kept
+     - flops taken in every cycle, and only bit 1 of rresp is kept
    * - ``m_axi_rlast``
      - in
      - not used, as a burst ends on the beat count of its own length
@@ -149,7 +149,7 @@ The AXI address and write data channels and the record stream leave through ``hv
      - out
      - flops
 
-Two paths are exceptions. A record retires its bank reference in the cycle its last word is accepted, and a candidate takes its reference in the cycle it is accepted (see Epochs and switching in the interface specification). ``m_axis_rec_tready`` and ``s_axis_cand_tvalid`` therefore reach the reference counts and the switch decision of hvf_cfg in the same cycle, through the AND that forms ``out_ref_release`` or ``cnd_ref_take``. Registering them would move both rules by a cycle.
+Two paths are exceptions. A record retires its bank reference in the cycle its last word is accepted, and a candidate takes its reference in the cycle it is accepted (see Epochs and switching in the interface specification). ``m_axis_rec_tready`` and ``s_axis_cand_tvalid`` therefore reach the reference counts and the switch decision of hvf_cfg in the same cycle, through the AND that forms ``out_ref_release`` or ``cnd_ref_take``. Registering them would move both rules by a cycle. To keep these paths short, ``hvf_cfg_epoch`` forms the zero and one flags of each outcome (taken, released, neither) from the registered count, so the take and the release only select among flags and the count's own adder is not on their path. Payload registers behind a port (the candidate skid register, the spectrum beat, the read data) are taken in every cycle or while empty, so a valid from a port drives a flop or two and never the enables of a wide register.
 
 Ring broadcast
 --------------
