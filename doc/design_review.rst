@@ -210,7 +210,7 @@ The findings below came up while the units, the protocol models and the tests we
    * - L22
      - The whole top laid out in one run missed setup at the slow corner by up to 138 ps on three paths through ports: from ``paddr`` through the address decode of the access phase into the table engine and a window entry of ``hvf_cfg``, and from the victim tree of ``hvf_cand`` through the intake conditions to ``s_axis_cand_tready``. The unit layouts met these paths against the port budgets, which the longer wires of the whole die used up.
      - medium
-     - The APB request is decoded in its setup phase into registers, ``s_axis_cand_tready`` is driven from a register with a skid register for a candidate taken as a bump's hold begins, the write address and data leave through register slices and the write response is registered as it arrives. A second layout still missed setup by up to 115 ps on four kinds of port path: a compare of ``pwdata`` in the setup-phase decode, the enables of the read data, spectrum and candidate skid registers driven from a port valid, and the reference count flags of ``hvf_cfg`` after a release from ``m_axis_rec_tready``. The depth range is now checked on the registered write data, those payload registers are taken in every cycle or while empty, and the count flags of each outcome are formed from the registered count. The microarchitecture lists what lies between every port of the top and its register. The specification gives the new tready conditions, the second cycle after reset for the first candidate and one more cycle for an access whose setup phase fell in reset.
+     - The APB request is decoded in its setup phase into registers, ``s_axis_cand_tready`` is driven from a register with a skid register for a candidate taken as a bump's hold begins, the write address and data leave through register slices and the write response is registered as it arrives. The layout after these changes still missed setup by up to 115 ps on four kinds of port path: a compare of ``pwdata`` in the setup-phase decode, the enables of the read data, spectrum and candidate skid registers driven from a port valid, and the reference count flags of ``hvf_cfg`` after a release from ``m_axis_rec_tready``. The depth range is now checked on the registered write data, those payload registers are taken in every cycle or while empty, and the count flags of each outcome are formed from the registered count. The microarchitecture lists what lies between every port of the top and its register. The specification gives the new tready conditions, the second cycle after reset for the first candidate and one more cycle for an access whose setup phase fell in reset.
      - ``make pnr-whole``; ``make pnr-hvf_cfg``, ``make pnr-hvf_cand``, ``make pnr-hvf_ingest``; ``test-tb_hvf_cfg`` (access set up in reset), ``test-tb_hvf_cand`` (``a_tready_exact``), ``top-switch-intake``, ``top-reset``
    * - L23
      - A pointer snapshot of the intake up to 32 cycles late passed every test and assertion, because no test placed a candidate within a few cycles of its beam's first packet and the checker accepted any sampling edge from the fifth on.
