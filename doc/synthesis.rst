@@ -87,15 +87,16 @@ RTL as before.
      - 55
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 561,179
-     - 141,335
-     - 2.4
-     - centred moment term to a lower partial product of a weighted moment
-       product in ``hvf_fit``
+     - 560,906
+     - 141,577
+     - 2.8
+     - upper partial product to its sum in a weighted moment product of
+       ``hvf_fit``
 
-``make synth`` took 4 minutes on a loaded machine. The smallest margin is
-that of ``hvf_top`` (2.4 ps), on a weighted moment product of ``hvf_fit``,
-whose RTL did not change; the same path had 18 ps in the run before. The
+``make synth`` took 7 minutes on a loaded machine. The smallest margin is
+that of ``hvf_top`` (2.8 ps), on a weighted moment product of ``hvf_fit``,
+whose RTL did not change; the run before the port registers gave 18 ps on
+a path of the same product. The
 smallest margin of a unit run alone is that of ``hvf_ingest`` (3.7 ps), on
 the row address of ``hvf_ingest_rx``, whose RTL did not change either. It is an
 estimate before placement, and the routed unit is timed in the layout
