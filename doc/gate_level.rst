@@ -115,9 +115,10 @@ with the linear delay mode, by the same commands that ``make pnr`` runs,
 issued one by one: ``make equiv EQ_FROM=routed`` on the layouts given in the
 layout document, three checks at a time on a loaded machine, and
 ``make gate-test`` and ``make gate-reset`` on the ``hvf_top`` netlist of
-``make synth``. The routed netlists of ``hvf_cfg``, ``hvf_cand`` and
-``hvf_ingest``, and both gate-level runs, were checked again on the RTL whose
-ports are registered, whose ``make synth`` netlist they used.
+``make synth``. The routed netlists of ``hvf_cfg``, ``hvf_cand``,
+``hvf_ingest`` and ``hvf_fetch``, and both gate-level runs, were checked
+again on the RTL whose ports are registered, the gate-level runs on its
+``make synth`` netlist.
 
 .. list-table::
    :header-rows: 1
@@ -139,22 +140,22 @@ ports are registered, whose ``make synth`` netlist they used.
      - 39
    * - ``hvf_cfg``
      - proved
-     - 32
+     - 29
    * - ``hvf_fetch``
      - proved
-     - 46
+     - 28
    * - ``hvf_fit``
      - proved
      - 76
    * - ``hvf_ingest``
      - proved
-     - 80
+     - 75
    * - ``hvf_mask``
      - proved
      - 138
    * - ``hvf_cand``
      - proved
-     - 157
+     - 119
 
 .. list-table::
    :header-rows: 1
@@ -164,10 +165,10 @@ ports are registered, whose ``make synth`` netlist they used.
      - Time (s)
    * - ``make gate-test`` (``basic``)
      - passed, the records equal to those of the reference model
-     - 323
+     - 320
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 11
+     - 7
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
      - 1

@@ -113,10 +113,10 @@ Results
 Measured by ``make pnr-TOP`` for every unit, one unit after another, with
 ``JOBS=4`` and ``PNR_THREADS=4``, on the RTL with the linear delay mode and
 a shared machine of eight cores that ran simulations at the same time.
-``hvf_cfg``, ``hvf_cand`` and ``hvf_ingest`` were laid out again, with
-``PNR_THREADS=3`` and several layouts at once, on the RTL whose ports are
-registered (see the microarchitecture). The other seven units have the same
-RTL as before. The
+``hvf_cfg``, ``hvf_cand``, ``hvf_ingest`` and ``hvf_fetch`` were laid out
+again, with ``PNR_THREADS=2`` while the whole top was laid out, on the RTL
+whose ports are registered (see the microarchitecture). The other six units
+have the same RTL as before. The
 target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
@@ -176,25 +176,25 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 5.0
    * - ``hvf_cfg``
-     - 67,731
-     - 25,119
-     - 285
-     - 889
-     - 62.3
-     - 35.2
+     - 70,876
+     - 25,475
+     - 198
+     - 863
+     - 71.2
+     - 35.6
      - 0
      - 0
-     - 5.0
+     - 5.1
    * - ``hvf_fetch``
-     - 65,922
-     - 12,900
-     - 367
-     - 1,122
-     - 49.8
-     - 5.6
+     - 66,095
+     - 12,867
+     - 371
+     - 1,146
+     - 39.1
+     - 3.8
      - 0
      - 0
-     - 5.2
+     - 4.8
    * - ``hvf_fit``
      - 73,550
      - 10,940
@@ -206,15 +206,15 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 10.1
    * - ``hvf_ingest``
-     - 95,156
-     - 19,384
-     - 440
-     - 951
-     - 52.7
-     - 3.7
+     - 95,080
+     - 19,391
+     - 397
+     - 929
+     - 62.7
+     - 12.7
      - 0
      - 0
-     - 5.5
+     - 5.7
    * - ``hvf_mask``
      - 183,649
      - 38,191
@@ -226,18 +226,18 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 29.1
    * - ``hvf_cand``
-     - 136,857
-     - 18,466
-     - 136
-     - 360
-     - 49.3
-     - 19.8
+     - 137,818
+     - 18,608
+     - 99
+     - 311
+     - 55.3
+     - 21.1
      - 0
      - 0
-     - 10.2
+     - 9.2
 
-The smallest setup margins are those of ``hvf_cand``, 136 ps at WC and
-360 ps at BC. The smallest hold margins are at BC, 3.7 ps in ``hvf_ingest``
+The smallest setup margins are those of ``hvf_cand``, 99 ps at WC and
+311 ps at BC. The smallest hold margins are at BC, 3.8 ps in ``hvf_fetch``
 and 4.7 ps in ``hvf_mask``. ``hvf_mask`` took 29.1 minutes, close to the
 30-minute limit of a unit, because the machine was loaded by simulations.
 
@@ -265,16 +265,20 @@ For ``hvf_top`` the final-report hook also takes the worst path to every
 endpoint at each corner and keeps the worst one between each two units,
 where a unit is the first level of the instance name. The run passes under
 the pass criteria of a unit, within 120 minutes, and fails as well if a
-corner gives no path between units. It took about an hour and 8 GB of
+corner gives no path between units. It took 30 to 72 minutes and about 9 GB of
 memory, and is part of neither ``make pnr`` nor ``make ci``.
 
-The figures below come from two runs with ``JOBS=4`` and ``PNR_THREADS=4``
-on a shared machine of eight cores. The first was ``make pnr-hvf_top`` with
+The figures below come from runs with ``JOBS=4`` and ``PNR_THREADS=4`` on a
+shared machine of eight cores. The first was ``make pnr-hvf_top`` with
 ``PNR_TIMEOUT=3600``, the same layout that ``make pnr-whole`` runs, on the
 RTL of release 1.0, and it passed. The second was ``make pnr-whole`` on the
-RTL with the linear delay mode, and it failed on setup at WC. Cells, area
-and violations are counted as for the units, and the between-units slacks
-leave out the paths to and from ports.
+RTL with the linear delay mode, and it failed on setup at WC on three paths
+through ports. The third and fourth were ``make pnr-whole`` on the RTL whose
+ports are registered (see Ports of the top in the microarchitecture): the
+third failed on setup at WC on paths through ports, and the fourth, after a
+second round of port fixes, passed. Cells, area and violations are counted
+as for the units, and the between-units slacks leave out the paths to and
+from ports.
 
 .. list-table::
    :header-rows: 1
@@ -282,52 +286,72 @@ leave out the paths to and from ports.
    * - Figure
      - Release 1.0
      - Linear delay mode
+     - Ports, first round
+     - Ports, second round
      - Target
    * - Cells after layout
      - 649,543
      - 737,050
-     -
-   * - Macros
-     - 197
-     - 234
+     - 723,188
+     - 687,853
      -
    * - Area (um\ :sup:`2`)
      - 137,519
      - 156,264
+     - 154,769
+     - 152,410
      -
    * - Setup WC, all paths (ps)
      - 38
      - -138
+     - -115
+     - 86
      - >= 0
    * - Setup BC, all paths (ps)
      - 657
      - 575
+     - 728
+     - 797
      - >= 0
    * - Hold WC, all paths (ps)
      - 27
      - 21
+     - 19
+     - 32
      - >= 0
    * - Hold BC, all paths (ps)
      - 6.3
      - 5.3
+     - 13.8
+     - 11.5
      - >= 0
    * - Setup WC, between units (ps)
      - 382
      - 387
+     - 309
+     - 438
      - >= 0
    * - Setup BC, between units (ps)
      - 1,416
      - 1,415
+     - 1,320
+     - 1,435
      - >= 0
    * - Hold WC, between units (ps)
      - 38
      - 43
+     - 19
+     - 39
      - >= 0
    * - Hold BC, between units (ps)
      - 13
      - 12
+     - 17
+     - 19
      - >= 0
    * - Router violations
+     - 0
+     - 0
      - 0
      - 0
      - 0
@@ -335,27 +359,44 @@ leave out the paths to and from ports.
      - 0
      - 0
      - 0
+     - 0
+     - 0
    * - Minutes of the flow
      - 59.0
      - 71.6
+     - 44.0
+     - 30.5
      -
    * - Peak memory of a flow step (GB)
      - 7.9
      - 9.0
+     - 8.9
+     - 8.6
      -
 
-Every path between two units meets both corners in both runs. In the
-second run three paths through ports miss setup at WC: from ``paddr`` to
-the write data register of the table engine in ``hvf_cfg`` (-138 ps), from
-the victim tree of ``hvf_cand`` to ``s_axis_cand_tready`` (-128 ps), and
-from ``paddr`` to a window entry register of ``hvf_cfg`` (-125 ps). These
-are the port budgets of the constraints (40% of the period at an input and
-at an output) meeting the longer wires of the larger die. In the first run
-the smallest setup margin, 38 ps at WC, was already on the path to
-``s_axis_cand_tready``, at -61 ps with the parasitics estimated after global
-routing. In the first run the smallest margin between units
-at WC, 382 ps, was from ``rg_margin_q`` of ``hvf_cfg`` to the dispatch in
-``hvf_cand``.
+In the run with the linear delay mode three paths through ports missed
+setup at WC: from ``paddr`` to the write data register of the table engine
+in ``hvf_cfg`` (-138 ps), from the victim tree of ``hvf_cand`` to
+``s_axis_cand_tready`` (-128 ps), and from ``paddr`` to a window entry
+register of ``hvf_cfg`` (-125 ps). These are the port budgets of the
+constraints (40% of the period at an input and at an output) meeting the
+longer wires of the larger die. After the first round of port registers
+(the APB decode in the setup phase, a registered ``s_axis_cand_tready``, and
+register slices on the write address and data), 61 endpoints behind ports
+still missed setup at WC, the worst from ``pwdata`` through the depth range
+compare of the setup-phase decode (-115 ps), from ``m_axi_rvalid`` to the
+enables of the read data register (-111 ps), from ``m_axis_rec_tready`` to
+the reference count flags of ``hvf_cfg`` (-99 ps), and from the valids of
+both streams to the enables of their payload registers (-74 and -67 ps).
+The second round moved the depth compare behind the decode registers, takes
+those payload registers in every cycle or while empty, and forms the count
+flags of each outcome from the registered count. In the run that passed,
+the smallest setup margin at WC, 86 ps, is on the path from
+``m_axis_rec_tready`` to a reference count of ``hvf_cfg``, one of the two
+same-cycle reference paths that the ports section of the microarchitecture
+names, and the next is from ``m_axi_awready`` to the write address slice
+(98 ps). The smallest hold margin is 11.5 ps at BC, and 19.4 ps between units
+(from ``hvf_integ`` to the job register of ``hvf_mask``).
 
 The insertion delay of the clock tree reaches 680 ps in the flow's final
 skew report, and the minimum input delay of 5% (118 ps) at the ports is

@@ -24,9 +24,9 @@ Results
 Measured at the slow corner on the RTL with the linear delay mode,
 ``hvf_top`` by ``make synth`` and the units by the synthesis step of
 ``make pnr-TOP``, which runs the same command as ``make synth-TOP``.
-``hvf_top``, ``hvf_cfg``, ``hvf_cand`` and ``hvf_ingest`` were synthesized
-again on the RTL whose ports are registered. The other units have the same
-RTL as before.
+``hvf_top``, ``hvf_cfg``, ``hvf_cand``, ``hvf_ingest`` and ``hvf_fetch`` were
+synthesized again on the RTL whose ports are registered. The other units
+have the same RTL as before.
 
 .. list-table::
    :header-rows: 1
@@ -37,30 +37,30 @@ RTL as before.
      - Worst setup slack (ps)
      - Latest path
    * - ``hvf_cfg``
-     - 43,856
-     - 23,111
-     - 48
-     - bank reference port of the record stream to a word of the static mask RAM of bank 1
+     - 43,790
+     - 23,103
+     - 57
+     - record reference release to a word of the static mask RAM of bank 0
    * - ``hvf_ingest``
-     - 81,272
-     - 18,350
-     - 3.7
+     - 81,285
+     - 18,347
+     - 25
      - beam of the packet context to the low beam offset of the row address in ``hvf_ingest_rx``
    * - ``hvf_cand``
-     - 115,086
-     - 16,952
-     - 9.9
-     - entry rank of the queue to a tag of the victim tree
+     - 115,301
+     - 16,978
+     - 7.5
+     - first-entry select of the dispatch to an entry rank of the queue
    * - ``hvf_delay``
      - 12,582
      - 12,844
      - 145
      - delay constant to a middle partial product of the lane delays
    * - ``hvf_fetch``
-     - 52,065
-     - 11,848
-     - 18
-     - slot index to the absolute row of the return check in the reorder buffer
+     - 51,557
+     - 11,804
+     - 5.4
+     - beam of a span to its beam offset in the address setup
    * - ``hvf_integ``
      - 41,269
      - 10,293
@@ -97,8 +97,8 @@ RTL as before.
 that of ``hvf_top`` (2.8 ps), on a weighted moment product of ``hvf_fit``,
 whose RTL did not change; the run before the port registers gave 18 ps on
 a path of the same product. The
-smallest margin of a unit run alone is that of ``hvf_ingest`` (3.7 ps), on
-the row address of ``hvf_ingest_rx``, whose RTL did not change either. It is an
+smallest margin of a unit run alone is that of ``hvf_fetch`` (5.4 ps), on
+the address setup, whose RTL did not change. It is an
 estimate before placement, and the routed unit is timed in the layout
 document.
 
