@@ -2,7 +2,7 @@
 
 Hoverfly-BSI is a burst spectral-index estimator for the search back end of a multi-beam fast-radio-burst survey. It keeps a ring of spectra per beam in external DRAM, queues burst candidates from a dedispersion search, integrates the dedispersed fluence of each candidate in subbands, masks bad channels and fits a power law or a running power law in fixed point. It serves 32 beams of up to 8,192 channels of 8-bit power on one clock (425 MHz target, ASAP7).
 
-This is release 1.0 with the linear delay mode added. Every unit and feature of the specification is built, the full-traffic random tests pass on every seed, the sign-off figures below were measured on this RTL, and the known issues at the end hold no data corruption and no hang.
+This is release 1.0 with the linear delay mode added and the ports of the top registered. Every unit and feature of the specification is built, the full-traffic random tests pass on every seed, the sign-off figures below were measured on this RTL, and the known issues at the end hold no data corruption and no hang.
 
 ```
  s_axis_spec --> hvf_ingest ==== AXI write ====+
@@ -82,29 +82,33 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | index, fit unit at the worst accepted case of the y-error bound (2 GHz reference, index -10, curvature +20, S/N 5) | 0.0037 worst | 0.005 | `make test-tb_hvf_fit` |
 | noise-free phase sweep, 32 phases: captured fluence of a Gaussian of FWHM 2 rows in a window of 3 | linear 0.870 to 0.923, mean 0.889; nearest 0.870 to 0.923, mean 0.905 | reported; the specification gives 0.871 to 0.923 and means 0.889 and 0.906 | `make top-phase-sweep` |
 | the same sweep: a box as wide as the window, F against the specification's formula | equal at every phase in both modes (mean 2.667 of 3 rows linear, 2.750 nearest) | equal | `make top-phase-sweep` |
-| full-traffic random runs of `make test` (seven seeds on the three builds, three with a reset in mid-traffic, delay mode drawn per bank load): records checked, epochs matched | 15,658 and 15,658 (7,608 of linear jobs) | every record | `make top-traffic-NAME` for `mixed`, `reset`, `reset-b`, `stall`, `bump`, `narrow`, `wide` |
-| the same runs: results, and subbands compared exactly with the model in F, Q, P, n and x | 5,036 (2,441 linear) and 24,627 (13,029 linear) | every unflagged subband | the same |
+| full-traffic random runs of `make test` (seven seeds on the three builds, three with a reset in mid-traffic, delay mode drawn per bank load, half the bank loads with a `C_MAX` below the largest delay constant): records checked, epochs matched | 15,654 and 15,654 (7,651 of linear jobs) | every record | `make top-traffic-NAME` for `mixed`, `reset`, `reset-b`, `stall`, `bump`, `narrow`, `wide` |
+| the same runs: results, and subbands compared exactly with the model in F, Q, P, n and x | 5,044 (2,489 linear) and 24,979 (13,372 linear) | every unflagged subband | the same |
+| the same runs: jobs and subbands with delays clipped to `C_MAX` and flagged TABLE, and clipped subbands compared exactly | nearest 728 and 924, linear 1,510 and 3,512; 753 and 2,817 compared | TABLE on every clipped subband, F exact | the same |
 | the same runs: accepted rows lost | 0 | 0 | the same |
-| the same runs: switch completion after the last old-epoch record, upper bound from the host's STATUS reads | 69 cycles worst | 2,000 cycles | the same |
+| the same runs: switch completion after the last old-epoch record, upper bound from the host's STATUS reads | 68 cycles worst | 2,000 cycles | the same |
 | the same runs: read bursts outstanding | 32 worst | at most 32 | the same |
-| the bump seed: results, and GENERATION drops of jobs that had issued reads | 137 and 14 | at least 65 and 9 | `make top-traffic-bump` |
+| the bump seed: results, and GENERATION drops of jobs that had issued reads | 135 and 20 | at least 65 and 9 | `make top-traffic-bump` |
 | long full-traffic runs (two seeds): records checked and epochs matched, rows lost, worst switch completion | 37,325 and 37,325, 0, 69 cycles (release RTL, nearest mode only) | every record, 0, 2,000 cycles | `make top-long` (top-traffic-long-a, top-traffic-long-b) |
 | switch-done after the last old-epoch record | 7 cycles | 2,000 cycles | `make top-switch` |
 | admission hold at a generation bump, bumps back to back under a flood of 3-beat packets | 52 cycles | at most 80 cycles | `make test-tb_hvf_ingest` |
+| 14 bumps back to back with failed writes waiting: longest completion wait, and latest invalid range after its stated edge | 327 cycles, 37 cycles | ranges within 64 cycles of their edge | `make test-tb_hvf_ingest` |
+| candidates at every edge from 20 before to 20 after each bound of a beam's start: taken before, between and after the bounds | 40, 41 and 42, every outcome within its bound | every outcome within its bound, 41 offsets around each bound | `make top-beam-start` |
+| row-buffer places swept across the band of the specification: packets surely free, in the band and surely held | 8, 15 and 8, every outcome within its bound | at least 1 in each class | `make top-rowbuf-place` |
 | candidate intake interval | 4 cycles | 4 cycles | `make test-tb_hvf_cand` |
 | line and branch coverage of the RTL, default build, with the five short default-build traffic seeds | 99.9% lines, 99.6% branches | 90% | `make coverage` |
-| worst setup slack at the slow corner, whole design before placement | +17.8 ps at 2.353 ns | 0 or more | `make synth` |
-| worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +127 ps WC (hvf_cand), +322 ps BC (hvf_cand) | 0 or more | `make pnr-TOP` for every unit |
-| worst hold slack after routing, every unit, both corners | +4.7 ps (hvf_mask, BC) | 0 or more | `make pnr-TOP` for every unit |
+| worst setup slack at the slow corner, whole design before placement | +2.8 ps at 2.353 ns | 0 or more | `make synth` |
+| worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +99 ps WC (hvf_cand), +311 ps BC (hvf_cand) | 0 or more | `make pnr-TOP` for every unit |
+| worst hold slack after routing, every unit, both corners | +3.8 ps (hvf_fetch, BC) | 0 or more | `make pnr-TOP` for every unit |
 | router violations and open nets after routing, every unit | 0 and 0 | 0 | `make pnr-TOP` for every unit |
 | routed unit netlists proved equal to their RTL | 10 of 10 | 10 of 10 | `make equiv EQ_FROM=routed` |
 | synthesized top, top-level test `basic` without timing | records equal to the reference model | pass | `make gate-test` |
 | synthesized top started from unknown values, control outputs unknown in or after reset | 0 of 315 cycles | 0 | `make gate-reset` |
-| whole top laid out in one run, every path between two units, WC and BC: worst setup and hold | +387 ps and +1,415 ps setup, +43 ps and +12 ps hold | 0 or more | `make pnr-whole` |
-| the same run, all paths including ports, WC setup | -138 ps (`paddr` to the table engine of `hvf_cfg`) | 0 or more | `make pnr-whole` |
+| whole top laid out in one run, every path between two units, WC and BC: worst setup and hold | +438 ps and +1,435 ps setup, +39 ps and +19 ps hold | 0 or more | `make pnr-whole` |
+| the same run, all paths including ports: worst setup at WC and BC, worst hold at WC and BC | +86 ps (`m_axis_rec_tready` to a reference count of `hvf_cfg`) and +797 ps, +32 ps and +11 ps | 0 or more | `make pnr-whole` |
 | the same run, router violations and open nets | 0 and 0 | 0 | `make pnr-whole` |
 
-The synthesis figure is the synthesis tool's estimate before placement ([doc/synthesis.rst](doc/synthesis.rst)). The unit layout figures are for the ten units laid out one by one, and the whole-top figures for `hvf_top` laid out in one run, which times every path between units ([doc/layout.rst](doc/layout.rst)). The narrow and wide builds were not laid out.
+The synthesis figure is the synthesis tool's estimate before placement ([doc/synthesis.rst](doc/synthesis.rst)). The unit layout figures are for the ten units laid out one by one, and the whole-top figures for `hvf_top` laid out in one run, which times every path between units and every port against its budget ([doc/layout.rst](doc/layout.rst)). Every port of `hvf_top` is driven from a register or lands on one, with at most a short decode between, as the microarchitecture lists. The narrow and wide builds were not laid out.
 
 ## Known issues
 
@@ -116,8 +120,6 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - The index stays within 0.005 of the float64 fit against the log2 error and the rounding of y (bound 0.0040) for bursts whose weights follow their spectrum on the tested tables. A running power law referenced far outside its band with a curvature above 20 (0.0083 at 2 GHz with curvature 30), or weights concentrated on a few adjacent subbands, can exceed it ([doc/fixed_point.rst](doc/fixed_point.rst)).
 - The 100-burst accuracy run of `make test` (`top-accuracy-survey`) holds 50 bursts in each delay mode. The 2,000-burst runs in linear mode are in `make top-long` only. The long accuracy and throughput runs were made on the RTL before the dispatch hold at a bump, which changes nothing outside a bump's admission hold, and `top-throughput-full` and the two long full-traffic seeds were not run again with the linear delay mode.
 - The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions and the full-traffic scoreboard (`make formal`, [doc/formal.rst](doc/formal.rst)).
-- `make pnr-whole` fails on the RTL with the linear delay mode: three paths through ports miss setup at WC by up to 138 ps (`paddr` to registers of the table engine and the bank windows of `hvf_cfg`, and the victim tree of `hvf_cand` to `s_axis_cand_tready`), where the 40% port budgets of the constraints meet the longer wires of the whole die. Every path between two units meets both corners (+387 ps WC setup, +12 ps BC hold). The same layout of the release RTL passed with +38 ps on the `s_axis_cand_tready` path. One run was made on this RTL, and the fix (a register at those ports, or the port budgets re-derived for the whole die) was not made. The narrow and wide builds were not laid out, and KLayout DRC and LVS of the merged GDS, IR drop and the equivalence and gate-level run of the whole routed top were not run ([doc/layout.rst](doc/layout.rst)).
+- Two paths from stream ports reach `hvf_cfg` in their acceptance cycle, because the specification takes a candidate's bank reference in the cycle it is accepted and retires a record's reference in the cycle its last word is accepted. They are the smallest margin of the whole-top layout (+86 ps from `m_axis_rec_tready`). The narrow and wide builds were not laid out, and KLayout DRC and LVS of the merged GDS, IR drop and the equivalence and gate-level run of the whole routed top were not run ([doc/layout.rst](doc/layout.rst)).
 - The top-level tests run in Verilator only inside `make coverage` or with `TOP_SIM=verilator`. `make coverage` runs the default build without the random-initial-state test and the long runs. Of the full-traffic seeds it runs the five short seeds of the default build, and the narrow and wide seeds only with `COVERAGE_ALL=1`.
-- The full-traffic tables always declare the largest delay constant as `C_MAX`, so the TABLE clip of linear mode is tested only by the delay unit test and `top-linear-dm`. The band in which a row-buffer place may be either free or held was not reached by any traffic seed, and no seed places a candidate within a few cycles of its beam's first packet (a pointer snapshot up to 32 cycles late passed the tests and assertions).
-- The full-traffic scoreboard still takes a long packet's invalid range as entering no earlier than its `tlast`, where the block adds it from the packet's C/4-th sample beat, and counts a gap's invalid range in a window from its sequence beat. A GENERATION drop from the queue that was ready but never dispatched, whose record leaves first and whose span matches an earlier job's burst, could take that burst. Neither occurred in the runs, and the rule for a row refused just before a bump has no self-test case.
-- The ingest checker's waiting-time assertions also time rows and write completions of an older generation, which add no range. Under back-to-back bumps with many completions waiting these can wait far longer than 64 cycles, so the assertions could fire without a fault. They did not fire in any run.
+- The full-traffic scoreboard checks a candidate's admission against the ring pointers of its acceptance edge or the edge before, for every candidate (the exact sampling edge is held by the intake checker's assertions and `top-beam-start`), counts an event in a counter read only from 5 cycles before the read completes, as the specification states, and does not check TABLE on a token subband, which the specification does not settle. A job dropped with GENERATION from the queue can still claim bursts that returned within 80 cycles before its generation changed, and the rule for a row refused just before a bump would report a false error in the legal case where that row falls in the new generation and the new slot 0 is never rewritten. None of these occurred in the runs.
