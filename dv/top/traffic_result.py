@@ -325,7 +325,7 @@ class ResultCheck:
                 options.append(False)
             choices.append(options)
         flags = res["flags"]
-        if flags & need != need or flags & ~allow:
+        if flags & need != need or flags & ~(allow | need):
             self.fail("flags %02x, expected %s with %s allowed" % (
                 flags, flag_names(need), flag_names(allow & ~need)))
             return
