@@ -136,11 +136,10 @@ points were hit in the run.
 Measured figures
 ----------------
 
-The figures below are from the ``make coverage`` step of one ``make ci`` run
-on a loaded build machine, with the coverage of ``tb_hvf_integ`` taken from
-a rerun after a race in its testbench was removed and the report made again
-over the same data. It merged 68 tests: 29 unit tests, 34 top-level tests
-and the full-traffic seeds ``traffic-mixed``, ``traffic-reset``,
+The figures below are from the ``make coverage`` step of one run of
+``.ci/run`` on a clean clone, on a loaded build machine, with the RTL whose
+ports are registered. It merged 71 tests: the unit tests, the top-level
+tests and the full-traffic seeds ``traffic-mixed``, ``traffic-reset``,
 ``traffic-reset-b``, ``traffic-stall`` and ``traffic-bump`` of the default
 build, with the delay mode drawn per bank load. The narrow, wide and
 random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
@@ -154,14 +153,14 @@ random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
      - Branches
      - Hit
    * - ``cand``
-     - 427
+     - 430
      - 100.0%
-     - 140
-     - 100.0%
+     - 147
+     - 94.6%
    * - ``cfg``
-     - 379
-     - 99.2%
-     - 176
+     - 441
+     - 99.3%
+     - 180
      - 99.4%
    * - ``common``
      - 129
@@ -174,9 +173,9 @@ random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
      - 65
      - 100.0%
    * - ``fetch``
-     - 496
+     - 495
      - 100.0%
-     - 160
+     - 158
      - 100.0%
    * - ``fit``
      - 647
@@ -184,7 +183,7 @@ random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
      - 389
      - 99.2%
    * - ``ingest``
-     - 645
+     - 643
      - 100.0%
      - 272
      - 99.6%
@@ -209,10 +208,10 @@ random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
      - 84
      - 98.8%
    * - **total**
-     - 4020
+     - 4082
      - 99.9%
-     - 1622
-     - 99.6%
+     - 1631
+     - 99.1%
 
 The points that no test reaches are listed below. Each can be reached in
 the hardware and is left in the count.
@@ -223,7 +222,13 @@ the hardware and is left in the count.
    * - Lines
      - Missed
      - Why no test reaches it
-   * - ``rtl/cfg/hvf_cfg_epoch.v`` 207-209
+   * - ``rtl/cand/hvf_cand_intake.v`` 201, 204, 207, 210, 237, 273, 320 and
+       364, ``else`` arms
+     - a stall of the first four stages of the intake pipeline
+     - since ``s_axis_cand_tready`` follows the drop buffer's full flag and
+       the hold a cycle late, no test backs the intake up past its fifth
+       stage; these arms were hit before the port was registered
+   * - ``rtl/cfg/hvf_cfg_epoch.v`` 219-221
      - the time-out of an armed generation bump
      - ingest must stay silent for the whole arming time after a switch
        that changes the layout
@@ -234,7 +239,7 @@ the hardware and is left in the count.
      - the clamps of the residual
      - the residual must leave its range, which the fitted test spectra
        never do
-   * - ``rtl/ingest/hvf_ingest_ring.v`` 445 and 450, ``?:``
+   * - ``rtl/ingest/hvf_ingest_ring.v`` 450, ``?:``
      - a completion that takes its successor from the link written in the
        cycle before
      - needs a completion to meet the link write of the same row
