@@ -65,7 +65,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | --- | --- | --- | --- |
 | read-data use at the survey configuration (4,096 channels in 16 subbands of 256), 200-cycle memory, 64 candidates at the largest DM and window of a 4,096-row ring | 0.999999 | at least 0.85 | `make top-long` (top-throughput) |
 | the same in linear delay mode, pulses at their exact arrival | 0.999999 | at least 0.85 | `make top-long` (top-throughput-linear) |
-| read-data use, survey configuration, 128-row ring, window entry (32, 32, 32, 4) | 0.99998 (release RTL) | at least 0.85 | `make top-long` (top-throughput-full) |
+| read-data use, survey configuration, 128-row ring, window entry (32, 32, 32, 4) | 0.9999995 or more (printed as 1), no integrator stall | at least 0.85 | `make top-long` (top-throughput-full), run with `TOP_SIM=verilator` |
 | read-data use, 512 channels in 16 subbands of 32, 64-row ring, window entry (8, 8, 8, 2) | 0.906 | at least 0.85 | `make top-throughput-16x32` |
 | integrator stalls of the fetch | 0 cycles | 0 | `make top-throughput-16x32`, `make top-long` (top-throughput, top-throughput-linear) |
 | spectra lost at full ingest rate | 0 rows (default, narrow, wide) | 0 | `make test-tb_hvf_ingest`, `make top-throughput-16x32`, `make top-long` (top-throughput, top-throughput-linear) |
@@ -89,7 +89,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | the same runs: switch completion after the last old-epoch record, upper bound from the host's STATUS reads | 68 cycles worst | 2,000 cycles | the same |
 | the same runs: read bursts outstanding | 32 worst | at most 32 | the same |
 | the bump seed: results, and GENERATION drops of jobs that had issued reads | 135 and 20 | at least 65 and 9 | `make top-traffic-bump` |
-| long full-traffic runs (two seeds): records checked and epochs matched, rows lost, worst switch completion | 37,325 and 37,325, 0, 69 cycles (release RTL, nearest mode only) | every record, 0, 2,000 cycles | `make top-long` (top-traffic-long-a, top-traffic-long-b) |
+| long full-traffic runs (two seeds, both delay modes, clipped bank loads): records checked and epochs matched, rows lost, worst switch completion | 37,328 and 37,328 (20,005 of linear jobs), 0, 69 cycles | every record, 0, 2,000 cycles | `make top-long` (top-traffic-long-a, top-traffic-long-b), run with `TOP_SIM=verilator` |
 | switch-done after the last old-epoch record | 7 cycles | 2,000 cycles | `make top-switch` |
 | admission hold at a generation bump, bumps back to back under a flood of 3-beat packets | 52 cycles | at most 80 cycles | `make test-tb_hvf_ingest` |
 | 14 bumps back to back with failed writes waiting: longest completion wait, and latest invalid range after its stated edge | 327 cycles, 37 cycles | ranges within 64 cycles of their edge | `make test-tb_hvf_ingest` |
