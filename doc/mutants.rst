@@ -53,8 +53,9 @@ with a summary of all of them.
    * - ``SURVIVED``
      - The test passed with the mutant in place.
    * - ``PROVED``
-     - The test passed, and eqy proved the mutated design equivalent to the
-       unchanged one. A proved row is resolved and is not a waiver.
+     - The test passed, and the proof named in the row's reason showed the
+       mutated design equivalent to the unchanged one. A proved row is
+       resolved and is not a waiver.
    * - ``WAIVED``
      - The test passed, and the row carries a waiver with its reason.
    * - ``FAIL``
@@ -117,7 +118,8 @@ at most two rows carry a waiver.
 
 A reason that begins with ``equivalent`` is a proof, not a waiver, and is
 proved again on every run. It ends with ``proved by eqy on MODULE``,
-optionally followed by ``with NET, NET and NET unmatched``. The named
+optionally followed by ``with NET, NET and NET unmatched``, or with one of
+the other forms below. The named
 module (the module of the changed line where none is named) is compared by
 eqy, with the unchanged tree as gold and the mutated copy as gate, using
 SymbiYosys with smtbmc and yices, depth 5, on each partition and every bit
@@ -153,6 +155,37 @@ see ``VALID`` as a free input and take any value. The same holds for logic
 inside the module that shares a net with an output, such as the state decode
 that drives both ``fit_res_valid`` and a ``case`` of ``hvf_fit``. Comparing
 an output one cycle late in both designs compares the same values.
+
+A reason that says ``proved by induction on MODULE`` is proved without eqy,
+by one step of induction over the whole module. The unchanged tree and the
+mutated copy are flattened, their memories are mapped to registers, and each
+register of the copy is paired with the register of the same name in the
+tree. Each register then becomes an input for its present value and an
+output for its next value, and an asynchronous reset acts within the step as
+it does in SymbiYosys. From any state in which the two registers of each pair
+hold the same value, and for any inputs, the step must give equal outputs and
+equal next values. Paired registers are taken to power up equal, so the two
+designs then agree in all cycles, whether or not a reset comes first.
+
+A register that the fault changes only while it is not in use is named as
+``REG guarded by VALID``, where ``VALID`` is a one-bit register, for example
+``proved by induction on hvf_cand with drp_slot_s2 guarded by drp_valid_s2
+and drp_slot_s3 guarded by drp_valid_s3``. The two copies of ``REG`` may then
+differ while ``VALID`` is low, the step starts from each such state, and the
+next values of ``REG`` must be equal when the next value of ``VALID`` is
+high. The guard is therefore an invariant that the step proves, not an
+assumption, and a wrong guard fails the row.
+
+Logic that is the same in both designs is merged before the check, so only
+the logic that the fault reaches is bit-blasted, and abc's ``iprove`` decides
+the rest. An undefined value, such as an out-of-range select, is a free
+input, shared by the two designs only where the logic that makes it is
+shared. The module must have a single clock, taken on its rising edge, and
+no latch or black box. The row fails when a register has no namesake in the
+other design, when ``iprove`` leaves a check undecided, or at the limit of
+``MUTANT_PROOF_TIMEOUT``, and the status then names the first output or
+register that differs. A passed proof keeps its scripts, the step module and
+the logs under ``build/mutants/<id>/proof``.
 
 Drawing the lines
 -----------------

@@ -703,6 +703,218 @@ def prove(row, copy, rtl, eqy, limit):
     return ""
 
 
+# a reason that says "proved by induction" pairs each register of the copy
+# with its namesake in the tree and checks one clock step from any state in
+# which the pairs are equal. The outputs and next states must be equal again.
+# A register guarded by a one-bit register may differ while the guard is low.
+INDUCTION = re.compile(r"proved by induction on (\w+)(?: with (.+?))?\s*$")
+GUARDED = re.compile(r"^([\w.\[\]$]+) guarded by ([\w.\[\]$]+)$")
+FLOP_PARTS = ("q", "d", "c", "r", "v")
+
+
+def guard_map(text):
+    guards = {}
+    for item in name_list(text):
+        match = GUARDED.match(item)
+        if not match:
+            return None
+        guards[match.group(1)] = match.group(2)
+    return guards
+
+
+# the RTL as one module whose registers are cut into a state input (.q), a
+# next state (.d), a clock (.c) and for an asynchronous reset its enable (.r)
+# and value (.v)
+def flop_script(name, read, top):
+    return "\n".join([
+        read,
+        f"prep -top {top}",
+        "flatten",
+        "delete t:$scopeinfo",
+        "memory_map",
+        # word selects become multiplexers; division is left alone, because a
+        # rewrite of it would choose the result of a division by zero
+        "peepopt t:$div t:$mod %u t:$divfloor %u t:$modfloor %u %n",
+        "opt_clean",
+        "dffunmap",
+        "select -assert-none t:* t:$* %d",
+        "select -assert-none t:$*ff* t:$*latch* %u t:$sr %u t:$_* %u t:$mem* %u t:$any* %u t:$all* %u"
+        " t:$initstate %u t:$check %u t:$assert %u t:$assume %u t:$cover %u t:$print %u"
+        " t:$dff %d t:$adff %d",
+        "select -assert-none t:$dff t:$adff %u r:CLK_POLARITY=1'0 %i",
+        # a flop that drives several named nets is cut once per name, and only
+        # the first cut reaches its loads
+        "opt_clean -purge",
+        "expose -evert-dff t:$dff t:$adff",
+        "opt_clean",
+        "select -assert-none t:$dff t:$adff",
+        f"rename {top} {name}",
+        f"hierarchy -top {name}",
+        f"write_json {name}.json",
+        f"write_rtlil {name}.il",
+    ]) + "\n"
+
+
+def escaped(name):
+    return "\\" + name + " "
+
+
+def step_module(gold, gate, guards):
+    if gold.keys() != gate.keys():
+        names = sorted(set(gold) ^ set(gate))
+        return "", [], f"the designs differ in registers or ports: {', '.join(names[:5])}"
+    for port, info in gold.items():
+        other = gate[port]
+        if info["direction"] != other["direction"] or len(info["bits"]) != len(other["bits"]):
+            return "", [], f"{port} differs in direction or width"
+    flops = sorted(port[:-2] for port, info in gold.items()
+                   if port.endswith(".q") and info["direction"] == "input")
+    parts = {f"{flop}.{part}" for flop in flops for part in FLOP_PARTS}
+    top = [port for port in gold if port not in parts]
+    for flop in flops:
+        if f"{flop}.d" not in gold or f"{flop}.c" not in gold or \
+                (f"{flop}.r" in gold) != (f"{flop}.v" in gold):
+            return "", [], f"register {flop} is not cut as expected"
+    inputs = {tuple(gold[port]["bits"]) for port in top if gold[port]["direction"] == "input"}
+    for design in (gold, gate):
+        clocks = {tuple(design[f"{flop}.c"]["bits"]) for flop in flops}
+        if len(clocks) > 1 or not clocks <= inputs:
+            return "", [], "the registers do not share one clock input"
+    for flop, guard in guards.items():
+        if flop not in flops or guard not in flops:
+            return "", [], f"no register {flop if flop not in flops else guard}"
+        if len(gold[f"{guard}.q"]["bits"]) != 1 or guard in guards:
+            return "", [], f"guard {guard} is not a one-bit register of its own"
+    index = {flop: number for number, flop in enumerate(flops)}
+
+    def width(port):
+        return len(gold[port]["bits"])
+
+    ports = [f"    input [{width(port) - 1}:0] in{number}" for number, port in enumerate(top)
+             if gold[port]["direction"] == "input"]
+    ports += [f"    input [{width(flop + '.q') - 1}:0] state{number}" for number, flop in enumerate(flops)]
+    for flop in guards:
+        ports += [f"    input [{width(flop + '.q') - 1}:0] {design}_idle{index[flop]}"
+                  for design in ("gold", "gate")]
+    checks = []
+    body = []
+    for design in ("gold", "gate"):
+        connections = []
+        for number, port in enumerate(top):
+            net = f"in{number}" if gold[port]["direction"] == "input" else f"{design}_out{number}"
+            if net != f"in{number}":
+                body.append(f"  wire [{width(port) - 1}:0] {net};")
+            connections.append(f"      .{escaped(port)}({net})")
+        for number, flop in enumerate(flops):
+            for part in FLOP_PARTS:
+                if f"{flop}.{part}" in gold:
+                    body.append(f"  wire [{width(flop + '.' + part) - 1}:0] {design}_{part}{number};")
+                    connections.append(f"      .{escaped(flop + '.' + part)}({design}_{part}{number})")
+            # an asynchronous reset acts within the step, as async2sync has it
+            state = f"state{number}"
+            if flop in guards:
+                state = f"(state{index[guards[flop]]} ? state{number} : {design}_idle{number})"
+            body.append(f"  wire [{width(flop + '.q') - 1}:0] {design}_next{number};")
+            if f"{flop}.r" in gold:
+                body.append(f"  assign {design}_q{number} = {design}_r{number} ? {design}_v{number} : {state};")
+                body.append(f"  assign {design}_next{number} = {design}_r{number} ? {design}_v{number} : "
+                            f"{design}_d{number};")
+            else:
+                body.append(f"  assign {design}_q{number} = {state};")
+                body.append(f"  assign {design}_next{number} = {design}_d{number};")
+        body.append(f"  {design} {design}_step (\n" + ",\n".join(connections) + "\n  );")
+    for number, port in enumerate(top):
+        if gold[port]["direction"] == "output":
+            body.append(f"  assign fail[{len(checks)}] = gold_out{number} != gate_out{number};")
+            checks.append(f"output {port}")
+    for number, flop in enumerate(flops):
+        differs = f"gold_next{number} != gate_next{number}"
+        if flop in guards:
+            differs = f"gold_next{index[guards[flop]]} && ({differs})"
+        body.append(f"  assign fail[{len(checks)}] = {differs};")
+        checks.append(f"register {flop}")
+    ports.append(f"    output [{len(checks) - 1}:0] fail")
+    text = "module induction_step (\n" + ",\n".join(ports) + "\n);\n" + "\n".join(body) + "\nendmodule\n"
+    return text, checks, ""
+
+
+# identical logic of the two designs is merged before it is bit-blasted, so
+# abc sees only the logic that the fault can reach
+STEP_SCRIPT = """read_rtlil gold.il
+read_rtlil gate.il
+read_verilog step.v
+hierarchy -top induction_step
+flatten
+opt_clean
+opt_merge
+opt_clean
+opt_expr -keepdc
+opt_clean
+techmap
+aigmap
+opt_clean
+setundef -undriven -anyseq
+write_aiger step.aig
+"""
+
+
+def prove_by_induction(row, copy, rtl, limit):
+    match = INDUCTION.search(row["waiver"])
+    top, guards = match.group(1), guard_map(match.group(2))
+    if guards is None:
+        return f"cannot read the guards in: {match.group(2)}"
+    deadline = time.time() + limit
+    work = (copy / "proof").resolve()
+    work.mkdir()
+
+    # gold and gate are cut in parallel
+    for name, tree in (("gold", Path.cwd()), ("gate", copy.resolve())):
+        options = [f"-I{tree / line[len('+incdir+'):]}" for line in rtl if line.startswith("+incdir+")]
+        options += [f"-D{line[len('+define+'):]}" for line in rtl if line.startswith("+define+")]
+        files = [str(tree / line) for line in rtl if line.startswith("rtl/")]
+        (work / f"{name}.ys").write_text(flop_script(name, f"read_verilog -sv {' '.join(options + files)}", top))
+    command = ("yosys -q -l gold.log -s gold.ys >/dev/null & gold=$!; "
+               "yosys -q -l gate.log -s gate.ys >/dev/null & gate=$!; "
+               "wait $gold; first=$?; wait $gate; test $first = 0 -a $? = 0")
+    code, _, _ = run_step(command, work, work / "log", max(1, round(deadline - time.time())))
+    if code is None:
+        return f"induction proof timed out after {limit} s"
+    if code != 0 or not all((work / f"{name}.il").is_file() for name in ("gold", "gate")):
+        return f"registers of {top} not cut, see {work}"
+
+    models = [json.loads((work / f"{name}.json").read_text())["modules"][name]["ports"]
+              for name in ("gold", "gate")]
+    step, checks, problem = step_module(*models, guards)
+    if problem:
+        return problem
+    (work / "step.v").write_text(step)
+    (work / "step.ys").write_text(STEP_SCRIPT)
+    code, _, _ = run_step("yosys -q -l step.log -s step.ys >/dev/null", work, work / "log",
+                          max(1, round(deadline - time.time())))
+    if code is None:
+        return f"induction proof timed out after {limit} s"
+    if code != 0:
+        return f"induction step of {top} not built, see {work / 'step.log'}"
+
+    # the header gives the count of fail bits, which must all be proved zero
+    header = (work / "step.aig").read_bytes().split(b"\n", 1)[0].split()
+    if header[0] != b"aig" or int(header[3]) != 0 or int(header[4]) != len(checks):
+        return f"induction step of {top} has {int(header[4])} outputs for {len(checks)} checks"
+    code, _, _ = run_step("yosys-abc -c 'read_aiger step.aig; strash; dc2; iprove' >abc.log", work,
+                          work / "log", max(1, round(deadline - time.time())))
+    if code is None:
+        return f"induction proof timed out after {limit} s"
+    result = (work / "abc.log").read_text() if (work / "abc.log").is_file() else ""
+    failed = re.search(r"SATISFIABLE \(output = (\d+)\)", result)
+    if failed and not re.search(r"\bUNSATISFIABLE\b", result):
+        return f"{checks[int(failed.group(1))]} differs after one step from equal states"
+    if code != 0 or not re.search(r"^UNSATISFIABLE\b", result, re.M):
+        return f"induction step of {top} undecided, see {work / 'abc.log'}"
+    for name in ("gold.il", "gate.il", "gold.json", "gate.json", "step.aig"):
+        (work / name).unlink()
+    return ""
+
+
 def judge(row, baseline, build_command, sim_command, eqy, limit, proof_limit):
     root = Path.cwd()
     copy = WORK / row["id"]
@@ -738,7 +950,10 @@ def judge(row, baseline, build_command, sim_command, eqy, limit, proof_limit):
         return "FAIL", f"timed out after {limit} s"
     if code == 0 and passed:
         if equivalent(row):
-            problem = prove(row, copy, rtl, eqy, proof_limit)
+            if INDUCTION.search(row["waiver"]):
+                problem = prove_by_induction(row, copy, rtl, proof_limit)
+            else:
+                problem = prove(row, copy, rtl, eqy, proof_limit)
             if problem:
                 return "FAIL", problem
             return "PROVED", row["waiver"] + note
