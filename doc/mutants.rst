@@ -285,10 +285,19 @@ After that change, every row of the units whose RTL changed was run with
 ``make mutant-ID``, seed 1, at most three at a time on eight cores shared
 with other work. These are m01 to m03, m07 to m12, m16, m18 to m23 and m25 to m47. The
 RTL of ``ingest`` and ``fetch`` did not change, so m04 to m06 and m13 to m15
-keep the verdicts of the earlier run of ``make mutants``. The proof of m09
-took about 29 minutes under that load, close to the 1,800 s limit, and the
-other proofs took 2 minutes (m30), 3 minutes (m44), 6 minutes (m12) and
+keep the verdicts of the earlier run of ``make mutants``. The eqy proof of
+m09 took about 29 minutes under that load, close to the 1,800 s limit, and
+the other proofs took 2 minutes (m30), 3 minutes (m44), 6 minutes (m12) and
 13 minutes (m39). Every test outside a proof took under 10 s.
+
+The proofs of m09, m12, m13, m30 and m39 were then moved to induction. Run
+again with ``make mutant-ID`` at a load average of five to six on eight
+cores, m09 took 81 s and 100 s in two runs, with its test. Of that, the two
+designs took 13 s to 16 s to cut, in parallel, the step module 44 s to 52 s
+with a peak of 1.6 GB, and ``iprove`` 8 s. m12 took 51 s to 65 s, m39 8 s to
+9 s, and m13 and m30 2 s each. The proof of m09 fails, as it must, without
+its guards, with ``drp_slot_s3`` guarded by ``drp_valid_s2``, and when
+``drp_slot_s3`` is loaded from ``drp_pick``.
 
 .. list-table::
    :header-rows: 1
@@ -333,20 +342,22 @@ as follows.
        grow. Neither document states a rate for dropped jobs, so no test may
        check it, and eqy cannot prove a change of timing equivalent.
    * - m30
-     - Proved by eqy on ``hvf_out_regs`` with ``rg_timer_q`` and
-       ``rg_running_q`` unmatched: the timer is read only while
-       ``rg_running_q`` is set, reset clears that bit, and the cycle that
-       sets it loads the timer.
+     - Proved by induction on ``hvf_out_regs`` with ``rg_timer_q`` guarded
+       by ``rg_running_q``. The timer is read only while ``rg_running_q`` is
+       set, reset clears that bit, and the cycle that sets it loads the
+       timer.
    * - m09
-     - Proved by eqy and pdr on ``hvf_cand``. The default of ``drp_pick``
-       is taken only when no entry is doomed. In that cycle the queue sees
-       no drop claim and ``drp_valid_s2`` is loaded low, so the slot that
-       moves down the drop pipeline is never read or freed. The drop slots
-       of the two designs differ only while their valid bits are low. A full
-       drop buffer can hold the pipeline for any number of cycles, so
-       induction does not find that invariant, and ``pdr`` does. The slots,
-       valid bits and load enables of the drop pipeline and the free and
-       claim inputs of the queue are kept unmatched.
+     - Proved by induction on ``hvf_cand`` with ``drp_slot_s2`` guarded by
+       ``drp_valid_s2`` and ``drp_slot_s3`` guarded by ``drp_valid_s3``.
+       The default of ``drp_pick`` is taken only when no entry is doomed. In
+       that cycle the queue sees no drop claim and ``drp_valid_s2`` is
+       loaded low. The slots of the drop pipeline are read only while their
+       valid bits are set, and the queue reads its free and claim slots only
+       with their valid bits, so the default slot is never used. A full drop
+       buffer can hold the pipeline for any number of cycles, so the slots
+       of the two designs can differ for longer than the induction depth of
+       eqy, and eqy with ``pdr`` took about 29 minutes. The guards state the
+       invariant, and the single step proves it in about a minute.
    * - m15
      - Killed by ``tb_hvf_fetch_setup``. The job-table generation is read at
        the issue stage (s8) and at the reorder buffer (r2) only for the
@@ -383,7 +394,7 @@ as follows.
        ties a stage's data to its valid bit has to be found bit by bit. The row
        carries no reason and stays a known survivor.
    * - m39
-     - Proved by eqy on ``hvf_mask_pass2``. The loop runs once more with
+     - Proved by induction on ``hvf_mask_pass2``. The loop runs once more with
        ``slot`` equal to ``ROW_LANES``, and that pass writes past the top of
        ``p2_vh_e10``. A write out of range changes nothing.
    * - m44
