@@ -280,8 +280,12 @@ chooses from.
 Results
 -------
 
-The table holds 45 rows. Rows m17 and m24 left it because the linear delay
+The table holds 50 rows. Rows m17 and m24 left it because the linear delay
 mode rewrote their lines, and ``draw`` added m31 and m32 in their place.
+Row m01 left it when the address decode of the access phase of ``hvf_cfg``
+moved into the setup phase and its line went, and ``draw-changed`` added m48
+to m53, two each from the lines that the port registers changed in ``cfg``,
+``cand`` and ``ingest``.
 Rows m33 to m47 were drawn by ``draw-changed`` from the lines that the
 linear delay mode added or modified, two per unit where the unit had them
 (``out`` changed one candidate line, and ``fetch`` and ``ingest`` none).
@@ -304,6 +308,10 @@ with a peak of 1.6 GB, and ``iprove`` 8 s. m12 took 51 s to 65 s, m39 8 s to
 its guards, with ``drp_slot_s3`` guarded by ``drp_valid_s2``, and when
 ``drp_slot_s3`` is loaded from ``drp_pick``.
 
+The counts below are those of the ``make mutants`` step of a run of
+``.ci/run`` on the RTL with registered ports, before the proofs moved to
+induction; the moved proofs were then run again on their own.
+
 .. list-table::
    :header-rows: 1
 
@@ -311,12 +319,12 @@ its guards, with ``drp_slot_s3`` guarded by ``drp_valid_s2``, and when
      - Count
      - Rows
    * - ``KILLED``
-     - 36
-     - m01 to m07, m10, m11, m15, m16, m18 to m23, m25, m26, m28, m29,
-       m31 to m38, m40 to m43, m45 to m47
+     - 40
+     - m02 to m07, m10, m11, m15, m16, m18 to m23, m25, m26, m28, m29,
+       m31 to m38, m40 to m43, m45 to m48, m50 to m53
    * - ``PROVED``
-     - 6
-     - m09, m12, m13, m30, m39, m44
+     - 7
+     - m09, m12, m13, m30, m39, m44, m49
    * - ``WAIVED``
      - 2
      - m08, m14
