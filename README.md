@@ -74,7 +74,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | log2 worst error, whole 128-bit input range (saturated within 2^-17 of 2^128) | 0.50 x 2^-15 | 2^-15 | `make test-tb_hvf_log2` |
 | log2 worst error of the 20-fraction-bit output that forms y | 0.055 x 2^-15 | 2^-19 | `make test-tb_hvf_log2` |
 | exp2 worst relative error | 0.25 x 2^-16 | 2^-16 | `make test-tb_hvf_exp2` |
-| index against the float64 fit, 2,000 injected bursts at the survey configuration, 1,000 in each delay mode, both fit modes | 1.6e-5 worst | 0.005 | `make top-long` (top-accuracy) |
+| index against the float64 fit, 2,000 injected bursts at the survey configuration, 1,000 in each delay mode, both fit modes | 1.6e-5 worst (the same on the RTL with registered ports) | 0.005 | `make top-long` (top-accuracy) |
 | index error against the float64 fit, the same 2,000 bursts | 9.2e-5 worst relative | 2% | `make top-long` (top-accuracy) |
 | index and index error against the float64 fit, 2,000 bursts in linear delay mode, both fit modes | 2.2e-5 and 9.5e-5 relative worst | 0.005 and 2% | `make top-long` (top-accuracy-linear) |
 | lowest per-subband S/N of those bursts, measured by the reference model | 5.009 and 5.001 | 5 or more | `make top-long` (top-accuracy, top-accuracy-linear) |
@@ -117,7 +117,7 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - One planted fault survives (`mutant-m27`, the reset value of the fit's solver results). It cannot change the block's ports as far as reasoning shows, because the first job start clears it and it shows only while `fit_res_valid` is low. The mutant runner now masks a payload by its valid, but the proof on `hvf_fit` leaves the moments pipeline unmatched and is undecided at the 1,800 s limit. See [doc/mutants.rst](doc/mutants.rst).
 - Read-data use for back-to-back DM 0 jobs with the shortest window is 0.19 (`make top-throughput-short`), below the 0.85 target, which is met at the largest DM and window (0.999999 at the survey configuration in both delay modes, 0.906 with 32-channel subbands). Short jobs are limited by the delay unit (four channels per cycle, 1,024 cycles for a 4,096-channel job) and by the mask's per-subband passes.
 - The index stays within 0.005 of the float64 fit against the log2 error and the rounding of y (bound 0.0040) for bursts whose weights follow their spectrum on the tested tables. A running power law referenced far outside its band with a curvature above 20 (0.0083 at 2 GHz with curvature 30), or weights concentrated on a few adjacent subbands, can exceed it ([doc/fixed_point.rst](doc/fixed_point.rst)).
-- The 100-burst accuracy run of `make test` (`top-accuracy-survey`) holds 50 bursts in each delay mode. The 2,000-burst runs in linear mode are in `make top-long` only. `top-throughput`, `top-throughput-linear`, `top-accuracy` and `top-accuracy-linear` did not finish on the RTL with registered ports: on a machine loaded by the layouts each needed more than the one-hour limit of `make top-long`, and a second start with a two-hour limit was still running when work stopped. Their figures above are those of the RTL before the dispatch hold at a bump. `top-throughput-full`, `top-accuracy-8x32` (index within 1.6e-5 and error within 6.8e-5 relative of the float64 fit) and the two long full-traffic seeds passed on this RTL.
+- The 100-burst accuracy run of `make test` (`top-accuracy-survey`) holds 50 bursts in each delay mode. The 2,000-burst runs in linear mode are in `make top-long` only. `top-throughput`, `top-throughput-linear` and `top-accuracy-linear` did not finish on the RTL with registered ports: on a machine loaded by the layouts each needed more than the one-hour limit of `make top-long`, and a second start with a two-hour limit was stopped unfinished. Their figures above are those of the RTL before the dispatch hold at a bump. `top-throughput-full`, `top-accuracy` (second start, 55 minutes), `top-accuracy-8x32` (index within 1.6e-5 and error within 6.8e-5 relative of the float64 fit) and the two long full-traffic seeds passed on this RTL, in Verilator.
 - The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions and the full-traffic scoreboard (`make formal`, [doc/formal.rst](doc/formal.rst)).
 - Two paths from stream ports reach `hvf_cfg` in their acceptance cycle, because the specification takes a candidate's bank reference in the cycle it is accepted and retires a record's reference in the cycle its last word is accepted. They are the smallest margin of the whole-top layout (+86 ps from `m_axis_rec_tready`). The narrow and wide builds were not laid out, and KLayout DRC and LVS of the merged GDS, IR drop and the equivalence and gate-level run of the whole routed top were not run ([doc/layout.rst](doc/layout.rst)).
 - Branch coverage of `hvf_cand` fell from 100% to 94.6% (99.1% over the RTL): since `s_axis_cand_tready` follows the drop buffer's full flag a cycle late, no test in `make coverage` stalls the first four stages of the intake pipeline ([doc/coverage.rst](doc/coverage.rst)).
