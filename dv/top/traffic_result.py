@@ -246,8 +246,8 @@ class ResultCheck:
             return
 
         # TABLE comes from the delays alone; the specification leaves it open on a token
-        token = flags & m.FLAG_GAP and not flags & m.FLAG_MASKED and (
-            got["f"], got["q"], got["p"], got["n"], got["x"]) == (0, 0, 0, 0, 0)
+        empty = (got["f"], got["q"], got["p"], got["n"], got["x"]) == (0, 0, 0, 0, 0)
+        token = flags & m.FLAG_GAP and not flags & m.FLAG_MASKED and empty
         if bool(flags & m.FLAG_TABLE) != sb.clipped and not token:
             self.fail("subband %d flags %02x: TABLE %s, but %s channel meets the TABLE "
                       "condition" % (sb.index, flags, "set" if flags & m.FLAG_TABLE else "clear",
@@ -255,8 +255,7 @@ class ResultCheck:
             return
         if read:
             if flags & m.FLAG_GAP and not sb.bursts:
-                if (got["f"], got["q"], got["p"], got["n"], got["x"]) != (0, 0, 0, 0, 0) or (
-                        flags & m.FLAG_MASKED):
+                if not empty or flags & m.FLAG_MASKED:
                     self.fail("subband %d: token with F %d Q %d P %d n %d x %d flags %02x"
                               % (sb.index, got["f"], got["q"], got["p"], got["n"], got["x"],
                                  flags))
