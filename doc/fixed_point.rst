@@ -149,6 +149,27 @@ The fraction ``f_k`` is the delay ``m * c_k / 2^20`` rounded to 1/256 row, so an
 
 In nearest mode F is 256 times the fluence numerator of the first release and U is ``2^15 * W * (N + W) * Q``, so y and w are unchanged except for the rounding of the logarithms.
 
+Arrival sums
+------------
+
+The moment weight ``t_k(p)`` is at most ``256 * (on - 1)`` in magnitude, a 19-bit signed integer at the largest window. The widths below are those of the widest build parameters, where they are largest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - bound
+     - format
+   * - ``M_k``
+     - 255 times the sum of ``|t_k(p)|``, which is at most ``128 * W^2 + 512 * W``, below 2^35
+     - 37-bit signed, 8 fractional bits
+   * - T
+     - ``M_k`` times a 16-bit gain, summed over 1,024 channels, times N below 2^12
+     - 75-bit signed, 8 fractional bits
+   * - ``U_T``
+     - ``2^15 * W * Q`` with Q below 2^80 and W at most 2^10
+     - 105-bit unsigned, formed exactly
+
 Index and the error of y
 ------------------------
 

@@ -428,6 +428,14 @@ For channel k, row r and ``p = (r - s) - i_k``, a sample is on-pulse when ``0 <=
 
 With ``on = 1`` in linear mode the two edge weights are the only ones. Per channel the block forms the exact sums ``S_on`` of ``a_k(p) * x`` over on-pulse samples, which has 8 fractional bits in both modes, ``S_1`` of off-pulse samples and ``S_2`` of their squares, and the edge term ``h_k = f_k * (256 - f_k)`` (0 in nearest mode, at most 2^14). Rows of the span outside a channel's window are ignored.
 
+Each channel also forms the centred moment ``M_k``, the exact signed sum of ``t_k(p) * x`` over its on-pulse samples, with
+
+::
+
+   t_k(p) = a_k(p) * (2p - on + 1) - 2 * f_k * [p >= 1]
+
+which is ``256 * (2p - on + 1)`` in nearest mode. ``M_k`` has 8 fractional bits like ``S_on``, and ``|t_k(p)| <= 256 * (on - 1)``. Written over the interpolated samples ``y(q)`` of linear mode, where sample q covers the rows ``[d_k + q, d_k + q + 1)`` after s, it is ``M_k = sum over q of 256 * (2q - on + 1) * y(q)``. The weights ``t_k(p)`` of a channel sum to zero, so a constant background adds nothing to ``M_k``, and so does the sum of ``a_k(p) * t_k(p)``. With ``on = 1`` every weight is 0.
+
 What the delay modes measure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -458,7 +466,13 @@ F is signed with 8 fractional bits, and Q and P are unsigned integers. P is 0 in
 
    U = 2^15 * W * (N + W) * Q - N * P
 
-which is positive whenever Q is. In nearest mode this is ``2^16 * W * (N + W) / (N - 1) * Q``. The subband's log-frequency ``x`` is the mean of the channels' log-frequency table values over the n unmasked channels, ``floor((2 * L + n) / (2 * n))`` for their sum L, in the table's format (signed, 14 fractional bits). 
+which is positive whenever Q is. In nearest mode this is ``2^16 * W * (N + W) / (N - 1) * Q``. The arrival sum of the subband is the exact signed integer
+
+::
+
+   T = N * sum over unmasked k of g_k * M_k
+
+with 8 fractional bits, formed with the same masks and gains as F. A token subband and a subband with n = 0 have T = 0. The subband's log-frequency ``x`` is the mean of the channels' log-frequency table values over the n unmasked channels, ``floor((2 * L + n) / (2 * n))`` for their sum L, in the table's format (signed, 14 fractional bits). 
 
 Logarithms
 ~~~~~~~~~~
@@ -474,10 +488,40 @@ A subband with F <= 0 or Q = 0 that has no other flag is flagged NEG. For the un
 
 so y is the log2 of the mean fluence per unmasked channel in sample units, with 20 fractional bits, and w is the inverse variance of y. U is formed exactly, and the weight as ``exp2(2 log2 F - log2 U - 1 + log2 (N - 1) + 2 log2 ln 2)``.
 
+Arrival
+~~~~~~~
+
+A subband is measured when it has F > 0, Q > 0 and none of the flags GAP, RACE, RDERR, MASKED and TABLE, which are exactly the subbands that the fit can use. Its arrival, in rows after the centre of its channels' on-pulse windows, is
+
+::
+
+   tau = T / (2F)
+
+With W = on, U as above and ``U_T = 2^15 * W * Q - 3 * P``, which is positive for W >= 2 whenever Q is, the variance of the arrival for noise-dominated rows, its weight and its error are
+
+::
+
+   A       = N * (W^2 - 1) * U_T / 6
+   B       = 2 * tau^2 * U
+   w_tau   = (N - 1) * F^2 / (A + B)
+   err_tau = 1 / sqrt(w_tau)
+
+The block forms ``U_T`` exactly, and ``w_tau`` as ``exp2(log2 (N - 1) + 2 log2 F - log2 (A + B))`` with ``log2 (A + B) = max(lA, lB) + log2(1 + 2^-|lA - lB|)`` for ``lA = log2 A`` and ``lB = log2 B`` (B = 0 when T = 0). ``w_tau`` has the format of the spectral weight, an 18-bit mantissa m and a signed 8-bit exponent e meaning ``m * 2^(e - 17)``, with its logarithm held to the exponent's range. A subband without an arrival weight has m = 0 and e = 0.
+
+For a measured subband with W >= 2, tau, ``w_tau`` and ``err_tau`` are reported. tau is within ``2^-18 * |T / (2F)| + 2^-16`` rows of ``T / (2F)``, ``w_tau`` is within a relative 2^-12 of its value computed in float64 from the exact T, F, Q, P, N and W, and ``err_tau`` is within a relative 2^-12 plus 2^-16 rows of the same. For W = 1 and for a subband that is not measured, tau, ``w_tau`` and ``err_tau`` are 0.
+
+A measured subband is flagged ARRIVAL when W = 1, when W <= 2 in linear mode, or when
+
+::
+
+   256 * |T| > (256 * W - 2 * E) * F
+
+where E is the edge margin of the job's window entry in its bank (rows with 8 fractional bits, taken as the integer of the register). The compare is exact on the integers. A centroid within E rows of either edge of the window marks a pulse that the window cuts. ARRIVAL leaves a subband out of the DM fit only. A subband that is not measured is never flagged ARRIVAL, so NEG and ARRIVAL never meet.
+
 Fit
 ~~~
 
-The fit uses the subbands without a flag, with abscissa x and ordinate y. In power-law mode (bank ``FIT_MODE`` 0) it fits ``y = a + b x``, and in running-power-law mode (``FIT_MODE`` 1) ``y = a + b x + c x^2``, by weighted least squares with weights w. The moments are accumulated about the weighted means of x and y, and the result is moved back to x = 0, which is the reference frequency (the frequency at which the log-frequency table is zero).
+The fit uses the subbands without a flag other than ARRIVAL, with abscissa x and ordinate y. In power-law mode (bank ``FIT_MODE`` 0) it fits ``y = a + b x``, and in running-power-law mode (``FIT_MODE`` 1) ``y = a + b x + c x^2``, by weighted least squares with weights w. The moments are accumulated about the weighted means of x and y, and the result is moved back to x = 0, which is the reference frequency (the frequency at which the log-frequency table is zero).
 
 .. list-table::
    :header-rows: 1
@@ -501,10 +545,46 @@ The fit is SINGULAR, and nothing is divided, when fewer than 2 (power law) or 3 
 
 Against a float64 weighted least-squares fit of the same subbands, using y and w computed from the exact F, Q, P, N, W and n and the block's x, the index is within 0.005, the index error within 2% (or half a unit of its last place, whichever is larger), the amplitude within 0.005, the curvature within 0.01 plus 1%, and the chi-square within 2% plus 0.01 while every weight is below 2^20.
 
+DM fit
+~~~~~~
+
+In linear mode the fit also fits the arrivals against each subband's delay constant. With ``r_j = REF_DELAY_j / 2^20``, in rows per DM code, it fits ``tau_j = a + b * r_j`` by weighted least squares with weights ``w_tau``, over the subbands that have no flag at all. As in the spectral fit, the moments are taken about the weighted mean of r, and a subband whose arrival weight is below 2^-31 of the job's largest arrival weight among these subbands adds nothing to the sums but is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - definition
+   * - DM offset
+     - b, in DM codes, so that the refined DM is the DM code plus b
+   * - DM offset error
+     - ``sqrt(1 / S_rr)`` with ``S_rr = sum w_tau (r - m_r)^2`` and ``m_r`` the weighted mean of r
+   * - arrival offset
+     - ``W / 2 + a``, the arrival in rows after the candidate sequence s at the frequency where the delay constant is zero
+   * - arrival offset error
+     - ``sqrt(1 / S_w + m_r^2 / S_rr)`` with ``S_w = sum w_tau``
+   * - DM chi-square
+     - ``sum w_tau (tau - a - b r)^2``
+   * - DM subband count
+     - number of subbands used
+
+The DM fit is DM_SINGULAR, and nothing is divided, when fewer than 2 subbands are used or when the normalized determinant ``S_rr / S_w`` is below ``DET_THRESH`` / 2^32 or not positive. A DM_SINGULAR result reports zeros in DM offset, its error, arrival offset, its error and DM chi-square, and still reports the DM subband count. The DM fit is independent of the spectral fit, so either can be singular alone.
+
+In nearest mode there is no DM fit. The DM fields and the DM subband count are 0 and DM_SINGULAR is clear. A window in nearest mode starts at the channel's rounded delay, so a subband's arrival carries the fluence-weighted mean of its channels' rounding residuals, which grows with the delay constant and would bias the DM offset by up to the rounding of the delays (at DM code 1 with every delay below half a row, the offset would read 1 too large). The per-subband arrivals are still reported in nearest mode, with that bias.
+
+Against a float64 weighted fit of the same subbands, with tau and ``w_tau`` computed from the exact T, F, Q, P, N and W, the DM offset and the arrival offset are within 2% of their float64 errors, both errors within 2% (or half a unit of their last place, whichever is larger), and the DM chi-square within 2% plus 0.01.
+
+What the arrival and the DM offset measure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+tau is the fluence-weighted centroid of the subband's interpolated on-pulse series, relative to the middle of its window. In linear mode the edge rows of the window carry the weights ``256 - f_k`` and ``f_k``, so the centroid is exact only for signal inside ``[d_k + 1 - phi, d_k + on - phi)`` rows after s, which is ``on - 1`` rows, with ``phi`` the fraction of the delay. In nearest mode the whole window counts. A pulse partly outside this region pulls the centroid toward the middle, which the edge margin E catches for a pulse cut by at least E rows. The host sets E to about half the boxcar width, plus one row in linear mode.
+
+A DM offset b moves subband j's pulse by ``b * r_j`` rows. The measurable offset is therefore limited to a shift of about ``(on - 2 - width) / 2`` rows at the subband with the largest delay constant in linear mode, and ``(on - width) / 2`` in nearest mode, for a pulse of the given width. The regressor is the table's constant ``REF_DELAY``, which the host sets to the mean of the subband's channel constants, not the fluence-weighted mean of the unmasked channels, and the difference scales the offset by under 1% for channels of equal weight within a subband. The variance ignores the burst's own noise, as the spectral weight does. The arrival and its weight are measured in every subband, but the offset is fitted only in linear mode, where each window is placed to 2^-9 row.
+
 Records
 -------
 
-Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word of each record. There are three kinds: a result (5 words), a drop (2 words) and a fluence vector (1 + 5 x subbands words), which follows its result at once when ``CTRL.VECTOR_EN`` is set when the job's solve ends. Words 0 and 1 have one format for all kinds.
+Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word of each record. There are three kinds: a result (7 words), a drop (2 words) and a fluence vector (1 + 7 x subbands words), which follows its result at once when ``CTRL.VECTOR_EN`` is set when the job's solve ends. Words 0 and 1 have one format for all kinds.
 
 .. list-table::
    :header-rows: 1
@@ -546,13 +626,16 @@ Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word 
      - [22]
      - delay mode of the job's bank in a result, 0 in a drop
    * - 1
-     - [21:16]
+     - [21]
+     - DM_SINGULAR in a result, 0 in a drop
+   * - 1
+     - [20:16]
      - reserved, 0
    * - 1
      - [15:0]
      - S/N
 
-A vector record has word 0 only, followed by five words per subband of the job's bank in subband order.
+A vector record has word 0 only, followed by seven words per subband of the job's bank in subband order.
 
 .. list-table::
    :header-rows: 1
@@ -576,8 +659,23 @@ A vector record has word 0 only, followed by five words per subband of the job's
      - [63:32]
      - chi-square, unsigned, 8 fractional bits, saturating
    * - 4
+     - [31:24]
+     - DM subband count
+   * - 4
+     - [23:0]
+     - DM chi-square, unsigned, 8 fractional bits, saturating
+   * - 5
+     - [63:32]
+     - DM offset, signed, 16 fractional bits, DM codes
+   * - 5
      - [31:0]
-     - reserved, 0
+     - DM offset error, unsigned, 16 fractional bits
+   * - 6
+     - [63:32]
+     - arrival offset, signed, 16 fractional bits, rows
+   * - 6
+     - [31:0]
+     - arrival offset error, unsigned, 16 fractional bits
 
 .. list-table::
    :header-rows: 1
@@ -607,12 +705,24 @@ A vector record has word 0 only, followed by five words per subband of the job's
      - [63:0]
      - P bits 63 to 0
    * - 4
+     - [63:48]
+     - T bits 79 to 64
+   * - 4
      - [29:0]
      - P bits 93 to 64
+   * - 5
+     - [63:0]
+     - T bits 63 to 0, T signed with 8 fractional bits
+   * - 6
+     - [63:32]
+     - tau, signed, 16 fractional bits, rows
+   * - 6
+     - [31:0]
+     - arrival error ``err_tau``, unsigned, 16 fractional bits, rows
 
-Bits not listed are 0, and F, Q and P of a narrower build are extended to these fields.
+Bits not listed are 0, and F, Q, P and T of a narrower build are extended to these fields (T by its sign).
 
-Flags are one bit each: GAP (0), RACE (1), RDERR (2), MASKED (3), NEG (4), TABLE (5), SINGULAR (6). The flags of a result are the OR of its subbands' flags and SINGULAR. A drop record, including that of a job dropped after dispatch, has flags 0 and subband count 0. Index, error, curvature and amplitude saturate at the limits of their format.
+Flags are one bit each: GAP (0), RACE (1), RDERR (2), MASKED (3), NEG (4), TABLE (5), SINGULAR (6), ARRIVAL (7). The flags of a result are the OR of its subbands' flags and SINGULAR, and DM_SINGULAR is in bit 21 of word 1. A drop record, including that of a job dropped after dispatch, has flags 0, DM_SINGULAR 0 and subband count 0. Index, error, curvature, amplitude, DM offset, arrival offset, their errors and tau saturate at the limits of their format, and both chi-squares at their largest value.
 
 Records are emitted in job completion order with drop records interleaved. Their order relative to candidate arrival is free. A drop record made at intake or in the queue and a result compete at record boundaries and are served alternately when both wait. A vector is never separated from its result.
 
@@ -816,8 +926,12 @@ Each of the two banks holds its own tables and parameters in a 64 KiB window, ba
      - window entry w: [15:0] on, [31:16] pre
    * - 0xF084 + 8w
      - window entry w: [15:0] post, [31:16] guard
+   * - 0xF100 + 4w
+     - EDGE of window entry w, [15:0], edge margin E in rows, unsigned, 8 fractional bits
+   * - 0xF200 + 4j
+     - REF_DELAY of subband j, [23:0], delay constant of the subband (the host writes the mean of its channels' constants), unsigned, 20 fractional bits
 
-Table and parameter entries beyond the build's channel count are undefined addresses. A bank is consistent when SUBBANDS x SB_CHANNELS equals CHANNELS, CHANNELS is at most ``HVF_CHANNELS``, SUBBANDS is from 4 to ``HVF_SUBBANDS`` and SB_CHANNELS is a multiple of 32 from 32 to 1,024.
+Table and parameter entries beyond the build's channel count, and REF_DELAY entries from ``HVF_SUBBANDS`` up, are undefined addresses. A bank is consistent when SUBBANDS x SB_CHANNELS equals CHANNELS, CHANNELS is at most ``HVF_CHANNELS``, SUBBANDS is from 4 to ``HVF_SUBBANDS`` and SB_CHANNELS is a multiple of 32 from 32 to 1,024.
 
 An access, read or write, to a bank's window is accepted only while that bank is not active and holds no reference. Any other access to a bank window is refused with ``pslverr`` and counted. A bank is marked written by its first accepted write after reset.
 

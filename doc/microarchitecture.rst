@@ -244,6 +244,14 @@ APB4 slave ports as at the top, plus:
      - out
      - ``2*HVF_WCODES*HVF_WENT_W``
      - both banks' window entries, bank b entry w in slice ``b*HVF_WCODES + w``
+   * - ``cfg_bank_edge``
+     - out
+     - ``2*HVF_WCODES*HVF_EDGE_W``
+     - both banks' edge margins, bank b entry w in slice ``b*HVF_WCODES + w``
+   * - ``cfg_bank_ref``
+     - out
+     - ``2*HVF_SB_MAX*HVF_CONST_W``
+     - both banks' REF_DELAY tables, bank b subband j in slice ``b*HVF_SB_MAX + j``
    * - ``cfg_gen_bump``
      - out
      - 1
@@ -463,7 +471,7 @@ Inputs: the beat interface, ``dly_rd_data`` and ``dly_slot_job``. Outputs: ``int
      - a word this cycle
    * - ``int_fw_data``
      - ``HVF_FWORD_W``
-     - channel i of the group in slice i of ``HVF_FW_LANE_W`` bits, each ``{h, S_2, S_1, S_on}`` from the most significant end (``HVF_H_W``, ``HVF_SQS_W``, ``HVF_OFS_W``, ``HVF_ONS_W``); ``S_on`` has 8 fractional bits
+     - channel i of the group in slice i of ``HVF_FW_LANE_W`` bits, each ``{h, M, S_2, S_1, S_on}`` from the most significant end (``HVF_H_W``, ``HVF_MOM_W``, ``HVF_SQS_W``, ``HVF_OFS_W``, ``HVF_ONS_W``); ``S_on`` and the signed ``M`` have 8 fractional bits
    * - ``int_fw_sb``, ``int_fw_group``
      - ``HVF_SB_W``, ``HVF_SBGRP_W``
      - subband and group within it
@@ -486,7 +494,7 @@ Inputs: the beat interface, ``dly_rd_data`` and ``dly_slot_job``. Outputs: ``int
 hvf_mask
 --------
 
-Inputs: the final word interface, ``cfg_bank_param``, ``cfg_lf_rd_data``, ``cfg_mask_rd_data``, ``cfg_gain_rd_data``. Outputs: ``msk_tbl_rd_*``, ``msk_credit_valid``/``msk_credit_words`` (returned when pass two of a subband ends) and the subband stream.
+Inputs: the final word interface, ``cfg_bank_param``, ``cfg_bank_edge``, ``cfg_lf_rd_data``, ``cfg_mask_rd_data``, ``cfg_gain_rd_data``. Outputs: ``msk_tbl_rd_*``, ``msk_credit_valid``/``msk_credit_words`` (returned when pass two of a subband ends) and the subband stream.
 
 .. list-table::
    :header-rows: 1
@@ -500,6 +508,9 @@ Inputs: the final word interface, ``cfg_bank_param``, ``cfg_lf_rd_data``, ``cfg_
    * - ``msk_sb_f``, ``msk_sb_q``, ``msk_sb_p``
      - ``HVF_F_W``, ``HVF_Q_W``, ``HVF_P_W``
      - F (signed, 8 fractional bits), Q and P
+   * - ``msk_sb_t``
+     - ``HVF_T_W``
+     - T (signed, 8 fractional bits)
    * - ``msk_sb_x``
      - ``HVF_LF_W``
      - mean log-frequency
@@ -508,7 +519,7 @@ Inputs: the final word interface, ``cfg_bank_param``, ``cfg_lf_rd_data``, ``cfg_
      - unmasked count n
    * - ``msk_sb_flags``, ``msk_sb_drop``
      - ``HVF_FLAGS_W``, ``HVF_REASON_W``
-     - flags (MASKED added) and job drop reason
+     - flags (MASKED and ARRIVAL added) and job drop reason
    * - ``msk_sb_idx``, ``msk_sb_last``
      - ``HVF_SB_W``, 1
      - subband index, last subband of the job
@@ -519,12 +530,12 @@ Inputs: the final word interface, ``cfg_bank_param``, ``cfg_lf_rd_data``, ``cfg_
 hvf_log
 -------
 
-Takes the subband stream and gives ``log_sb_*`` with the same fields (``log_sb_p`` included) plus ``log_sb_y`` (``HVF_Y_W``, 20 fractional bits), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined. ``hvf_log2`` rounds one sum twice, to 16 fractional bits (``out_data``) for the weight and to 20 (``out_fine``) for y.
+Takes the subband stream and gives ``log_sb_*`` with the same fields (``log_sb_p`` and ``log_sb_t`` included) plus ``log_sb_y`` (``HVF_Y_W``, 20 fractional bits), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), the arrival ``log_sb_tau`` (``HVF_TAU_W``, signed, 16 fractional bits), its weight ``log_sb_twm`` and ``log_sb_twe`` (``HVF_WM_W``, ``HVF_WE_W``) and its error ``log_sb_terr`` (``HVF_RES_W``, unsigned, 16 fractional bits), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined. ``hvf_log2`` rounds one sum twice, to 16 fractional bits (``out_data``) for the weight and to 20 (``out_fine``) for y.
 
 hvf_fit
 -------
 
-Takes ``log_sb_*``, ``cfg_bank_param`` and ``cfg_vector_en``. Gives the result stream ``fit_res_valid``/``_ready`` with ``fit_res_job``, ``fit_res_index``, ``fit_res_err``, ``fit_res_curv``, ``fit_res_amp``, ``fit_res_chi2`` (``HVF_RES_W`` each), ``fit_res_count`` (7 bits), ``fit_res_flags``, ``fit_res_drop`` and ``fit_res_vec`` (a vector follows), and the vector stream ``fit_vec_valid``/``_ready`` with ``fit_vec_data`` (64 bits, the ``HVF_VEC_SB_WORDS`` words of each subband of the vector record) and ``fit_vec_last``. The subband store keeps F, Q and P of every subband for the vector. The fit has its own instances of the log2 and exp2 cores for the square root, so it never waits on hvf_log.
+Takes ``log_sb_*``, ``cfg_bank_param``, ``cfg_bank_ref`` and ``cfg_vector_en``. Gives the result stream ``fit_res_valid``/``_ready`` with ``fit_res_job``, ``fit_res_index``, ``fit_res_err``, ``fit_res_curv``, ``fit_res_amp``, ``fit_res_chi2`` (``HVF_RES_W`` each), ``fit_res_count`` (7 bits), ``fit_res_flags``, ``fit_res_drop`` and ``fit_res_vec`` (a vector follows), the DM fit's ``fit_res_dm``, ``fit_res_dm_err``, ``fit_res_arr``, ``fit_res_arr_err`` (``HVF_RES_W`` each, the record's formats), ``fit_res_dm_chi2`` (``HVF_DMCHI_W``), ``fit_res_dm_count`` (7 bits) and ``fit_res_dm_singular``, and the vector stream ``fit_vec_valid``/``_ready`` with ``fit_vec_data`` (64 bits, the ``HVF_VEC_SB_WORDS`` words of each subband of the vector record) and ``fit_vec_last``. The subband store keeps F, Q, P, T, tau and the arrival error of every subband for the vector. The fit has its own instances of the log2 and exp2 cores for the square root, so it never waits on hvf_log.
 
 hvf_out
 -------
