@@ -316,7 +316,7 @@ The address, direction, write data and strobes are decoded in the setup phase in
 
    * - access
      - ``pready`` high in access cycle
-   * - refused, own register, forwarded write, bank parameter or window entry, mask table write
+   * - refused, own register, forwarded write, bank parameter, window entry, edge margin or REF_DELAY entry, mask table write
      - 2
    * - delay or log-frequency table, mask table read, gain table write
      - 3

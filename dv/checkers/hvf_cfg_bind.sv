@@ -1,7 +1,9 @@
 bind hvf_cfg hvf_cfg_chk #(
     .BP_W        (HVF_BP_W),
     .BP_DMODE_LSB(HVF_BP_DMODE_LSB),
-    .DECODE_W    (30 + HVF_CH_W)
+    .DECODE_W    (32 + HVF_CH_W),
+    .EDGE_BANK_W (HVF_WCODES * HVF_EDGE_W),
+    .REF_BANK_W  (HVF_SB_MAX * HVF_CONST_W)
 ) u_hvf_cfg_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -27,8 +29,10 @@ bind hvf_cfg hvf_cfg_chk #(
       ap_age,
       ap_timeout,
       ap_in_bank,
-      ap_in_bank & (ap_t_param | ap_t_window),
+      ap_in_bank & ap_t_flops,
       ap_t_window,
+      ap_t_edge,
+      ap_t_ref,
       ap_in_bank & ap_t_delay,
       ap_in_bank & ap_t_logfreq,
       ap_in_bank & ap_t_gain,
@@ -56,6 +60,8 @@ bind hvf_cfg hvf_cfg_chk #(
       ap_in_bank_q,
       ap_bank_reg_q,
       ap_window_q,
+      ap_edge_q,
+      ap_ref_q,
       ap_tbl_delay_q,
       ap_tbl_logfreq_q,
       ap_tbl_gain_q,
@@ -79,7 +85,9 @@ bind hvf_cfg hvf_cfg_chk #(
     .cfg_gen_bump(cfg_gen_bump),
     .cfg_intake_hold(cfg_intake_hold),
     .ing_bump_busy(ing_bump_busy),
-    .cfg_bank_param(cfg_bank_param)
+    .cfg_bank_param(cfg_bank_param),
+    .cfg_bank_edge(cfg_bank_edge),
+    .cfg_bank_ref(cfg_bank_ref)
 );
 
 bind hvf_cfg_tbl hvf_cfg_tbl_chk u_hvf_cfg_tbl_chk (

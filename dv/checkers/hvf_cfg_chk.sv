@@ -1,33 +1,37 @@
 module hvf_cfg_chk #(
     parameter int BP_W = 8,
     parameter int BP_DMODE_LSB = 0,
-    parameter int DECODE_W = 8
+    parameter int DECODE_W = 8,
+    parameter int EDGE_BANK_W = 8,
+    parameter int REF_BANK_W = 8
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                psel,
-    input logic                penable,
-    input logic                pwrite,
-    input logic [        17:0] paddr,
-    input logic [        31:0] pwdata,
-    input logic [         3:0] pstrb,
-    input logic [DECODE_W-1:0] decode,
-    input logic [DECODE_W-1:0] decode_q,
-    input logic [        31:0] wdata_q,
-    input logic                pready,
-    input logic                pslverr,
-    input logic                cfg_ob_wr,
-    input logic                cfg_ob_rd,
-    input logic                cfg_active_valid,
-    input logic                cfg_active_bank,
-    input logic [        31:0] bank_refs,
-    input logic                cnd_ref_take,
-    input logic                out_ref_release,
-    input logic                out_ref_bank,
-    input logic                cfg_gen_bump,
-    input logic                cfg_intake_hold,
-    input logic                ing_bump_busy,
-    input logic [  2*BP_W-1:0] cfg_bank_param
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     psel,
+    input logic                     penable,
+    input logic                     pwrite,
+    input logic [             17:0] paddr,
+    input logic [             31:0] pwdata,
+    input logic [              3:0] pstrb,
+    input logic [     DECODE_W-1:0] decode,
+    input logic [     DECODE_W-1:0] decode_q,
+    input logic [             31:0] wdata_q,
+    input logic                     pready,
+    input logic                     pslverr,
+    input logic                     cfg_ob_wr,
+    input logic                     cfg_ob_rd,
+    input logic                     cfg_active_valid,
+    input logic                     cfg_active_bank,
+    input logic [             31:0] bank_refs,
+    input logic                     cnd_ref_take,
+    input logic                     out_ref_release,
+    input logic                     out_ref_bank,
+    input logic                     cfg_gen_bump,
+    input logic                     cfg_intake_hold,
+    input logic                     ing_bump_busy,
+    input logic [       2*BP_W-1:0] cfg_bank_param,
+    input logic [2*EDGE_BANK_W-1:0] cfg_bank_edge,
+    input logic [ 2*REF_BANK_W-1:0] cfg_bank_ref
 );
 
   logic [15:0] refs[2];
@@ -127,7 +131,7 @@ module hvf_cfg_chk #(
   )) |-> refs[cfg_active_bank] == 16'd0)
   else $error("%m: switched to a referenced bank");
 
-  // the delay mode of a bank that is active or referenced holds
+  // the delay mode, edges and reference delays of a bank that is active or referenced hold
   for (genvar b = 0; b < 2; b++) begin : g_dmode
     wire  locked = refs[b] != 16'd0 || cfg_active_valid && cfg_active_bank == b;
     logic locked_q;
@@ -138,6 +142,18 @@ module hvf_cfg_chk #(
         bank_dmode[b]
     ))
     else $error("%m: delay mode of bank %0d changed while it is in use", b);
+
+    a_edge_held :
+    assert property (@(posedge clk) disable iff (!rst_n) locked_q && locked |-> $stable(
+        cfg_bank_edge[b*EDGE_BANK_W+:EDGE_BANK_W]
+    ))
+    else $error("%m: edge margins of bank %0d changed while it is in use", b);
+
+    a_ref_held :
+    assert property (@(posedge clk) disable iff (!rst_n) locked_q && locked |-> $stable(
+        cfg_bank_ref[b*REF_BANK_W+:REF_BANK_W]
+    ))
+    else $error("%m: reference delays of bank %0d changed while it is in use", b);
   end
 
   // generation bump

@@ -24,6 +24,8 @@ module hvf_cfg (
     cfg_active_bank,
     cfg_bank_param,
     cfg_bank_win,
+    cfg_bank_edge,
+    cfg_bank_ref,
     cfg_gen_bump,
     cfg_intake_hold,
     ing_bump_busy,
@@ -56,7 +58,7 @@ module hvf_cfg (
   localparam integer BANKS = 2;
   localparam integer REFS_W = 16;
   localparam integer LAYOUT_W = 40;
-  localparam integer BANK_INDEX_W = 5;
+  localparam integer BANK_INDEX_W = (HVF_SB_W > 5) ? HVF_SB_W : 5;
   localparam integer OB_AW = 7;
   localparam integer BASE_LSB = 8;
   localparam integer CTRL_W = 3;
@@ -79,6 +81,8 @@ module hvf_cfg (
   localparam [31:0] GAIN_END = {16'd0, HVF_TBL_GAIN} + 2 * HVF_BEAMS * HVF_GAINS_PER_BEAM;
   localparam [31:0] MASK_END = {16'd0, HVF_TBL_MASK} + HVF_CH_MAX / 8;
   localparam [31:0] WINDOW_END = {16'd0, HVF_TBL_WINDOW} + 8 * HVF_WCODES;
+  localparam [31:0] EDGE_END = {16'd0, HVF_TBL_EDGE} + 4 * HVF_WCODES;
+  localparam [31:0] REF_END = {16'd0, HVF_TBL_REF_DELAY} + 4 * HVF_SB_MAX;
 
   // build registers
   localparam [15:0] BUILD_CHANNELS = HVF_CH_MAX[15:0];
@@ -114,6 +118,8 @@ module hvf_cfg (
   output wire cfg_active_bank;
   output wire [BANKS*HVF_BP_W-1:0] cfg_bank_param;
   output wire [BANKS*HVF_WCODES*HVF_WENT_W-1:0] cfg_bank_win;
+  output wire [BANKS*HVF_WCODES*HVF_EDGE_W-1:0] cfg_bank_edge;
+  output wire [BANKS*HVF_SB_MAX*HVF_CONST_W-1:0] cfg_bank_ref;
   output wire cfg_gen_bump;
   output wire cfg_intake_hold;
   input wire ing_bump_busy;
@@ -162,6 +168,8 @@ module hvf_cfg (
   reg ap_in_bank_q;
   reg ap_bank_reg_q;
   reg ap_window_q;
+  reg ap_edge_q;
+  reg ap_ref_q;
   reg ap_tbl_delay_q;
   reg ap_tbl_logfreq_q;
   reg ap_tbl_gain_q;
@@ -248,8 +256,11 @@ module hvf_cfg (
   wire ap_t_mask = (ap_offset >= HVF_TBL_MASK) && (ap_offset < MASK_END);
   wire ap_t_param = (ap_offset >= HVF_TBL_CHANNELS) && (ap_offset <= HVF_TBL_DELAY_MODE);
   wire ap_t_window = (ap_offset >= HVF_TBL_WINDOW) && (ap_offset < WINDOW_END);
+  wire ap_t_edge = (ap_offset >= HVF_TBL_EDGE) && (ap_offset < EDGE_END);
+  wire ap_t_ref = (ap_offset >= HVF_TBL_REF_DELAY) && (ap_offset < REF_END);
   wire ap_t_table = ap_t_delay | ap_t_logfreq | ap_t_gain | ap_t_mask;
-  wire ap_t_any = ap_t_table | ap_t_param | ap_t_window;
+  wire ap_t_flops = ap_t_param | ap_t_window | ap_t_edge | ap_t_ref;
+  wire ap_t_any = ap_t_table | ap_t_flops;
 
   wire [HVF_CH_W-1:0] ap_tbl_index = ap_t_delay ? paddr[HVF_CH_W+1:2] :
       ap_t_logfreq ? {1'b0, paddr[HVF_CH_W:2]} : ap_t_gain ? {2'b00, paddr[HVF_CH_W-1:2]} :
@@ -285,6 +296,8 @@ module hvf_cfg (
       ap_in_bank_q     <= 1'b0;
       ap_bank_reg_q    <= 1'b0;
       ap_window_q      <= 1'b0;
+      ap_edge_q        <= 1'b0;
+      ap_ref_q         <= 1'b0;
       ap_tbl_delay_q   <= 1'b0;
       ap_tbl_logfreq_q <= 1'b0;
       ap_tbl_gain_q    <= 1'b0;
@@ -312,8 +325,10 @@ module hvf_cfg (
         ap_age_q         <= ap_age;
         ap_timeout_q     <= ap_timeout;
         ap_in_bank_q     <= ap_in_bank;
-        ap_bank_reg_q    <= ap_in_bank & (ap_t_param | ap_t_window);
+        ap_bank_reg_q    <= ap_in_bank & ap_t_flops;
         ap_window_q      <= ap_t_window;
+        ap_edge_q        <= ap_t_edge;
+        ap_ref_q         <= ap_t_ref;
         ap_tbl_delay_q   <= ap_in_bank & ap_t_delay;
         ap_tbl_logfreq_q <= ap_in_bank & ap_t_logfreq;
         ap_tbl_gain_q    <= ap_in_bank & ap_t_gain;
@@ -491,12 +506,16 @@ module hvf_cfg (
       .bank_wr        (ap_accept_wr & ap_bank_reg_q),
       .bank_wr_bank   (ap_bank_q),
       .bank_wr_window (ap_window_q),
+      .bank_wr_edge   (ap_edge_q),
+      .bank_wr_ref    (ap_ref_q),
       .bank_wr_index  (ap_word_q[BANK_INDEX_W-1:0]),
       .bank_wr_data   (ap_wdata_q),
       .bank_mark      (ap_accept_wr & ap_in_bank_q),
       .bank_mark_bank (ap_bank_q),
       .bank_rd_bank   (ap_bank_q),
       .bank_rd_window (ap_window_q),
+      .bank_rd_edge   (ap_edge_q),
+      .bank_rd_ref    (ap_ref_q),
       .bank_rd_index  (ap_word_q[BANK_INDEX_W-1:0]),
       .bank_rd_data   (bk_rd_data),
       .bank_epoch     (ep_bank_epoch),
@@ -504,7 +523,9 @@ module hvf_cfg (
       .bank_consistent(bk_consistent),
       .bank_layout    (bk_layout),
       .cfg_bank_param (cfg_bank_param),
-      .cfg_bank_win   (cfg_bank_win)
+      .cfg_bank_win   (cfg_bank_win),
+      .cfg_bank_edge  (cfg_bank_edge),
+      .cfg_bank_ref   (cfg_bank_ref)
   );
 
   // epochs, references and generation bumps

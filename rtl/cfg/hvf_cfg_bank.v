@@ -4,12 +4,16 @@ module hvf_cfg_bank (
     bank_wr,
     bank_wr_bank,
     bank_wr_window,
+    bank_wr_edge,
+    bank_wr_ref,
     bank_wr_index,
     bank_wr_data,
     bank_mark,
     bank_mark_bank,
     bank_rd_bank,
     bank_rd_window,
+    bank_rd_edge,
+    bank_rd_ref,
     bank_rd_index,
     bank_rd_data,
     bank_epoch,
@@ -17,7 +21,9 @@ module hvf_cfg_bank (
     bank_consistent,
     bank_layout,
     cfg_bank_param,
-    cfg_bank_win
+    cfg_bank_win,
+    cfg_bank_edge,
+    cfg_bank_ref
 );
 
   `include "hvf_params.vh"
@@ -25,9 +31,12 @@ module hvf_cfg_bank (
 
   localparam integer BANKS = 2;
   localparam integer LAYOUT_W = 40;
-  localparam integer INDEX_W = 5;
+  localparam integer INDEX_W = (HVF_SB_W > 5) ? HVF_SB_W : 5;
   localparam integer ENTRY_W = 5;
   localparam integer ENTRIES = BANKS * HVF_WCODES;
+  localparam integer REFS = BANKS * HVF_SB_MAX;
+  localparam integer REF_W = $clog2(REFS);
+  localparam [REF_W-1:0] REF_BANK1 = HVF_SB_MAX[REF_W-1:0];
 
   // parameter word index, offset bits [4:2] in the parameter page
   localparam [2:0] PAR_CHANNELS = 3'd0;
@@ -55,12 +64,16 @@ module hvf_cfg_bank (
   input wire bank_wr;
   input wire bank_wr_bank;
   input wire bank_wr_window;
+  input wire bank_wr_edge;
+  input wire bank_wr_ref;
   input wire [INDEX_W-1:0] bank_wr_index;
   input wire [HVF_APB_DW-1:0] bank_wr_data;
   input wire bank_mark;
   input wire bank_mark_bank;
   input wire bank_rd_bank;
   input wire bank_rd_window;
+  input wire bank_rd_edge;
+  input wire bank_rd_ref;
   input wire [INDEX_W-1:0] bank_rd_index;
   output reg [HVF_APB_DW-1:0] bank_rd_data;
   input wire [BANKS*HVF_EPOCH_W-1:0] bank_epoch;
@@ -69,30 +82,44 @@ module hvf_cfg_bank (
   output wire [BANKS*LAYOUT_W-1:0] bank_layout;
   output wire [BANKS*HVF_BP_W-1:0] cfg_bank_param;
   output wire [ENTRIES*HVF_WENT_W-1:0] cfg_bank_win;
+  output wire [ENTRIES*HVF_EDGE_W-1:0] cfg_bank_edge;
+  output wire [REFS*HVF_CONST_W-1:0] cfg_bank_ref;
 
-  reg     [           15:0] bk_channels_q                                            [  0:BANKS-1];
-  reg     [            7:0] bk_subbands_q                                            [  0:BANKS-1];
-  reg     [           15:0] bk_sbch_q                                                [  0:BANKS-1];
-  reg     [HVF_CONST_W-1:0] bk_cmax_q                                                [  0:BANKS-1];
-  reg                       bk_mode_q                                                [  0:BANKS-1];
-  reg                       bk_dmode_q                                               [  0:BANKS-1];
-  reg     [ HVF_MULT_W-1:0] bk_mult_q                                                [  0:BANKS-1];
-  reg     [  HVF_DET_W-1:0] bk_det_q                                                 [  0:BANKS-1];
-  reg     [      BANKS-1:0] bk_written_q;
-  reg     [      BANKS-1:0] bk_consistent_q;
+  reg [15:0] bk_channels_q[0:BANKS-1];
+  reg [7:0] bk_subbands_q[0:BANKS-1];
+  reg [15:0] bk_sbch_q[0:BANKS-1];
+  reg [HVF_CONST_W-1:0] bk_cmax_q[0:BANKS-1];
+  reg bk_mode_q[0:BANKS-1];
+  reg bk_dmode_q[0:BANKS-1];
+  reg [HVF_MULT_W-1:0] bk_mult_q[0:BANKS-1];
+  reg [HVF_DET_W-1:0] bk_det_q[0:BANKS-1];
+  reg [BANKS-1:0] bk_written_q;
+  reg [BANKS-1:0] bk_consistent_q;
 
   // window entries as written, {pre, on} and {guard, post}
-  reg     [ HVF_APB_DW-1:0] bk_win_lo_q                                              [0:ENTRIES-1];
-  reg     [ HVF_APB_DW-1:0] bk_win_hi_q                                              [0:ENTRIES-1];
-  reg     [    ENTRIES-1:0] bk_win_bad_q;
+  reg [HVF_APB_DW-1:0] bk_win_lo_q[0:ENTRIES-1];
+  reg [HVF_APB_DW-1:0] bk_win_hi_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] bk_win_bad_q;
 
-  wire    [    ENTRY_W-1:0] bk_wr_entry = {bank_wr_bank, bank_wr_index[INDEX_W-1:1]};
-  wire    [    ENTRY_W-1:0] bk_rd_entry = {bank_rd_bank, bank_rd_index[INDEX_W-1:1]};
-  wire    [            2:0] bk_wr_param = bank_wr_index[2:0];
-  wire    [            2:0] bk_rd_param = bank_rd_index[2:0];
+  // edge margins and subband reference delays
+  reg [HVF_EDGE_W-1:0] bk_edge_q[0:ENTRIES-1];
+  reg [HVF_CONST_W-1:0] bk_ref_q[0:REFS-1];
 
-  integer                   bank;
-  integer                   entry;
+  wire [ENTRY_W-1:0] bk_wr_entry = {bank_wr_bank, bank_wr_index[ENTRY_W-1:1]};
+  wire [ENTRY_W-1:0] bk_rd_entry = {bank_rd_bank, bank_rd_index[ENTRY_W-1:1]};
+  wire [ENTRY_W-1:0] bk_wr_edge_entry = {bank_wr_bank, bank_wr_index[ENTRY_W-2:0]};
+  wire [ENTRY_W-1:0] bk_rd_edge_entry = {bank_rd_bank, bank_rd_index[ENTRY_W-2:0]};
+  wire [2:0] bk_wr_param = bank_wr_index[2:0];
+  wire [2:0] bk_rd_param = bank_rd_index[2:0];
+
+  integer bank;
+  integer entry;
+
+  // bank 1 entries follow those of bank 0
+  wire [REF_W-1:0] bk_wr_ref_entry = (bank_wr_bank ? REF_BANK1 : {REF_W{1'b0}}) +
+      {{(REF_W - HVF_SB_W) {1'b0}}, bank_wr_index[HVF_SB_W-1:0]};
+  wire [REF_W-1:0] bk_rd_ref_entry = (bank_rd_bank ? REF_BANK1 : {REF_W{1'b0}}) +
+      {{(REF_W - HVF_SB_W) {1'b0}}, bank_rd_index[HVF_SB_W-1:0]};
 
   // parameter and window registers
   always @(posedge clk or negedge rst_n) begin
@@ -110,9 +137,17 @@ module hvf_cfg_bank (
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         bk_win_lo_q[entry] <= {HVF_APB_DW{1'b0}};
         bk_win_hi_q[entry] <= {HVF_APB_DW{1'b0}};
+        bk_edge_q[entry]   <= {HVF_EDGE_W{1'b0}};
+      end
+      for (entry = 0; entry < REFS; entry = entry + 1) begin
+        bk_ref_q[entry] <= {HVF_CONST_W{1'b0}};
       end
     end else if (bank_wr) begin
-      if (bank_wr_window) begin
+      if (bank_wr_edge) begin
+        bk_edge_q[bk_wr_edge_entry] <= bank_wr_data[HVF_EDGE_W-1:0];
+      end else if (bank_wr_ref) begin
+        bk_ref_q[bk_wr_ref_entry] <= bank_wr_data[HVF_CONST_W-1:0];
+      end else if (bank_wr_window) begin
         if (bank_wr_index[0]) begin
           bk_win_hi_q[bk_wr_entry] <= bank_wr_data;
         end else begin
@@ -168,7 +203,11 @@ module hvf_cfg_bank (
   // read back
   always @(*) begin
     bank_rd_data = {HVF_APB_DW{1'b0}};
-    if (bank_rd_window) begin
+    if (bank_rd_edge) begin
+      bank_rd_data[HVF_EDGE_W-1:0] = bk_edge_q[bk_rd_edge_entry];
+    end else if (bank_rd_ref) begin
+      bank_rd_data[HVF_CONST_W-1:0] = bk_ref_q[bk_rd_ref_entry];
+    end else if (bank_rd_window) begin
       bank_rd_data = bank_rd_index[0] ? bk_win_hi_q[bk_rd_entry] : bk_win_lo_q[bk_rd_entry];
     end else begin
       case (bk_rd_param)
@@ -187,6 +226,7 @@ module hvf_cfg_bank (
   // exported bundles; an entry with any field out of range goes out with on = 0
   genvar out_bank;
   genvar out_entry;
+  genvar out_ref;
   generate
     for (out_bank = 0; out_bank < BANKS; out_bank = out_bank + 1) begin : g_param
       wire [HVF_BP_W-1:0] bundle;
@@ -215,6 +255,11 @@ module hvf_cfg_bank (
       assign went[HVF_WENT_POST_LSB+:HVF_WIN_W] = bk_win_hi_q[out_entry][HVF_WIN_W-1:0];
       assign went[HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = bk_win_hi_q[out_entry][16+:HVF_GUARD_W];
       assign cfg_bank_win[out_entry*HVF_WENT_W+:HVF_WENT_W] = went;
+      assign cfg_bank_edge[out_entry*HVF_EDGE_W+:HVF_EDGE_W] = bk_edge_q[out_entry];
+    end
+
+    for (out_ref = 0; out_ref < REFS; out_ref = out_ref + 1) begin : g_ref
+      assign cfg_bank_ref[out_ref*HVF_CONST_W+:HVF_CONST_W] = bk_ref_q[out_ref];
     end
   endgenerate
 

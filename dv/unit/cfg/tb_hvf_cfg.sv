@@ -24,52 +24,54 @@ module tb_hvf_cfg;
   always #5 clk = ~clk;
 
   // dut ports
-  logic                               psel = 1'b0;
-  logic                               penable = 1'b0;
-  logic                               pwrite = 1'b0;
-  logic [                       17:0] paddr = '0;
-  logic [                       31:0] pwdata = '0;
-  logic [                        3:0] pstrb = '0;
-  logic [                        2:0] pprot = '0;
-  wire  [                       31:0] prdata;
-  wire                                pready;
-  wire                                pslverr;
-  wire                                cfg_enable;
-  wire                                cfg_ingest_en;
-  wire                                cfg_vector_en;
-  wire  [             HVF_AXI_AW-1:0] cfg_ring_base;
-  wire  [             HVF_AXI_AW-1:0] cfg_beam_stride;
-  wire  [            HVF_DEPTH_W-1:0] cfg_ring_depth;
-  wire  [                       15:0] cfg_margin;
-  wire  [                       31:0] cfg_age_tick;
-  wire  [                       31:0] cfg_timeout;
-  wire                                cfg_active_valid;
-  wire                                cfg_active_bank;
-  wire  [             2*HVF_BP_W-1:0] cfg_bank_param;
-  wire  [2*HVF_WCODES*HVF_WENT_W-1:0] cfg_bank_win;
-  wire                                cfg_gen_bump;
-  wire                                cfg_intake_hold;
-  logic                               ing_bump_busy = 1'b0;
-  logic                               cnd_ref_take = 1'b0;
-  logic                               out_ref_release = 1'b0;
-  logic                               out_ref_bank = 1'b0;
-  logic                               dly_const_rd_en = 1'b0;
-  logic                               dly_const_rd_bank = 1'b0;
-  logic [               HVF_CH_W-3:0] dly_const_rd_addr = '0;
-  wire  [          4*HVF_CONST_W-1:0] cfg_const_rd_data;
-  logic                               msk_tbl_rd_en = 1'b0;
-  logic                               msk_tbl_rd_bank = 1'b0;
-  logic [               HVF_CH_W-4:0] msk_tbl_rd_addr = '0;
-  logic [             HVF_BEAM_W-1:0] msk_tbl_rd_beam = '0;
-  wire  [             8*HVF_LF_W-1:0] cfg_lf_rd_data;
-  wire  [                        7:0] cfg_mask_rd_data;
-  wire  [             HVF_GAIN_W-1:0] cfg_gain_rd_data;
-  wire                                cfg_ob_wr;
-  wire                                cfg_ob_rd;
-  wire  [                        6:0] cfg_ob_addr;
-  wire  [                       31:0] cfg_ob_wdata;
-  logic [                       31:0] out_ob_rdata = '0;
-  wire  [              HVF_EVT_W-1:0] cfg_evt;
+  logic                                psel = 1'b0;
+  logic                                penable = 1'b0;
+  logic                                pwrite = 1'b0;
+  logic [                        17:0] paddr = '0;
+  logic [                        31:0] pwdata = '0;
+  logic [                         3:0] pstrb = '0;
+  logic [                         2:0] pprot = '0;
+  wire  [                        31:0] prdata;
+  wire                                 pready;
+  wire                                 pslverr;
+  wire                                 cfg_enable;
+  wire                                 cfg_ingest_en;
+  wire                                 cfg_vector_en;
+  wire  [              HVF_AXI_AW-1:0] cfg_ring_base;
+  wire  [              HVF_AXI_AW-1:0] cfg_beam_stride;
+  wire  [             HVF_DEPTH_W-1:0] cfg_ring_depth;
+  wire  [                        15:0] cfg_margin;
+  wire  [                        31:0] cfg_age_tick;
+  wire  [                        31:0] cfg_timeout;
+  wire                                 cfg_active_valid;
+  wire                                 cfg_active_bank;
+  wire  [              2*HVF_BP_W-1:0] cfg_bank_param;
+  wire  [ 2*HVF_WCODES*HVF_WENT_W-1:0] cfg_bank_win;
+  wire  [ 2*HVF_WCODES*HVF_EDGE_W-1:0] cfg_bank_edge;
+  wire  [2*HVF_SB_MAX*HVF_CONST_W-1:0] cfg_bank_ref;
+  wire                                 cfg_gen_bump;
+  wire                                 cfg_intake_hold;
+  logic                                ing_bump_busy = 1'b0;
+  logic                                cnd_ref_take = 1'b0;
+  logic                                out_ref_release = 1'b0;
+  logic                                out_ref_bank = 1'b0;
+  logic                                dly_const_rd_en = 1'b0;
+  logic                                dly_const_rd_bank = 1'b0;
+  logic [                HVF_CH_W-3:0] dly_const_rd_addr = '0;
+  wire  [           4*HVF_CONST_W-1:0] cfg_const_rd_data;
+  logic                                msk_tbl_rd_en = 1'b0;
+  logic                                msk_tbl_rd_bank = 1'b0;
+  logic [                HVF_CH_W-4:0] msk_tbl_rd_addr = '0;
+  logic [              HVF_BEAM_W-1:0] msk_tbl_rd_beam = '0;
+  wire  [              8*HVF_LF_W-1:0] cfg_lf_rd_data;
+  wire  [                         7:0] cfg_mask_rd_data;
+  wire  [              HVF_GAIN_W-1:0] cfg_gain_rd_data;
+  wire                                 cfg_ob_wr;
+  wire                                 cfg_ob_rd;
+  wire  [                         6:0] cfg_ob_addr;
+  wire  [                        31:0] cfg_ob_wdata;
+  logic [                        31:0] out_ob_rdata = '0;
+  wire  [               HVF_EVT_W-1:0] cfg_evt;
 
   hvf_cfg dut (
       .clk              (clk),
@@ -97,6 +99,8 @@ module tb_hvf_cfg;
       .cfg_active_bank  (cfg_active_bank),
       .cfg_bank_param   (cfg_bank_param),
       .cfg_bank_win     (cfg_bank_win),
+      .cfg_bank_edge    (cfg_bank_edge),
+      .cfg_bank_ref     (cfg_bank_ref),
       .cfg_gen_bump     (cfg_gen_bump),
       .cfg_intake_hold  (cfg_intake_hold),
       .ing_bump_busy    (ing_bump_busy),
@@ -335,6 +339,8 @@ module tb_hvf_cfg;
   bit                     sh_mask_ok [2] [  MASK_WORDS];
   logic [           31:0] sh_param   [2] [           8];
   logic [           31:0] sh_win     [2] [2*HVF_WCODES];
+  logic [ HVF_EDGE_W-1:0] sh_edge    [2] [  HVF_WCODES];
+  logic [HVF_CONST_W-1:0] sh_ref     [2] [  HVF_SB_MAX];
   bit                     sh_written [2];
   int                     sh_epoch   [2];
 
@@ -346,6 +352,8 @@ module tb_hvf_cfg;
     for (int b = 0; b < 2; b++) begin
       for (int i = 0; i < 8; i++) sh_param[b][i] = 0;
       for (int i = 0; i < 2 * HVF_WCODES; i++) sh_win[b][i] = 0;
+      for (int i = 0; i < HVF_WCODES; i++) sh_edge[b][i] = 0;
+      for (int i = 0; i < HVF_SB_MAX; i++) sh_ref[b][i] = 0;
       sh_written[b] = 0;
       sh_epoch[b]   = 0;
     end
@@ -414,6 +422,25 @@ module tb_hvf_cfg;
     sh_written[bank]       = 1;
   endtask
 
+  task automatic edge_write(input int bank, input int code, input logic [31:0] data);
+    wr(bank_addr(bank, HVF_TBL_EDGE + 4 * code), data);
+    sh_edge[bank][code] = data[HVF_EDGE_W-1:0];
+    sh_written[bank]    = 1;
+  endtask
+
+  task automatic ref_write(input int bank, input int subband, input logic [31:0] data);
+    wr(bank_addr(bank, HVF_TBL_REF_DELAY + 4 * subband), data);
+    sh_ref[bank][subband] = data[HVF_CONST_W-1:0];
+    sh_written[bank]      = 1;
+  endtask
+
+  task automatic check_edge_ref_readback(input int bank);
+    for (int w = 0; w < HVF_WCODES; w++)
+      rd_expect(bank_addr(bank, HVF_TBL_EDGE + 4 * w), 32'(sh_edge[bank][w]));
+    for (int j = 0; j < HVF_SB_MAX; j++)
+      rd_expect(bank_addr(bank, HVF_TBL_REF_DELAY + 4 * j), 32'(sh_ref[bank][j]));
+  endtask
+
   // expected exports
   function automatic bit consistent(input int bank);
     int channels = sh_param[bank][0];
@@ -460,6 +487,24 @@ module tb_hvf_cfg;
         got_went = cfg_bank_win[(b*HVF_WCODES+w)*HVF_WENT_W+:HVF_WENT_W];
         if (got_went !== expect_went)
           fail($sformatf("bank %0d window %0d: %h, expected %h", b, w, got_went, expect_went));
+        if (cfg_bank_edge[(b*HVF_WCODES+w)*HVF_EDGE_W+:HVF_EDGE_W] !== sh_edge[b][w])
+          fail($sformatf(
+               "bank %0d edge %0d: %h, expected %h",
+               b,
+               w,
+               cfg_bank_edge[(b*HVF_WCODES+w)*HVF_EDGE_W+:HVF_EDGE_W],
+               sh_edge[b][w]
+               ));
+      end
+      for (int j = 0; j < HVF_SB_MAX; j++) begin
+        if (cfg_bank_ref[(b*HVF_SB_MAX+j)*HVF_CONST_W+:HVF_CONST_W] !== sh_ref[b][j])
+          fail($sformatf(
+               "bank %0d reference delay %0d: %h, expected %h",
+               b,
+               j,
+               cfg_bank_ref[(b*HVF_SB_MAX+j)*HVF_CONST_W+:HVF_CONST_W],
+               sh_ref[b][j]
+               ));
       end
     end
   endtask
@@ -695,10 +740,23 @@ module tb_hvf_cfg;
                      $urandom_range(0, HVF_WIN_MAX), $urandom_range(0, GUARD_MAX));
       end
     end
+    // edges and reference delays in shuffled order, upper bits set to show they are dropped
+    load_edge_ref(bank);
     for (int p = 0; p < 8; p++)
       rd_expect(bank_addr(bank, HVF_TBL_CHANNELS + 4 * p), sh_param[bank][p]);
     for (int w = 0; w < 2 * HVF_WCODES; w++)
       rd_expect(bank_addr(bank, HVF_TBL_WINDOW + 4 * w), sh_win[bank][w]);
+    check_edge_ref_readback(bank);
+  endtask
+
+  task automatic load_edge_ref(input int bank);
+    int order[$];
+    for (int i = 0; i < HVF_WCODES + HVF_SB_MAX; i++) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) begin
+      if (order[i] < HVF_WCODES) edge_write(bank, order[i], $urandom | 32'hFF00_0000);
+      else ref_write(bank, order[i] - HVF_WCODES, $urandom | 32'hFF00_0000);
+    end
   endtask
 
   // expected register values
@@ -992,14 +1050,19 @@ module tb_hvf_cfg;
     if (2 * HVF_CH_MAX < 32'h4000) undefined_offsets.push_back(32'h8000 + 2 * HVF_CH_MAX);
     if (4 * GAIN_WORDS < 32'h2000) undefined_offsets.push_back(32'hC000 + 4 * GAIN_WORDS);
     undefined_offsets.push_back(32'hE000 + 4 * MASK_WORDS);
+    undefined_offsets.push_back(32'hF200 + 4 * HVF_SB_MAX);
+    undefined_offsets.push_back(32'hF200 + 4 * HVF_SB_MAX + 4);
+    undefined_offsets.push_back(32'hF3FC);
     foreach (fixed_offsets[i]) undefined_offsets.push_back(fixed_offsets[i]);
   end
 
   int fixed_offsets[] = '{
       32'hF020,
       32'hF07C,
-      32'hF100,
-      32'hF104,
+      32'hF140,
+      32'hF1FC,
+      32'hF102,
+      32'hF201,
       32'hFFFC,
       32'hEFFC,
       32'hF002,
@@ -1108,6 +1171,51 @@ module tb_hvf_cfg;
     check_registers();
   endtask
 
+  // edges and reference delays follow the bank rules and travel with their bank
+  task automatic edge_ref_switches();
+    int idle;
+    int busy;
+    int code;
+    int subband;
+
+    // an even count of switches leaves the active bank where it was
+    for (int round = 0; round < 2; round++) begin
+      idle = !ex_active_bank;
+      busy = ex_active_bank;
+      load_edge_ref(idle);
+      check_exports();
+      code    = $urandom_range(0, HVF_WCODES - 1);
+      subband = $urandom_range(0, HVF_SB_MAX - 1);
+      wr_refused(bank_addr(busy, HVF_TBL_EDGE + 4 * code), 32'h0000_5A5A);
+      rd_refused(bank_addr(busy, HVF_TBL_EDGE + 4 * code));
+      wr_refused(bank_addr(busy, HVF_TBL_REF_DELAY + 4 * subband), 32'h00A5_A5A5);
+      rd_refused(bank_addr(busy, HVF_TBL_REF_DELAY + 4 * subband));
+      check_exports();
+      switch_expect(1, 0, 1);
+      check_exports();
+    end
+
+    // a referenced bank refuses them after the switch away from it
+    take_refs(1);
+    busy = ex_active_bank;
+    switch_expect(1, 0, 0);
+    wr_refused(bank_addr(busy, HVF_TBL_EDGE + 4 * (HVF_WCODES - 1)), 32'h0000_0001);
+    rd_refused(bank_addr(busy, HVF_TBL_EDGE));
+    wr_refused(bank_addr(busy, HVF_TBL_REF_DELAY + 4 * (HVF_SB_MAX - 1)), 32'h0000_0001);
+    rd_refused(bank_addr(busy, HVF_TBL_REF_DELAY));
+    check_exports();
+    release_refs(busy, 1);
+    ex_switch_done++;
+    edge_write(busy, HVF_WCODES - 1, 32'h0000_FFFF);
+    ref_write(busy, HVF_SB_MAX - 1, 32'h00FF_FFFF);
+    edge_write(busy, 0, 32'h0);
+    ref_write(busy, 0, 32'h0);
+    check_edge_ref_readback(busy);
+    check_exports();
+    switch_expect(1, 0, 1);
+    check_registers();
+  endtask
+
   task automatic test_switching();
     logic [31:0] data;
     int          start;
@@ -1126,6 +1234,8 @@ module tb_hvf_cfg;
     wr_refused(bank_addr(0, HVF_TBL_DELAY), 32'h1);
     rd_refused(bank_addr(0, HVF_TBL_CHANNELS));
     rd_refused(bank_addr(0, HVF_TBL_GAIN));
+    wr_refused(bank_addr(0, HVF_TBL_EDGE), 32'h1);
+    rd_refused(bank_addr(0, HVF_TBL_REF_DELAY));
     rd_expect(bank_addr(1, HVF_TBL_CHANNELS), CH_A);
 
     // same layout: no bump
@@ -1136,6 +1246,9 @@ module tb_hvf_cfg;
     // delay mode alone: no bump, and the mode follows the switch
     $display("delay mode");
     delay_mode_switches();
+
+    $display("edges and reference delays");
+    edge_ref_switches();
 
     // layout change bumps
     layout_write(1, CH_B, SUB_B, SBCH_A);
@@ -1282,8 +1395,11 @@ module tb_hvf_cfg;
           if (model_refs[free_bank] == 0) begin
             tbl_write_delay(free_bank, $urandom_range(0, HVF_CH_MAX - 1), $urandom);
             tbl_write_gain(free_bank, $urandom_range(0, GAIN_WORDS - 1), $urandom);
+            edge_write(free_bank, $urandom_range(0, HVF_WCODES - 1), $urandom);
+            ref_write(free_bank, $urandom_range(0, HVF_SB_MAX - 1), $urandom);
           end else begin
             wr_refused(bank_addr(free_bank, HVF_TBL_DELAY), 32'h0);
+            wr_refused(bank_addr(free_bank, HVF_TBL_REF_DELAY), 32'h0);
           end
         end
         default: begin
@@ -1302,6 +1418,8 @@ module tb_hvf_cfg;
     repeat (10) @(posedge clk);
     ex_switch_done = evt_switch_done;
     check_registers();
+    check_exports();
+    check_edge_ref_readback(!ex_active_bank);
     for (int b = 0; b < 2; b++) begin
       if (b != ex_active_bank) begin
         sweep_delay_port(b);
