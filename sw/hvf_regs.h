@@ -122,13 +122,17 @@
 #define HVF_TBL_DET_THRESH       0xF018u
 #define HVF_TBL_DELAY_MODE       0xF01Cu
 #define HVF_TBL_WINDOW           0xF080u
+#define HVF_TBL_EDGE             0xF100u
+#define HVF_TBL_REF_DELAY        0xF200u
 
-/* addresses of table entries: channel k, word i, window entry w */
+/* addresses of table entries: channel k, word i, window entry w, subband j */
 #define HVF_DELAY_ADDR(b, k)     (HVF_BANK_BASE(b) + HVF_TBL_DELAY + 4u * (unsigned)(k))
 #define HVF_LOGFREQ_ADDR(b, i)   (HVF_BANK_BASE(b) + HVF_TBL_LOGFREQ + 4u * (unsigned)(i))
 #define HVF_GAIN_ADDR(b, i)      (HVF_BANK_BASE(b) + HVF_TBL_GAIN + 4u * (unsigned)(i))
 #define HVF_MASK_ADDR(b, i)      (HVF_BANK_BASE(b) + HVF_TBL_MASK + 4u * (unsigned)(i))
 #define HVF_WINDOW_ADDR(b, w)    (HVF_BANK_BASE(b) + HVF_TBL_WINDOW + 8u * (unsigned)(w))
+#define HVF_EDGE_ADDR(b, w)      (HVF_BANK_BASE(b) + HVF_TBL_EDGE + 4u * (unsigned)(w))
+#define HVF_REF_DELAY_ADDR(b, j) (HVF_BANK_BASE(b) + HVF_TBL_REF_DELAY + 4u * (unsigned)(j))
 
 /* gain entry e covers beam e / G and channels 64 (e mod G) on, G = channels / 64 */
 #define HVF_GAIN_GROUP           64u
@@ -151,6 +155,10 @@
 #define HVF_WIN_GUARD_SHIFT      16
 #define HVF_WIN_FIELD_MASK       0xFFFFu
 #define HVF_GUARD_MAX            1023u
+#define HVF_EDGE_MASK            0x0000FFFFu
+#define HVF_EDGE_FRAC            8
+#define HVF_REF_DELAY_MASK       0x00FFFFFFu
+#define HVF_REF_DELAY_FRAC       20
 #define HVF_SB_CHANNELS_MIN      32u
 #define HVF_SB_CHANNELS_MAX      1024u
 #define HVF_SUBBANDS_MIN         4u
@@ -159,9 +167,10 @@
 #define HVF_REC_RESULT           1u
 #define HVF_REC_DROP             2u
 #define HVF_REC_VECTOR           3u
-#define HVF_REC_RESULT_WORDS     5u
+#define HVF_REC_RESULT_WORDS     7u
 #define HVF_REC_DROP_WORDS       2u
-#define HVF_REC_VECTOR_WORDS(s)  (1u + 5u * (unsigned)(s))
+#define HVF_REC_SB_WORDS         7u
+#define HVF_REC_VECTOR_WORDS(s)  (1u + HVF_REC_SB_WORDS * (unsigned)(s))
 
 #define HVF_W0_SEQ_SHIFT         0
 #define HVF_W0_SEQ_MASK          0xFFFFFFFFull
@@ -188,21 +197,32 @@
 #define HVF_W1_DM_MASK           0xFFFFull
 #define HVF_W1_DMODE_SHIFT       22
 #define HVF_W1_DMODE_MASK        0x1ull
+#define HVF_W1_DM_SINGULAR_SHIFT 21
+#define HVF_W1_DM_SINGULAR_MASK  0x1ull
 
 #define HVF_FIELD(word, name)    (((word) >> HVF_##name##_SHIFT) & HVF_##name##_MASK)
 
-/* result words 2 to 4; index, error, curvature and amplitude have 16 fractional bits */
+/* result words 2 to 6; index, curvature, amplitude, the DM and arrival offsets and
+   their errors have 16 fractional bits, the DM offset in DM codes and the arrival in rows */
 #define HVF_W2_INDEX_SHIFT       32
 #define HVF_W2_ERR_SHIFT         0
 #define HVF_W3_CURV_SHIFT        32
 #define HVF_W3_AMP_SHIFT         0
 #define HVF_W4_CHI2_SHIFT        32
+#define HVF_W4_DM_COUNT_SHIFT    24
+#define HVF_W4_DM_COUNT_MASK     0xFFull
+#define HVF_W4_DM_CHI2_SHIFT     0
+#define HVF_W4_DM_CHI2_MASK      0xFFFFFFull
+#define HVF_W5_DM_SHIFT          32
+#define HVF_W5_DM_ERR_SHIFT      0
+#define HVF_W6_ARR_SHIFT         32
+#define HVF_W6_ARR_ERR_SHIFT     0
 #define HVF_RES_MASK             0xFFFFFFFFull
 #define HVF_RES_FRAC             16
 #define HVF_CHI2_FRAC            8
 
-/* vector record: five words per subband after word 0 (F, Q low, Q high with
-   flags, count and x, P low, P high) */
+/* vector record: seven words per subband after word 0 (F, Q low, Q high with
+   flags, count and x, P low, P high with T high, T low, tau and its error) */
 #define HVF_SBW2_QHI_SHIFT       48
 #define HVF_SBW2_QHI_MASK        0xFFFFull
 #define HVF_SBW2_FLAGS_SHIFT     40
@@ -214,7 +234,13 @@
 #define HVF_SBW2_X_FRAC          14
 #define HVF_SBW4_PHI_SHIFT       0
 #define HVF_SBW4_PHI_MASK        0x3FFFFFFFull
+#define HVF_SBW4_THI_SHIFT       48
+#define HVF_SBW4_THI_MASK        0xFFFFull
+#define HVF_SBW6_TAU_SHIFT       32
+#define HVF_SBW6_TERR_SHIFT      0
 #define HVF_SB_F_FRAC            8
+#define HVF_SB_T_FRAC            8
+#define HVF_SB_TAU_FRAC          16
 
 /* flags of results and subbands */
 #define HVF_FLAG_GAP             (1u << 0)
@@ -224,6 +250,7 @@
 #define HVF_FLAG_NEG             (1u << 4)
 #define HVF_FLAG_TABLE           (1u << 5)
 #define HVF_FLAG_SINGULAR        (1u << 6)
+#define HVF_FLAG_ARRIVAL         (1u << 7)
 
 /* drop reasons */
 #define HVF_DROP_DISABLED        1u
