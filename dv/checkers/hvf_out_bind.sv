@@ -1,7 +1,9 @@
 bind hvf_out hvf_out_chk #(
     .JOB_W(HVF_JOB_W),
+    .RES_WORDS(HVF_RES_WORDS),
     .VEC_SB_WORDS(HVF_VEC_SB_WORDS),
-    .DMODE_BIT(HVF_REC_W1_DMODE)
+    .DMODE_BIT(HVF_REC_W1_DMODE),
+    .DM_SINGULAR_BIT(HVF_REC_W1_DM_SINGULAR)
 ) u_hvf_out_chk (
     .clk              (clk),
     .rst_n            (rst_n),

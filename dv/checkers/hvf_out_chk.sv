@@ -1,7 +1,9 @@
 module hvf_out_chk #(
     parameter int JOB_W = 8,
-    parameter int VEC_SB_WORDS = 5,
-    parameter int DMODE_BIT = 22
+    parameter int RES_WORDS = 7,
+    parameter int VEC_SB_WORDS = 7,
+    parameter int DMODE_BIT = 22,
+    parameter int DM_SINGULAR_BIT = 21
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -106,15 +108,18 @@ module hvf_out_chk #(
       end
       if (words == 1 && word_kind != TYPE_VECTOR) begin
         a_word1_reserved :
-        assert (m_axis_rec_tdata[DMODE_BIT-1:16] == '0)
+        assert (m_axis_rec_tdata[DM_SINGULAR_BIT-1:16] == '0)
         else $error("%m: reserved bits of word 1 set");
         a_drop_no_mode :
         assert (word_kind != TYPE_DROP || !m_axis_rec_tdata[DMODE_BIT])
         else $error("%m: drop record with a delay mode");
+        a_drop_no_dm_singular :
+        assert (word_kind != TYPE_DROP || !m_axis_rec_tdata[DM_SINGULAR_BIT])
+        else $error("%m: drop record with DM_SINGULAR");
       end
       if (m_axis_rec_tlast) begin
         a_length :
-        assert ((word_kind == TYPE_DROP && words == 1) || (word_kind == TYPE_RESULT && words == 4) ||
+        assert ((word_kind == TYPE_DROP && words == 1) || (word_kind == TYPE_RESULT && words == RES_WORDS - 1) ||
                 (word_kind == TYPE_VECTOR && words >= VEC_SB_WORDS && words % VEC_SB_WORDS == 0))
         else $error("%m: record of type %0d with %0d words", word_kind, words + 1);
         words     <= 0;

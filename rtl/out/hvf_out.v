@@ -16,6 +16,13 @@ module hvf_out (
     fit_res_flags,
     fit_res_drop,
     fit_res_vec,
+    fit_res_dm,
+    fit_res_dm_err,
+    fit_res_arr,
+    fit_res_arr_err,
+    fit_res_dm_chi2,
+    fit_res_dm_count,
+    fit_res_dm_singular,
     fit_vec_valid,
     fit_vec_ready,
     fit_vec_data,
@@ -54,10 +61,12 @@ module hvf_out (
   localparam integer W1_REASON_LSB = 38;
   localparam integer W1_BEAM_LSB = 42;
   localparam integer W1_DM_LSB = 48;
+  localparam integer W4_COUNT_PAD = HVF_RES_W - HVF_DMCHI_W - COUNT_W;
 
   // last word index of each record
   localparam [WORD_IDX_W-1:0] DROP_LAST = 3'd1;
-  localparam [WORD_IDX_W-1:0] RESULT_LAST = 3'd4;
+  localparam integer RESULT_WORDS_LAST = HVF_RES_WORDS - 1;
+  localparam [WORD_IDX_W-1:0] RESULT_LAST = RESULT_WORDS_LAST[WORD_IDX_W-1:0];
   localparam [WORD_IDX_W-1:0] WORD_ONE = 3'd1;
 
   // engine states
@@ -93,6 +102,13 @@ module hvf_out (
   input wire [HVF_FLAGS_W-1:0] fit_res_flags;
   input wire [HVF_REASON_W-1:0] fit_res_drop;
   input wire fit_res_vec;
+  input wire [HVF_RES_W-1:0] fit_res_dm;
+  input wire [HVF_RES_W-1:0] fit_res_dm_err;
+  input wire [HVF_RES_W-1:0] fit_res_arr;
+  input wire [HVF_RES_W-1:0] fit_res_arr_err;
+  input wire [HVF_DMCHI_W-1:0] fit_res_dm_chi2;
+  input wire [COUNT_W-1:0] fit_res_dm_count;
+  input wire fit_res_dm_singular;
   input wire fit_vec_valid;
   output wire fit_vec_ready;
   input wire [HVF_REC_W-1:0] fit_vec_data;
@@ -124,6 +140,8 @@ module hvf_out (
   reg [HVF_REC_W-1:0] oe_word2_q;
   reg [HVF_REC_W-1:0] oe_word3_q;
   reg [HVF_REC_W-1:0] oe_word4_q;
+  reg [HVF_REC_W-1:0] oe_word5_q;
+  reg [HVF_REC_W-1:0] oe_word6_q;
 
   wire sk_ready;
   wire sk_valid;
@@ -170,16 +188,20 @@ module hvf_out (
     oe_word1[W1_BEAM_LSB+:HVF_JOB_BEAM_W] = oe_job[HVF_JOB_BEAM_LSB+:HVF_JOB_BEAM_W];
     oe_word1[W1_DM_LSB+:HVF_DM_W] = oe_job[HVF_JOB_DM_LSB+:HVF_DM_W];
     oe_word1[HVF_REC_W1_DMODE] = ~oe_as_drop & oe_job[HVF_JOB_DMODE_LSB];
+    oe_word1[HVF_REC_W1_DM_SINGULAR] = ~oe_as_drop & fit_res_dm_singular;
   end
 
+  // word 4 low half: {DM count, DM chi-square}
+  wire [HVF_RES_W-1:0] oe_dm_fit = {{W4_COUNT_PAD{1'b0}}, fit_res_dm_count, fit_res_dm_chi2};
+
   // word sequencing
-  reg                  oe_emit;
-  reg [ HVF_REC_W-1:0] oe_emit_word;
-  reg                  oe_emit_last;
-  reg                  oe_emit_retire;
-  reg [           2:0] oe_state_next;
+  reg oe_emit;
+  reg [HVF_REC_W-1:0] oe_emit_word;
+  reg oe_emit_last;
+  reg oe_emit_retire;
+  reg [2:0] oe_state_next;
   reg [WORD_IDX_W-1:0] oe_word_next;
-  reg                  oe_vec_ready;
+  reg oe_vec_ready;
 
   always @(*) begin
     oe_emit        = 1'b0;
@@ -197,7 +219,9 @@ module hvf_out (
           3'd1: oe_emit_word = oe_word1_q;
           3'd2: oe_emit_word = oe_word2_q;
           3'd3: oe_emit_word = oe_word3_q;
-          default: oe_emit_word = oe_word4_q;
+          3'd4: oe_emit_word = oe_word4_q;
+          3'd5: oe_emit_word = oe_word5_q;
+          default: oe_emit_word = oe_word6_q;
         endcase
         oe_emit_last   = oe_at_last;
         oe_emit_retire = oe_at_last & (~oe_vec_q | oe_drop_q);
@@ -261,6 +285,8 @@ module hvf_out (
       oe_word2_q     <= {HVF_REC_W{1'b0}};
       oe_word3_q     <= {HVF_REC_W{1'b0}};
       oe_word4_q     <= {HVF_REC_W{1'b0}};
+      oe_word5_q     <= {HVF_REC_W{1'b0}};
+      oe_word6_q     <= {HVF_REC_W{1'b0}};
     end else begin
       oe_state_q <= oe_state_next;
       oe_word_q  <= oe_word_next;
@@ -275,7 +301,9 @@ module hvf_out (
         oe_word1_q     <= oe_word1;
         oe_word2_q     <= {fit_res_index, fit_res_err};
         oe_word3_q     <= {fit_res_curv, fit_res_amp};
-        oe_word4_q     <= {fit_res_chi2, {HVF_RES_W{1'b0}}};
+        oe_word4_q     <= {fit_res_chi2, oe_dm_fit};
+        oe_word5_q     <= {fit_res_dm, fit_res_dm_err};
+        oe_word6_q     <= {fit_res_arr, fit_res_arr_err};
       end
     end
   end

@@ -38,6 +38,13 @@ module tb_hvf_out;
   logic [ HVF_FLAGS_W-1:0] fit_res_flags = '0;
   logic [HVF_REASON_W-1:0] fit_res_drop = '0;
   logic                    fit_res_vec = 1'b0;
+  logic [   HVF_RES_W-1:0] fit_res_dm = '0;
+  logic [   HVF_RES_W-1:0] fit_res_dm_err = '0;
+  logic [   HVF_RES_W-1:0] fit_res_arr = '0;
+  logic [   HVF_RES_W-1:0] fit_res_arr_err = '0;
+  logic [ HVF_DMCHI_W-1:0] fit_res_dm_chi2 = '0;
+  logic [             6:0] fit_res_dm_count = '0;
+  logic                    fit_res_dm_singular = 1'b0;
   logic                    fit_vec_valid = 1'b0;
   wire                     fit_vec_ready;
   logic [            63:0] fit_vec_data = '0;
@@ -57,40 +64,47 @@ module tb_hvf_out;
   wire                     irq;
 
   hvf_out dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cnd_drop_valid   (cnd_drop_valid),
-      .cnd_drop_ready   (cnd_drop_ready),
-      .cnd_drop_job     (cnd_drop_job),
-      .fit_res_valid    (fit_res_valid),
-      .fit_res_ready    (fit_res_ready),
-      .fit_res_job      (fit_res_job),
-      .fit_res_index    (fit_res_index),
-      .fit_res_err      (fit_res_err),
-      .fit_res_curv     (fit_res_curv),
-      .fit_res_amp      (fit_res_amp),
-      .fit_res_chi2     (fit_res_chi2),
-      .fit_res_count    (fit_res_count),
-      .fit_res_flags    (fit_res_flags),
-      .fit_res_drop     (fit_res_drop),
-      .fit_res_vec      (fit_res_vec),
-      .fit_vec_valid    (fit_vec_valid),
-      .fit_vec_ready    (fit_vec_ready),
-      .fit_vec_data     (fit_vec_data),
-      .fit_vec_last     (fit_vec_last),
-      .evt_in           (evt_in),
-      .cfg_ob_wr        (cfg_ob_wr),
-      .cfg_ob_rd        (cfg_ob_rd),
-      .cfg_ob_addr      (cfg_ob_addr),
-      .cfg_ob_wdata     (cfg_ob_wdata),
-      .out_ob_rdata     (out_ob_rdata),
-      .m_axis_rec_tvalid(m_axis_rec_tvalid),
-      .m_axis_rec_tready(m_axis_rec_tready),
-      .m_axis_rec_tdata (m_axis_rec_tdata),
-      .m_axis_rec_tlast (m_axis_rec_tlast),
-      .out_ref_release  (out_ref_release),
-      .out_ref_bank     (out_ref_bank),
-      .irq              (irq)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cnd_drop_valid     (cnd_drop_valid),
+      .cnd_drop_ready     (cnd_drop_ready),
+      .cnd_drop_job       (cnd_drop_job),
+      .fit_res_valid      (fit_res_valid),
+      .fit_res_ready      (fit_res_ready),
+      .fit_res_job        (fit_res_job),
+      .fit_res_index      (fit_res_index),
+      .fit_res_err        (fit_res_err),
+      .fit_res_curv       (fit_res_curv),
+      .fit_res_amp        (fit_res_amp),
+      .fit_res_chi2       (fit_res_chi2),
+      .fit_res_count      (fit_res_count),
+      .fit_res_flags      (fit_res_flags),
+      .fit_res_drop       (fit_res_drop),
+      .fit_res_vec        (fit_res_vec),
+      .fit_res_dm         (fit_res_dm),
+      .fit_res_dm_err     (fit_res_dm_err),
+      .fit_res_arr        (fit_res_arr),
+      .fit_res_arr_err    (fit_res_arr_err),
+      .fit_res_dm_chi2    (fit_res_dm_chi2),
+      .fit_res_dm_count   (fit_res_dm_count),
+      .fit_res_dm_singular(fit_res_dm_singular),
+      .fit_vec_valid      (fit_vec_valid),
+      .fit_vec_ready      (fit_vec_ready),
+      .fit_vec_data       (fit_vec_data),
+      .fit_vec_last       (fit_vec_last),
+      .evt_in             (evt_in),
+      .cfg_ob_wr          (cfg_ob_wr),
+      .cfg_ob_rd          (cfg_ob_rd),
+      .cfg_ob_addr        (cfg_ob_addr),
+      .cfg_ob_wdata       (cfg_ob_wdata),
+      .out_ob_rdata       (out_ob_rdata),
+      .m_axis_rec_tvalid  (m_axis_rec_tvalid),
+      .m_axis_rec_tready  (m_axis_rec_tready),
+      .m_axis_rec_tdata   (m_axis_rec_tdata),
+      .m_axis_rec_tlast   (m_axis_rec_tlast),
+      .out_ref_release    (out_ref_release),
+      .out_ref_bank       (out_ref_bank),
+      .irq                (irq)
   );
 
   task automatic fail(input string msg);
@@ -121,6 +135,13 @@ module tb_hvf_out;
     logic [HVF_REASON_W-1:0] drop;
     bit                      vec;
     int                      subbands;
+    logic [HVF_RES_W-1:0]    dm;
+    logic [HVF_RES_W-1:0]    dm_err;
+    logic [HVF_RES_W-1:0]    arr;
+    logic [HVF_RES_W-1:0]    arr_err;
+    logic [HVF_DMCHI_W-1:0]  dm_chi2;
+    logic [6:0]              dm_count;
+    bit                      dm_singular;
   } result_t;
 
   typedef struct {
@@ -168,6 +189,13 @@ module tb_hvf_out;
     r.drop = ($urandom_range(0, 9) == 0) ? HVF_REASON_W'($urandom_range(1, 10)) : '0;
     r.vec = $urandom_range(0, 99) < vec_rate;
     r.subbands = $urandom_range(1, HVF_SB_MAX);
+    r.dm = $urandom;
+    r.dm_err = $urandom;
+    r.arr = $urandom;
+    r.arr_err = $urandom;
+    r.dm_chi2 = HVF_DMCHI_W'($urandom);
+    r.dm_count = 7'($urandom);
+    r.dm_singular = $urandom_range(0, 1);
     return r;
   endfunction
 
@@ -182,10 +210,10 @@ module tb_hvf_out;
     };
   endfunction
 
-  // the delay mode shows in results only
+  // the delay mode and DM_SINGULAR show in results only
   function automatic logic [63:0] word1(input logic [HVF_JOB_W-1:0] job, input logic [3:0] reason,
                                         input logic [7:0] flags, input logic [6:0] count,
-                                        input bit is_result);
+                                        input bit is_result, input bit dm_singular);
     return {
       job[HVF_JOB_DM_LSB+:16],
       job[HVF_JOB_BEAM_LSB+:6],
@@ -193,9 +221,15 @@ module tb_hvf_out;
       flags,
       count,
       is_result & job[HVF_JOB_DMODE_LSB],
-      6'd0,
+      is_result & dm_singular,
+      5'd0,
       job[HVF_JOB_SNR_LSB+:16]
     };
+  endfunction
+
+  // chi-square high, DM count in [31:24] and DM chi-square in [23:0]
+  function automatic logic [63:0] word4(input result_t r);
+    return {r.chi2, 1'b0, r.dm_count, r.dm_chi2};
   endfunction
 
   task automatic expect_word(input logic [63:0] data, input bit last, input bit retire,
@@ -213,24 +247,27 @@ module tb_hvf_out;
 
   task automatic expect_drop(input logic [HVF_JOB_W-1:0] job, input logic [3:0] reason);
     expect_word(word0(job, HVF_REC_DROP), 0, 0, job, 1, reason);
-    expect_word(word1(job, reason, 8'd0, 7'd0, 0), 1, 1, job, 1, reason);
+    expect_word(word1(job, reason, 8'd0, 7'd0, 0, 0), 1, 1, job, 1, reason);
   endtask
 
   task automatic expect_result(input result_t r);
     logic [64:0] words[$];
     if (r.vec) begin
-      for (int i = 0; i < HVF_VEC_SB_WORDS * r.subbands; i++) words.push_back(vector_shadow.pop_front());
+      for (int i = 0; i < HVF_VEC_SB_WORDS * r.subbands; i++)
+      words.push_back(vector_shadow.pop_front());
     end
     if (r.drop != 0) begin
       expect_drop(r.job, r.drop);
       return;
     end
     expect_word(word0(r.job, HVF_REC_RESULT), 0, 0, r.job, 0, 0);
-    expect_word(word1(r.job, 4'd0, r.flags, r.count, 1), 0, 0, r.job, 0, 0);
+    expect_word(word1(r.job, 4'd0, r.flags, r.count, 1, r.dm_singular), 0, 0, r.job, 0, 0);
     results_by_mode[r.job[HVF_JOB_DMODE_LSB]]++;
     expect_word({r.index, r.err}, 0, 0, r.job, 0, 0);
     expect_word({r.curv, r.amp}, 0, 0, r.job, 0, 0);
-    expect_word({r.chi2, 32'd0}, 1, !r.vec, r.job, 0, 0);
+    expect_word(word4(r), 0, 0, r.job, 0, 0);
+    expect_word({r.dm, r.dm_err}, 0, 0, r.job, 0, 0);
+    expect_word({r.arr, r.arr_err}, 1, !r.vec, r.job, 0, 0);
     if (r.vec) begin
       expect_word(word0(r.job, HVF_REC_VECTOR), 0, 0, r.job, 0, 0);
       foreach (words[i]) expect_word(words[i][63:0], words[i][64], words[i][64], r.job, 0, 0);
@@ -276,6 +313,13 @@ module tb_hvf_out;
         fit_res_flags = res_current.flags;
         fit_res_drop  = res_current.drop;
         fit_res_vec   = res_current.vec;
+        fit_res_dm    = res_current.dm;
+        fit_res_dm_err = res_current.dm_err;
+        fit_res_arr   = res_current.arr;
+        fit_res_arr_err = res_current.arr_err;
+        fit_res_dm_chi2 = res_current.dm_chi2;
+        fit_res_dm_count = res_current.dm_count;
+        fit_res_dm_singular = res_current.dm_singular;
         fit_res_valid = 1'b1;
 
         // the fit may offer the vector before its result is taken
