@@ -1,7 +1,9 @@
 `include "hvf_build.vh"
 
 bind hvf_top hvf_top_chk #(
-    .ADDR_WIDTH(`HVF_AXI_ADDR_WIDTH)
+    .ADDR_WIDTH(`HVF_AXI_ADDR_WIDTH),
+    .RES_WORDS(HVF_RES_WORDS),
+    .VEC_SB_WORDS(HVF_VEC_SB_WORDS)
 ) u_hvf_top_chk (
     .clk               (clk),
     .rst_n             (rst_n),

@@ -1,5 +1,7 @@
 module hvf_top_chk #(
-    parameter int ADDR_WIDTH = 40
+    parameter int ADDR_WIDTH = 40,
+    parameter int RES_WORDS = 7,
+    parameter int VEC_SB_WORDS = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -329,8 +331,9 @@ module hvf_top_chk #(
   a_rec_length :
   assert property (@(posedge clk) disable iff (in_reset)
       m_axis_rec_tvalid && m_axis_rec_tlast && rec_words > 0 |->
-      (rec_type == TYPE_RESULT && rec_words == 4) || (rec_type == TYPE_DROP && rec_words == 1)
-      || rec_type == TYPE_VECTOR)
+      (rec_type == TYPE_RESULT && rec_words == RES_WORDS - 1)
+      || (rec_type == TYPE_DROP && rec_words == 1)
+      || (rec_type == TYPE_VECTOR && rec_words % VEC_SB_WORDS == 0))
   else $error("%m: record of type %0d ends after %0d words", rec_type, rec_words + 1);
 
   a_rec_not_single :

@@ -74,174 +74,189 @@ module hvf_top (
   `include "hvf_defs.vh"
 
   // reset
-  wire                               rst_sync_n;
+  wire                                rst_sync_n;
 
   // configuration
-  wire                               cfg_enable;
-  wire                               cfg_ingest_en;
-  wire                               cfg_vector_en;
-  wire [             HVF_AXI_AW-1:0] cfg_ring_base;
-  wire [             HVF_AXI_AW-1:0] cfg_beam_stride;
-  wire [            HVF_DEPTH_W-1:0] cfg_ring_depth;
-  wire [                       15:0] cfg_margin;
-  wire [                       31:0] cfg_age_tick;
-  wire [                       31:0] cfg_timeout;
-  wire                               cfg_active_valid;
-  wire                               cfg_active_bank;
-  wire [             2*HVF_BP_W-1:0] cfg_bank_param;
-  wire [2*HVF_WCODES*HVF_WENT_W-1:0] cfg_bank_win;
-  wire                               cfg_gen_bump;
-  wire                               cfg_intake_hold;
-  wire [          4*HVF_CONST_W-1:0] cfg_const_rd_data;
-  wire [             8*HVF_LF_W-1:0] cfg_lf_rd_data;
-  wire [                        7:0] cfg_mask_rd_data;
-  wire [             HVF_GAIN_W-1:0] cfg_gain_rd_data;
-  wire                               cfg_ob_wr;
-  wire                               cfg_ob_rd;
-  wire [                        6:0] cfg_ob_addr;
-  wire [                       31:0] cfg_ob_wdata;
-  wire [                       31:0] out_ob_rdata;
-  wire [              HVF_EVT_W-1:0] cfg_evt;
+  wire                                cfg_enable;
+  wire                                cfg_ingest_en;
+  wire                                cfg_vector_en;
+  wire [              HVF_AXI_AW-1:0] cfg_ring_base;
+  wire [              HVF_AXI_AW-1:0] cfg_beam_stride;
+  wire [             HVF_DEPTH_W-1:0] cfg_ring_depth;
+  wire [                        15:0] cfg_margin;
+  wire [                        31:0] cfg_age_tick;
+  wire [                        31:0] cfg_timeout;
+  wire                                cfg_active_valid;
+  wire                                cfg_active_bank;
+  wire [              2*HVF_BP_W-1:0] cfg_bank_param;
+  wire [ 2*HVF_WCODES*HVF_WENT_W-1:0] cfg_bank_win;
+  wire [ 2*HVF_WCODES*HVF_EDGE_W-1:0] cfg_bank_edge;
+  wire [2*HVF_SB_MAX*HVF_CONST_W-1:0] cfg_bank_ref;
+  wire                                cfg_gen_bump;
+  wire                                cfg_intake_hold;
+  wire [           4*HVF_CONST_W-1:0] cfg_const_rd_data;
+  wire [              8*HVF_LF_W-1:0] cfg_lf_rd_data;
+  wire [                         7:0] cfg_mask_rd_data;
+  wire [              HVF_GAIN_W-1:0] cfg_gain_rd_data;
+  wire                                cfg_ob_wr;
+  wire                                cfg_ob_rd;
+  wire [                         6:0] cfg_ob_addr;
+  wire [                        31:0] cfg_ob_wdata;
+  wire [                        31:0] out_ob_rdata;
+  wire [               HVF_EVT_W-1:0] cfg_evt;
 
   // ring broadcast
-  wire                               ing_bc_valid;
-  wire [             HVF_BEAM_W-1:0] ing_bc_beam;
-  wire                               ing_bc_started;
-  wire [              HVF_SEQ_W-1:0] ing_bc_issued;
-  wire [              HVF_SEQ_W-1:0] ing_bc_committed;
-  wire [              HVF_SEQ_W-1:0] ing_bc_oldest;
-  wire [              HVF_SEQ_W-1:0] ing_bc_gen_start;
-  wire [            HVF_DEPTH_W-1:0] ing_bc_issued_slot;
-  wire [              HVF_GEN_W-1:0] ing_bc_gen;
-  wire [         HVF_RANGE_OP_W-1:0] ing_bc_range_op;
-  wire [            HVF_RANGE_W-1:0] ing_bc_range_idx;
-  wire [              HVF_SEQ_W-1:0] ing_bc_range_first;
-  wire [              HVF_SEQ_W-1:0] ing_bc_range_last;
-  wire                               ing_bc_range_clear;
-  wire                               ing_bump_busy;
-  wire [              HVF_EVT_W-1:0] ing_evt;
+  wire                                ing_bc_valid;
+  wire [              HVF_BEAM_W-1:0] ing_bc_beam;
+  wire                                ing_bc_started;
+  wire [               HVF_SEQ_W-1:0] ing_bc_issued;
+  wire [               HVF_SEQ_W-1:0] ing_bc_committed;
+  wire [               HVF_SEQ_W-1:0] ing_bc_oldest;
+  wire [               HVF_SEQ_W-1:0] ing_bc_gen_start;
+  wire [             HVF_DEPTH_W-1:0] ing_bc_issued_slot;
+  wire [               HVF_GEN_W-1:0] ing_bc_gen;
+  wire [          HVF_RANGE_OP_W-1:0] ing_bc_range_op;
+  wire [             HVF_RANGE_W-1:0] ing_bc_range_idx;
+  wire [               HVF_SEQ_W-1:0] ing_bc_range_first;
+  wire [               HVF_SEQ_W-1:0] ing_bc_range_last;
+  wire                                ing_bc_range_clear;
+  wire                                ing_bump_busy;
+  wire [               HVF_EVT_W-1:0] ing_evt;
 
   // candidates and jobs
-  wire                               cnd_ref_take;
-  wire [              HVF_EVT_W-1:0] cnd_evt;
-  wire                               cnd_job_valid;
-  wire                               cnd_job_ready;
-  wire [              HVF_JOB_W-1:0] cnd_job;
-  wire                               cnd_job_stale;
-  wire                               cnd_drop_valid;
-  wire                               cnd_drop_ready;
-  wire [              HVF_JOB_W-1:0] cnd_drop_job;
+  wire                                cnd_ref_take;
+  wire [               HVF_EVT_W-1:0] cnd_evt;
+  wire                                cnd_job_valid;
+  wire                                cnd_job_ready;
+  wire [               HVF_JOB_W-1:0] cnd_job;
+  wire                                cnd_job_stale;
+  wire                                cnd_drop_valid;
+  wire                                cnd_drop_ready;
+  wire [               HVF_JOB_W-1:0] cnd_drop_job;
 
   // delays and spans
-  wire                               dly_const_rd_en;
-  wire                               dly_const_rd_bank;
-  wire [               HVF_CH_W-3:0] dly_const_rd_addr;
-  wire [            HVF_DWORD_W-1:0] dly_rd_data;
-  wire [            2*HVF_JOB_W-1:0] dly_slot_job;
-  wire [              HVF_SLOTS-1:0] dly_slot_stale;
-  wire                               dly_span_valid;
-  wire                               dly_span_ready;
-  wire                               dly_span_slot;
-  wire [               HVF_SB_W-1:0] dly_span_sb;
-  wire [           HVF_ROWOFF_W-1:0] dly_span_first;
-  wire [           HVF_ROWOFF_W-1:0] dly_span_last;
-  wire [            HVF_FLAGS_W-1:0] dly_span_flags;
-  wire                               dly_span_sb_last;
-  wire [              HVF_JOB_W-1:0] dly_span_job;
+  wire                                dly_const_rd_en;
+  wire                                dly_const_rd_bank;
+  wire [                HVF_CH_W-3:0] dly_const_rd_addr;
+  wire [             HVF_DWORD_W-1:0] dly_rd_data;
+  wire [             2*HVF_JOB_W-1:0] dly_slot_job;
+  wire [               HVF_SLOTS-1:0] dly_slot_stale;
+  wire                                dly_span_valid;
+  wire                                dly_span_ready;
+  wire                                dly_span_slot;
+  wire [                HVF_SB_W-1:0] dly_span_sb;
+  wire [            HVF_ROWOFF_W-1:0] dly_span_first;
+  wire [            HVF_ROWOFF_W-1:0] dly_span_last;
+  wire [             HVF_FLAGS_W-1:0] dly_span_flags;
+  wire                                dly_span_sb_last;
+  wire [               HVF_JOB_W-1:0] dly_span_job;
 
   // beats
-  wire                               fch_bt_valid;
-  wire                               fch_bt_slot;
-  wire [               HVF_SB_W-1:0] fch_bt_sb;
-  wire [           HVF_ROWOFF_W-1:0] fch_bt_row;
-  wire [            HVF_SBGRP_W-1:0] fch_bt_group;
-  wire [            HVF_GROUP_W-1:0] fch_bt_chgroup;
-  wire                               fch_bt_first;
-  wire                               fch_bt_last;
-  wire                               fch_bt_sb_end;
-  wire                               fch_bt_token;
-  wire [            HVF_FLAGS_W-1:0] fch_bt_flags;
-  wire [           HVF_REASON_W-1:0] fch_bt_drop;
-  wire                               fch_bt_job_end;
-  wire [             HVF_BEAT_W-1:0] fch_bt_data;
-  wire [              HVF_EVT_W-1:0] fch_evt;
+  wire                                fch_bt_valid;
+  wire                                fch_bt_slot;
+  wire [                HVF_SB_W-1:0] fch_bt_sb;
+  wire [            HVF_ROWOFF_W-1:0] fch_bt_row;
+  wire [             HVF_SBGRP_W-1:0] fch_bt_group;
+  wire [             HVF_GROUP_W-1:0] fch_bt_chgroup;
+  wire                                fch_bt_first;
+  wire                                fch_bt_last;
+  wire                                fch_bt_sb_end;
+  wire                                fch_bt_token;
+  wire [             HVF_FLAGS_W-1:0] fch_bt_flags;
+  wire [            HVF_REASON_W-1:0] fch_bt_drop;
+  wire                                fch_bt_job_end;
+  wire [              HVF_BEAT_W-1:0] fch_bt_data;
+  wire [               HVF_EVT_W-1:0] fch_evt;
 
   // integration
-  wire                               int_dly_rd_en;
-  wire                               int_dly_rd_slot;
-  wire [            HVF_GROUP_W-1:0] int_dly_rd_group;
-  wire                               int_slot_free;
-  wire                               int_slot_free_id;
-  wire                               int_fw_valid;
-  wire [            HVF_FWORD_W-1:0] int_fw_data;
-  wire [               HVF_SB_W-1:0] int_fw_sb;
-  wire [            HVF_SBGRP_W-1:0] int_fw_group;
-  wire                               int_fw_sb_end;
-  wire                               int_fw_token;
-  wire [            HVF_FLAGS_W-1:0] int_fw_flags;
-  wire [           HVF_REASON_W-1:0] int_fw_drop;
-  wire                               int_fw_job_end;
-  wire [              HVF_JOB_W-1:0] int_fw_job;
+  wire                                int_dly_rd_en;
+  wire                                int_dly_rd_slot;
+  wire [             HVF_GROUP_W-1:0] int_dly_rd_group;
+  wire                                int_slot_free;
+  wire                                int_slot_free_id;
+  wire                                int_fw_valid;
+  wire [             HVF_FWORD_W-1:0] int_fw_data;
+  wire [                HVF_SB_W-1:0] int_fw_sb;
+  wire [             HVF_SBGRP_W-1:0] int_fw_group;
+  wire                                int_fw_sb_end;
+  wire                                int_fw_token;
+  wire [             HVF_FLAGS_W-1:0] int_fw_flags;
+  wire [            HVF_REASON_W-1:0] int_fw_drop;
+  wire                                int_fw_job_end;
+  wire [               HVF_JOB_W-1:0] int_fw_job;
 
   // masking
-  wire                               msk_tbl_rd_en;
-  wire                               msk_tbl_rd_bank;
-  wire [               HVF_CH_W-4:0] msk_tbl_rd_addr;
-  wire [             HVF_BEAM_W-1:0] msk_tbl_rd_beam;
-  wire                               msk_credit_valid;
-  wire [          HVF_POOLCNT_W-1:0] msk_credit_words;
-  wire                               msk_sb_valid;
-  wire                               msk_sb_ready;
-  wire [                HVF_F_W-1:0] msk_sb_f;
-  wire [                HVF_Q_W-1:0] msk_sb_q;
-  wire [                HVF_P_W-1:0] msk_sb_p;
-  wire [               HVF_LF_W-1:0] msk_sb_x;
-  wire [             HVF_SBCH_W-1:0] msk_sb_count;
-  wire [            HVF_FLAGS_W-1:0] msk_sb_flags;
-  wire [           HVF_REASON_W-1:0] msk_sb_drop;
-  wire [               HVF_SB_W-1:0] msk_sb_idx;
-  wire                               msk_sb_last;
-  wire [              HVF_JOB_W-1:0] msk_sb_job;
+  wire                                msk_tbl_rd_en;
+  wire                                msk_tbl_rd_bank;
+  wire [                HVF_CH_W-4:0] msk_tbl_rd_addr;
+  wire [              HVF_BEAM_W-1:0] msk_tbl_rd_beam;
+  wire                                msk_credit_valid;
+  wire [           HVF_POOLCNT_W-1:0] msk_credit_words;
+  wire                                msk_sb_valid;
+  wire                                msk_sb_ready;
+  wire [                 HVF_F_W-1:0] msk_sb_f;
+  wire [                 HVF_Q_W-1:0] msk_sb_q;
+  wire [                 HVF_P_W-1:0] msk_sb_p;
+  wire [                 HVF_T_W-1:0] msk_sb_t;
+  wire [                HVF_LF_W-1:0] msk_sb_x;
+  wire [              HVF_SBCH_W-1:0] msk_sb_count;
+  wire [             HVF_FLAGS_W-1:0] msk_sb_flags;
+  wire [            HVF_REASON_W-1:0] msk_sb_drop;
+  wire [                HVF_SB_W-1:0] msk_sb_idx;
+  wire                                msk_sb_last;
+  wire [               HVF_JOB_W-1:0] msk_sb_job;
 
   // logarithms
-  wire                               log_sb_valid;
-  wire                               log_sb_ready;
-  wire [                HVF_Y_W-1:0] log_sb_y;
-  wire [               HVF_WM_W-1:0] log_sb_wm;
-  wire [               HVF_WE_W-1:0] log_sb_we;
-  wire [                HVF_F_W-1:0] log_sb_f;
-  wire [                HVF_Q_W-1:0] log_sb_q;
-  wire [                HVF_P_W-1:0] log_sb_p;
-  wire [               HVF_LF_W-1:0] log_sb_x;
-  wire [             HVF_SBCH_W-1:0] log_sb_count;
-  wire [            HVF_FLAGS_W-1:0] log_sb_flags;
-  wire [           HVF_REASON_W-1:0] log_sb_drop;
-  wire [               HVF_SB_W-1:0] log_sb_idx;
-  wire                               log_sb_last;
-  wire [              HVF_JOB_W-1:0] log_sb_job;
+  wire                                log_sb_valid;
+  wire                                log_sb_ready;
+  wire [                 HVF_Y_W-1:0] log_sb_y;
+  wire [                HVF_WM_W-1:0] log_sb_wm;
+  wire [                HVF_WE_W-1:0] log_sb_we;
+  wire [                 HVF_F_W-1:0] log_sb_f;
+  wire [                 HVF_Q_W-1:0] log_sb_q;
+  wire [                 HVF_P_W-1:0] log_sb_p;
+  wire [                 HVF_T_W-1:0] log_sb_t;
+  wire [               HVF_TAU_W-1:0] log_sb_tau;
+  wire [                HVF_WM_W-1:0] log_sb_twm;
+  wire [                HVF_WE_W-1:0] log_sb_twe;
+  wire [               HVF_RES_W-1:0] log_sb_terr;
+  wire [                HVF_LF_W-1:0] log_sb_x;
+  wire [              HVF_SBCH_W-1:0] log_sb_count;
+  wire [             HVF_FLAGS_W-1:0] log_sb_flags;
+  wire [            HVF_REASON_W-1:0] log_sb_drop;
+  wire [                HVF_SB_W-1:0] log_sb_idx;
+  wire                                log_sb_last;
+  wire [               HVF_JOB_W-1:0] log_sb_job;
 
   // fit
-  wire                               fit_res_valid;
-  wire                               fit_res_ready;
-  wire [              HVF_JOB_W-1:0] fit_res_job;
-  wire [              HVF_RES_W-1:0] fit_res_index;
-  wire [              HVF_RES_W-1:0] fit_res_err;
-  wire [              HVF_RES_W-1:0] fit_res_curv;
-  wire [              HVF_RES_W-1:0] fit_res_amp;
-  wire [              HVF_RES_W-1:0] fit_res_chi2;
-  wire [                        6:0] fit_res_count;
-  wire [            HVF_FLAGS_W-1:0] fit_res_flags;
-  wire [           HVF_REASON_W-1:0] fit_res_drop;
-  wire                               fit_res_vec;
-  wire                               fit_vec_valid;
-  wire                               fit_vec_ready;
-  wire [                       63:0] fit_vec_data;
-  wire                               fit_vec_last;
+  wire                                fit_res_valid;
+  wire                                fit_res_ready;
+  wire [               HVF_JOB_W-1:0] fit_res_job;
+  wire [               HVF_RES_W-1:0] fit_res_index;
+  wire [               HVF_RES_W-1:0] fit_res_err;
+  wire [               HVF_RES_W-1:0] fit_res_curv;
+  wire [               HVF_RES_W-1:0] fit_res_amp;
+  wire [               HVF_RES_W-1:0] fit_res_chi2;
+  wire [                         6:0] fit_res_count;
+  wire [             HVF_FLAGS_W-1:0] fit_res_flags;
+  wire [            HVF_REASON_W-1:0] fit_res_drop;
+  wire                                fit_res_vec;
+  wire [               HVF_RES_W-1:0] fit_res_dm;
+  wire [               HVF_RES_W-1:0] fit_res_dm_err;
+  wire [               HVF_RES_W-1:0] fit_res_arr;
+  wire [               HVF_RES_W-1:0] fit_res_arr_err;
+  wire [             HVF_DMCHI_W-1:0] fit_res_dm_chi2;
+  wire [                         6:0] fit_res_dm_count;
+  wire                                fit_res_dm_singular;
+  wire                                fit_vec_valid;
+  wire                                fit_vec_ready;
+  wire [                        63:0] fit_vec_data;
+  wire                                fit_vec_last;
 
   // output
-  wire                               out_ref_release;
-  wire                               out_ref_bank;
-  wire [              HVF_EVT_W-1:0] evt_all;
+  wire                                out_ref_release;
+  wire                                out_ref_bank;
+  wire [               HVF_EVT_W-1:0] evt_all;
 
   assign evt_all = ing_evt | cnd_evt | fch_evt | cfg_evt;
 
@@ -287,6 +302,8 @@ module hvf_top (
       .cfg_active_bank  (cfg_active_bank),
       .cfg_bank_param   (cfg_bank_param),
       .cfg_bank_win     (cfg_bank_win),
+      .cfg_bank_edge    (cfg_bank_edge),
+      .cfg_bank_ref     (cfg_bank_ref),
       .cfg_gen_bump     (cfg_gen_bump),
       .cfg_intake_hold  (cfg_intake_hold),
       .ing_bump_busy    (ing_bump_busy),
@@ -551,6 +568,7 @@ module hvf_top (
       .int_fw_job_end  (int_fw_job_end),
       .int_fw_job      (int_fw_job),
       .cfg_bank_param  (cfg_bank_param),
+      .cfg_bank_edge   (cfg_bank_edge),
       .msk_tbl_rd_en   (msk_tbl_rd_en),
       .msk_tbl_rd_bank (msk_tbl_rd_bank),
       .msk_tbl_rd_addr (msk_tbl_rd_addr),
@@ -565,6 +583,7 @@ module hvf_top (
       .msk_sb_f        (msk_sb_f),
       .msk_sb_q        (msk_sb_q),
       .msk_sb_p        (msk_sb_p),
+      .msk_sb_t        (msk_sb_t),
       .msk_sb_x        (msk_sb_x),
       .msk_sb_count    (msk_sb_count),
       .msk_sb_flags    (msk_sb_flags),
@@ -582,6 +601,7 @@ module hvf_top (
       .msk_sb_f    (msk_sb_f),
       .msk_sb_q    (msk_sb_q),
       .msk_sb_p    (msk_sb_p),
+      .msk_sb_t    (msk_sb_t),
       .msk_sb_x    (msk_sb_x),
       .msk_sb_count(msk_sb_count),
       .msk_sb_flags(msk_sb_flags),
@@ -597,6 +617,11 @@ module hvf_top (
       .log_sb_f    (log_sb_f),
       .log_sb_q    (log_sb_q),
       .log_sb_p    (log_sb_p),
+      .log_sb_t    (log_sb_t),
+      .log_sb_tau  (log_sb_tau),
+      .log_sb_twm  (log_sb_twm),
+      .log_sb_twe  (log_sb_twe),
+      .log_sb_terr (log_sb_terr),
       .log_sb_x    (log_sb_x),
       .log_sb_count(log_sb_count),
       .log_sb_flags(log_sb_flags),
@@ -607,78 +632,98 @@ module hvf_top (
   );
 
   hvf_fit u_fit (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .log_sb_valid  (log_sb_valid),
-      .log_sb_ready  (log_sb_ready),
-      .log_sb_y      (log_sb_y),
-      .log_sb_wm     (log_sb_wm),
-      .log_sb_we     (log_sb_we),
-      .log_sb_f      (log_sb_f),
-      .log_sb_q      (log_sb_q),
-      .log_sb_p      (log_sb_p),
-      .log_sb_x      (log_sb_x),
-      .log_sb_count  (log_sb_count),
-      .log_sb_flags  (log_sb_flags),
-      .log_sb_drop   (log_sb_drop),
-      .log_sb_idx    (log_sb_idx),
-      .log_sb_last   (log_sb_last),
-      .log_sb_job    (log_sb_job),
-      .cfg_bank_param(cfg_bank_param),
-      .cfg_vector_en (cfg_vector_en),
-      .fit_res_valid (fit_res_valid),
-      .fit_res_ready (fit_res_ready),
-      .fit_res_job   (fit_res_job),
-      .fit_res_index (fit_res_index),
-      .fit_res_err   (fit_res_err),
-      .fit_res_curv  (fit_res_curv),
-      .fit_res_amp   (fit_res_amp),
-      .fit_res_chi2  (fit_res_chi2),
-      .fit_res_count (fit_res_count),
-      .fit_res_flags (fit_res_flags),
-      .fit_res_drop  (fit_res_drop),
-      .fit_res_vec   (fit_res_vec),
-      .fit_vec_valid (fit_vec_valid),
-      .fit_vec_ready (fit_vec_ready),
-      .fit_vec_data  (fit_vec_data),
-      .fit_vec_last  (fit_vec_last)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .log_sb_valid       (log_sb_valid),
+      .log_sb_ready       (log_sb_ready),
+      .log_sb_y           (log_sb_y),
+      .log_sb_wm          (log_sb_wm),
+      .log_sb_we          (log_sb_we),
+      .log_sb_f           (log_sb_f),
+      .log_sb_q           (log_sb_q),
+      .log_sb_p           (log_sb_p),
+      .log_sb_t           (log_sb_t),
+      .log_sb_tau         (log_sb_tau),
+      .log_sb_twm         (log_sb_twm),
+      .log_sb_twe         (log_sb_twe),
+      .log_sb_terr        (log_sb_terr),
+      .log_sb_x           (log_sb_x),
+      .log_sb_count       (log_sb_count),
+      .log_sb_flags       (log_sb_flags),
+      .log_sb_drop        (log_sb_drop),
+      .log_sb_idx         (log_sb_idx),
+      .log_sb_last        (log_sb_last),
+      .log_sb_job         (log_sb_job),
+      .cfg_bank_param     (cfg_bank_param),
+      .cfg_bank_ref       (cfg_bank_ref),
+      .cfg_vector_en      (cfg_vector_en),
+      .fit_res_valid      (fit_res_valid),
+      .fit_res_ready      (fit_res_ready),
+      .fit_res_job        (fit_res_job),
+      .fit_res_index      (fit_res_index),
+      .fit_res_err        (fit_res_err),
+      .fit_res_curv       (fit_res_curv),
+      .fit_res_amp        (fit_res_amp),
+      .fit_res_chi2       (fit_res_chi2),
+      .fit_res_count      (fit_res_count),
+      .fit_res_flags      (fit_res_flags),
+      .fit_res_drop       (fit_res_drop),
+      .fit_res_vec        (fit_res_vec),
+      .fit_res_dm         (fit_res_dm),
+      .fit_res_dm_err     (fit_res_dm_err),
+      .fit_res_arr        (fit_res_arr),
+      .fit_res_arr_err    (fit_res_arr_err),
+      .fit_res_dm_chi2    (fit_res_dm_chi2),
+      .fit_res_dm_count   (fit_res_dm_count),
+      .fit_res_dm_singular(fit_res_dm_singular),
+      .fit_vec_valid      (fit_vec_valid),
+      .fit_vec_ready      (fit_vec_ready),
+      .fit_vec_data       (fit_vec_data),
+      .fit_vec_last       (fit_vec_last)
   );
 
   hvf_out u_out (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .cnd_drop_valid   (cnd_drop_valid),
-      .cnd_drop_ready   (cnd_drop_ready),
-      .cnd_drop_job     (cnd_drop_job),
-      .fit_res_valid    (fit_res_valid),
-      .fit_res_ready    (fit_res_ready),
-      .fit_res_job      (fit_res_job),
-      .fit_res_index    (fit_res_index),
-      .fit_res_err      (fit_res_err),
-      .fit_res_curv     (fit_res_curv),
-      .fit_res_amp      (fit_res_amp),
-      .fit_res_chi2     (fit_res_chi2),
-      .fit_res_count    (fit_res_count),
-      .fit_res_flags    (fit_res_flags),
-      .fit_res_drop     (fit_res_drop),
-      .fit_res_vec      (fit_res_vec),
-      .fit_vec_valid    (fit_vec_valid),
-      .fit_vec_ready    (fit_vec_ready),
-      .fit_vec_data     (fit_vec_data),
-      .fit_vec_last     (fit_vec_last),
-      .evt_in           (evt_all),
-      .cfg_ob_wr        (cfg_ob_wr),
-      .cfg_ob_rd        (cfg_ob_rd),
-      .cfg_ob_addr      (cfg_ob_addr),
-      .cfg_ob_wdata     (cfg_ob_wdata),
-      .out_ob_rdata     (out_ob_rdata),
-      .m_axis_rec_tvalid(m_axis_rec_tvalid),
-      .m_axis_rec_tready(m_axis_rec_tready),
-      .m_axis_rec_tdata (m_axis_rec_tdata),
-      .m_axis_rec_tlast (m_axis_rec_tlast),
-      .out_ref_release  (out_ref_release),
-      .out_ref_bank     (out_ref_bank),
-      .irq              (irq)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cnd_drop_valid     (cnd_drop_valid),
+      .cnd_drop_ready     (cnd_drop_ready),
+      .cnd_drop_job       (cnd_drop_job),
+      .fit_res_valid      (fit_res_valid),
+      .fit_res_ready      (fit_res_ready),
+      .fit_res_job        (fit_res_job),
+      .fit_res_index      (fit_res_index),
+      .fit_res_err        (fit_res_err),
+      .fit_res_curv       (fit_res_curv),
+      .fit_res_amp        (fit_res_amp),
+      .fit_res_chi2       (fit_res_chi2),
+      .fit_res_count      (fit_res_count),
+      .fit_res_flags      (fit_res_flags),
+      .fit_res_drop       (fit_res_drop),
+      .fit_res_vec        (fit_res_vec),
+      .fit_res_dm         (fit_res_dm),
+      .fit_res_dm_err     (fit_res_dm_err),
+      .fit_res_arr        (fit_res_arr),
+      .fit_res_arr_err    (fit_res_arr_err),
+      .fit_res_dm_chi2    (fit_res_dm_chi2),
+      .fit_res_dm_count   (fit_res_dm_count),
+      .fit_res_dm_singular(fit_res_dm_singular),
+      .fit_vec_valid      (fit_vec_valid),
+      .fit_vec_ready      (fit_vec_ready),
+      .fit_vec_data       (fit_vec_data),
+      .fit_vec_last       (fit_vec_last),
+      .evt_in             (evt_all),
+      .cfg_ob_wr          (cfg_ob_wr),
+      .cfg_ob_rd          (cfg_ob_rd),
+      .cfg_ob_addr        (cfg_ob_addr),
+      .cfg_ob_wdata       (cfg_ob_wdata),
+      .out_ob_rdata       (out_ob_rdata),
+      .m_axis_rec_tvalid  (m_axis_rec_tvalid),
+      .m_axis_rec_tready  (m_axis_rec_tready),
+      .m_axis_rec_tdata   (m_axis_rec_tdata),
+      .m_axis_rec_tlast   (m_axis_rec_tlast),
+      .out_ref_release    (out_ref_release),
+      .out_ref_bank       (out_ref_bank),
+      .irq                (irq)
   );
 
 endmodule
