@@ -541,3 +541,5 @@ hvf_out
 -------
 
 Takes the drop stream from hvf_cand, the result and vector streams from hvf_fit, every unit's ``*_evt`` and the forwarded register access. Gives ``m_axis_rec_*``, ``out_ref_release``/``out_ref_bank``, ``out_ob_rdata`` and ``irq``.
+
+The ``HVF_RES_WORDS`` words of a result are formed from the ``fit_res_*`` fields when the result is granted. The words of a vector are passed on as ``fit_vec_data`` gives them and are not counted, so ``fit_vec_last`` alone ends the vector record.
