@@ -191,7 +191,7 @@ module hvf_out (
     oe_word1[HVF_REC_W1_DM_SINGULAR] = ~oe_as_drop & fit_res_dm_singular;
   end
 
-  // word 4 low half: {DM count, DM chi-square}
+  // DM count and chi-square, low half of word 4
   wire [HVF_RES_W-1:0] oe_dm_fit = {{W4_COUNT_PAD{1'b0}}, fit_res_dm_count, fit_res_dm_chi2};
 
   // word sequencing
