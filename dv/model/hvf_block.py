@@ -954,6 +954,7 @@ class Block:
                 sb.free_flags |= m.FLAG_GAP | m.FLAG_RACE
                 sb.values_free = True
             sb.settle_neg()
+            sb.settle_arrival(window.on, int(bank.edge[cand.wcode]), m.delay_mode_of(bank))
             subbands.append(sb)
         vector = None if job.vector_free else self.vector_enabled()
         return {
@@ -969,6 +970,8 @@ class Block:
             "det_thresh": bank.det_thresh,
             "on": window.on,
             "n_off": window.n_off,
+            "edge": int(bank.edge[cand.wcode]),
+            "ref_delay": [int(r) for r in bank.ref_delay[:bank.subbands]],
             "vector": vector,
             "subbands": [sb.to_json() for sb in subbands],
         }

@@ -61,6 +61,9 @@ FLAG_MASKED = 1 << 3
 FLAG_NEG = 1 << 4
 FLAG_TABLE = 1 << 5
 FLAG_SINGULAR = 1 << 6
+FLAG_ARRIVAL = 1 << 7
+# any of these leaves a subband unmeasured
+FLAGS_UNMEASURED = FLAG_GAP | FLAG_RACE | FLAG_RDERR | FLAG_MASKED | FLAG_TABLE
 
 # counters
 CNT_ROW_OK = 0
@@ -133,12 +136,18 @@ TBL_MASK_MULT = 0xF014
 TBL_DET_THRESH = 0xF018
 TBL_DELAY_MODE = 0xF01C
 TBL_WINDOW = 0xF080
+TBL_EDGE = 0xF100
+TBL_REF_DELAY = 0xF200
 
 CONST_FRAC = 20
 DFRAC = 8
 DELAY_NEAREST = 0
 DELAY_LINEAR = 1
-VEC_SB_WORDS = 5
+VEC_SB_WORDS = 7
+RESULT_WORDS = 7
+EDGE_FRAC = 8
+TAU_FRAC = 16
+DMCHI_BITS = 24
 LOGFREQ_FRAC = 14
 RES_FRAC = 16
 CHI_FRAC = 8
@@ -217,6 +226,8 @@ class Bank:
         self.det_thresh = 0
         self.delay_mode = DELAY_NEAREST
         self.window = [Window() for _ in range(WINDOW_CODES)]
+        self.edge = np.zeros(WINDOW_CODES, dtype=np.int64)
+        self.ref_delay = np.zeros(build.subbands, dtype=np.int64)
         self.written = False
         self.epoch = 0
         self.refs = 0
@@ -239,6 +250,8 @@ class Bank:
         snap.logfreq = self.logfreq.copy()
         snap.gain = self.gain.copy()
         snap.mask = self.mask.copy()
+        snap.edge = self.edge.copy()
+        snap.ref_delay = self.ref_delay.copy()
         snap.window = [copy.copy(w) for w in self.window]
         return snap
 
@@ -270,6 +283,10 @@ class Bank:
             return ("param", params[offset])
         if TBL_WINDOW <= offset < TBL_WINDOW + 8 * WINDOW_CODES:
             return ("window", (offset - TBL_WINDOW) >> 2)
+        if TBL_EDGE <= offset < TBL_EDGE + 4 * WINDOW_CODES:
+            return ("edge", (offset - TBL_EDGE) >> 2)
+        if TBL_REF_DELAY <= offset < TBL_REF_DELAY + 4 * b.subbands:
+            return ("ref_delay", (offset - TBL_REF_DELAY) >> 2)
         return None
 
     PARAM_BITS = {
@@ -305,6 +322,10 @@ class Bank:
             else:
                 entry.on = data & 0xFFFF
                 entry.pre = (data >> 16) & 0xFFFF
+        elif kind == "edge":
+            self.edge[index] = data & 0xFFFF
+        elif kind == "ref_delay":
+            self.ref_delay[index] = data & 0xFFFFFF
 
     def read(self, kind, index):
         if kind == "delay":
@@ -326,6 +347,10 @@ class Bank:
             if index & 1:
                 return entry.post | (entry.guard << 16)
             return entry.on | (entry.pre << 16)
+        if kind == "edge":
+            return int(self.edge[index])
+        if kind == "ref_delay":
+            return int(self.ref_delay[index])
         raise ValueError(kind)
 
 
@@ -556,6 +581,17 @@ def on_weights(mode, on, fractions):
     return weights
 
 
+def moment_weights(mode, on, fractions):
+    """t_k(p) = a_k(p) (2p - on + 1) - 2 f_k [p >= 1], laid out as on_weights."""
+    fractions = np.asarray(fractions, dtype=np.int64)
+    weights = on_weights(mode, on, fractions)
+    lags = np.arange(weights.shape[0], dtype=np.int64)[:, None]
+    moments = weights * (2 * lags - on + 1)
+    if mode == DELAY_LINEAR:
+        moments[1:] -= 2 * fractions[None, :]
+    return moments
+
+
 def read_bursts(layout, beam, subband, slot, rows):
     """(address, beats) of the read bursts of rows consecutive slots from slot."""
     width = layout.sb_channels
@@ -606,6 +642,7 @@ class SubbandResult:
         self.f = 0
         self.q = 0
         self.p = 0
+        self.t = 0
         self.n = 0
         self.x = 0
         self.flags = 0
@@ -621,6 +658,7 @@ class SubbandResult:
             "f": str(self.f),
             "q": str(self.q),
             "p": str(self.p),
+            "t": str(self.t),
             "n": self.n,
             "x": self.x,
             "flags": self.flags,
@@ -637,6 +675,18 @@ class SubbandResult:
             self.flags |= FLAG_NEG
         elif self.flags == 0:
             self.free_flags |= FLAG_NEG
+
+    def settle_arrival(self, on, edge, mode):
+        """ARRIVAL once every other flag is known; it stays open while a free
+        flag could still leave the subband unmeasured."""
+        if not arrival_rule(self.f, self.q, self.t, on, edge, mode):
+            return
+        if self.flags & FLAGS_UNMEASURED:
+            return
+        if self.free_flags & FLAGS_UNMEASURED:
+            self.free_flags |= FLAG_ARRIVAL
+        else:
+            self.flags |= FLAG_ARRIVAL
 
 
 def integrate_subband(bank, beam, cand, window, delays, sb, rows, fractions=None):
@@ -669,7 +719,9 @@ def integrate_subband(bank, beam, cand, window, delays, sb, rows, fractions=None
         idx = d[None, :] + np.asarray(offsets, dtype=np.int64)[:, None] - span_first
         return block[idx, np.arange(width)[None, :]]
 
-    s_on = (on_weights(mode, on, frac) * gather(range(0, on + extra))).sum(axis=0)
+    on_rows = gather(range(0, on + extra))
+    s_on = (on_weights(mode, on, frac) * on_rows).sum(axis=0)
+    moment = (moment_weights(mode, on, frac) * on_rows).sum(axis=0)
     post = on + extra + window.guard
     off_p = list(range(-(window.guard + window.pre), -window.guard)) + list(
         range(post, post + window.post))
@@ -697,6 +749,7 @@ def integrate_subband(bank, beam, cand, window, delays, sb, rows, fractions=None
     res.f = sum(int(gains[k]) * x[k] for k in keep)
     res.q = sum(int(gains[k]) ** 2 * v[k] for k in keep)
     res.p = sum(int(gains[k]) ** 2 * v[k] * int(h[k]) for k in keep)
+    res.t = int(big_n) * sum(int(gains[k]) * int(moment[k]) for k in keep)
     lsum = sum(int(bank.logfreq[ch0 + k]) for k in keep)
     res.x = (2 * lsum + res.n) // (2 * res.n)
     res.neg = res.f <= 0 or res.q == 0
@@ -809,16 +862,138 @@ def wls_fit(x, y, w, mode, det_thresh):
 
 
 def fit_subbands(subbands, window, mode, det_thresh):
-    """Fit the subbands that carry no flag."""
+    """Fit the subbands whose only flag, if any, is ARRIVAL."""
     x, y, w = [], [], []
     for sb in subbands:
-        if sb.flags:
+        if sb.flags & ~FLAG_ARRIVAL:
             continue
         yy, ww = log_domain(sb, window)
         x.append(sb.x / 2.0 ** LOGFREQ_FRAC)
         y.append(yy)
         w.append(ww)
     return wls_fit(x, y, w, mode, det_thresh)
+
+
+# arrival and DM fit
+
+def arrival_rule(f, q, t, on, edge, mode):
+    """ARRIVAL of a subband with these exact F, Q and T, before the other flags.
+
+    edge is the bank's EDGE register of the window entry (8 fractional bits).
+    The caller still has to leave out subbands with GAP, RACE, RDERR, MASKED
+    or TABLE, as SubbandResult.settle_arrival does."""
+    if f <= 0 or q == 0:
+        return False
+    if on == 1 or (mode == DELAY_LINEAR and on <= 2):
+        return True
+    return (1 << EDGE_FRAC) * abs(t) > ((1 << EDGE_FRAC) * on - 2 * edge) * f
+
+
+def measured(flags, f, q):
+    return not flags & FLAGS_UNMEASURED and f > 0 and q > 0
+
+
+def arrival_terms(f, q, p, window):
+    """U_T = 2^15 W Q - 3 P and A = N (W^2 - 1) U_T / 6, A in float64."""
+    on = window.on
+    big_n = window.n_off
+    u_t = (1 << 15) * on * int(q) - 3 * int(p)
+    return u_t, float(big_n * (on * on - 1) * u_t) / 6.0
+
+
+def arrival(sb, window, flags=None):
+    """(tau, w_tau, err_tau) in float64 from the exact T, F, Q, P, N and W.
+
+    All three are 0 for W = 1 and for a subband that is not measured; flags
+    defaults to sb.flags."""
+    flags = sb.flags if flags is None else flags
+    f, q, p, t = int(sb.f), int(sb.q), int(getattr(sb, "p", 0)), int(sb.t)
+    if window.on < 2 or not measured(flags, f, q):
+        return 0.0, 0.0, 0.0
+    tau = t / (2 * f)
+    _, a_term = arrival_terms(f, q, p, window)
+    b_term = 2.0 * tau * tau * float(variance_term(q, p, window))
+    weight = (window.n_off - 1) * float(f) ** 2 / (a_term + b_term)
+    return tau, weight, 1.0 / math.sqrt(weight)
+
+
+class DmFitResult:
+    def __init__(self):
+        self.singular = False
+        self.singular_free = False
+        self.count = 0
+        self.offset = 0.0
+        self.error = 0.0
+        self.arrival = 0.0
+        self.arrival_error = 0.0
+        self.chi2 = 0.0
+        self.det = 0.0
+        self.max_weight = 0.0
+
+    def to_json(self):
+        return dict(self.__dict__)
+
+
+def dm_fit(r, tau, w, on, det_thresh):
+    """Weighted fit tau = a + b r in float64 with the DM_SINGULAR rule.
+
+    r in rows per DM code, w the arrival weights. Gives the DM offset b, its
+    error sqrt(1 / S_rr), the arrival offset W / 2 + a, its error
+    sqrt(1 / S_w + m_r^2 / S_rr) and the chi-square."""
+    res = DmFitResult()
+    r = np.asarray(r, dtype=np.float64)
+    tau = np.asarray(tau, dtype=np.float64)
+    w = np.asarray(w, dtype=np.float64)
+    res.count = len(r)
+    if res.count < 2:
+        res.singular = True
+        return res
+    res.max_weight = float(w.max())
+    keep = w >= WEIGHT_FLOOR * w.max()
+    r, tau, w = r[keep], tau[keep], w[keep]
+    s_w = w.sum()
+    m_r = (w * r).sum() / s_w
+    dr = r - m_r
+    s_rr = (w * dr * dr).sum()
+    res.det = float(s_rr / s_w)
+    threshold = det_thresh / 2.0 ** 32
+    if abs(res.det - threshold) <= 1e-3 * max(threshold, 1e-300):
+        res.singular_free = True
+    if len(r) < 2 or res.det < threshold or res.det <= 0:
+        res.singular = True
+        if not res.singular_free or res.det <= 0:
+            return res
+    m_tau = (w * tau).sum() / s_w
+    slope = (w * dr * (tau - m_tau)).sum() / s_rr
+    intercept = m_tau - slope * m_r
+    resid = tau - intercept - slope * r
+    res.offset = float(slope)
+    res.error = float(math.sqrt(1.0 / s_rr))
+    res.arrival = float(0.5 * on + intercept)
+    res.arrival_error = float(math.sqrt(1.0 / s_w + m_r * m_r / s_rr))
+    res.chi2 = float((w * resid * resid).sum())
+    return res
+
+
+def dm_fit_subbands(subbands, window, ref_delay, delay_mode, det_thresh, flags=None):
+    """DM fit over the subbands with no flag at all, in float64.
+
+    ref_delay holds the bank's REF_DELAY per subband (20 fractional bits).
+    flags, when given, overrides the flags of each subband (for example
+    those a record shows). Nearest mode gives zeros, count 0 and DM_SINGULAR
+    clear."""
+    if delay_mode != DELAY_LINEAR:
+        return DmFitResult()
+    r, tau, w = [], [], []
+    for j, sb in enumerate(subbands):
+        sb_flags = sb.flags if flags is None else flags[j]
+        if sb_flags:
+            continue
+        t, weight, _ = arrival(sb, window, sb_flags)
+        r.append(int(ref_delay[j]) / float(1 << CONST_FRAC))
+        tau.append(t)
+        w.append(weight)
+    return dm_fit(r, tau, w, window.on, det_thresh)
 
 
 def fixed_signed(value, frac, bits=32):
@@ -838,10 +1013,11 @@ def record_word0(kind, epoch, wcode, tag, seq):
         (tag & 0xFFFF) << 32) | (seq & SEQ_MASK)
 
 
-def record_word1(dm, beam, reason, flags, count, snr, delay_mode=DELAY_NEAREST):
+def record_word1(dm, beam, reason, flags, count, snr, delay_mode=DELAY_NEAREST,
+                 dm_singular=False):
     return ((dm & 0xFFFF) << 48) | ((beam & 0x3F) << 42) | ((reason & 0xF) << 38) | (
         (flags & 0xFF) << 30) | ((count & 0x7F) << 23) | ((delay_mode & 1) << 22) | (
-        snr & 0xFFFF)
+        int(bool(dm_singular)) << 21) | (snr & 0xFFFF)
 
 
 def unpack_word1(word):
@@ -852,7 +1028,8 @@ def unpack_word1(word):
         "flags": (word >> 30) & 0xFF,
         "count": (word >> 23) & 0x7F,
         "delay_mode": (word >> 22) & 1,
-        "reserved": (word >> 16) & 0x3F,
+        "dm_singular": (word >> 21) & 1,
+        "reserved": (word >> 16) & 0x1F,
         "snr": word & 0xFFFF,
     }
 
@@ -868,22 +1045,64 @@ def unpack_word0(word):
 
 
 def unpack_result(words):
+    """Fields of result words 2 to 6, scaled, with the raw integers beside them.
+
+    raw holds index, error, curvature and amplitude; dm_raw holds DM offset,
+    its error, arrival offset, its error and DM chi-square."""
     w2, w3, w4 = words[2], words[3], words[4]
-    return {
+    out = {
         "index": to_signed(w2 >> 32, 32) / 2.0 ** RES_FRAC,
         "error": (w2 & SEQ_MASK) / 2.0 ** RES_FRAC,
         "curvature": to_signed(w3 >> 32, 32) / 2.0 ** RES_FRAC,
         "amplitude": to_signed(w3 & SEQ_MASK, 32) / 2.0 ** RES_FRAC,
         "chi2": ((w4 >> 32) & SEQ_MASK) / 2.0 ** CHI_FRAC,
         "chi2_raw": (w4 >> 32) & SEQ_MASK,
-        "reserved": w4 & SEQ_MASK,
+        "dm_count": (w4 >> 24) & 0xFF,
+        "dm_chi2": (w4 & 0xFFFFFF) / 2.0 ** CHI_FRAC,
+        "dm_chi2_raw": w4 & 0xFFFFFF,
+        # word 4 has no reserved bits left
+        "reserved": 0,
         "raw": (w2 >> 32, w2 & SEQ_MASK, w3 >> 32, w3 & SEQ_MASK),
     }
+    if len(words) >= RESULT_WORDS:
+        w5, w6 = words[5], words[6]
+        out.update({
+            "dm_offset": to_signed(w5 >> 32, 32) / 2.0 ** RES_FRAC,
+            "dm_error": (w5 & SEQ_MASK) / 2.0 ** RES_FRAC,
+            "arrival": to_signed(w6 >> 32, 32) / 2.0 ** RES_FRAC,
+            "arrival_error": (w6 & SEQ_MASK) / 2.0 ** RES_FRAC,
+            "dm_raw": (w5 >> 32, w5 & SEQ_MASK, w6 >> 32, w6 & SEQ_MASK, w4 & 0xFFFFFF),
+        })
+    return out
+
+
+def pack_result(fit, dm):
+    """Result words 2 to 6 of a FitResult and a DmFitResult, rounded and
+    saturated as the record holds them; singular fits give zeros."""
+    if fit.singular:
+        w2 = w3 = chi2 = 0
+    else:
+        w2 = ((fixed_signed(fit.index, RES_FRAC) & SEQ_MASK) << 32) | fixed_unsigned(
+            fit.error, RES_FRAC)
+        w3 = ((fixed_signed(fit.curvature, RES_FRAC) & SEQ_MASK) << 32) | (
+            fixed_signed(fit.amplitude, RES_FRAC) & SEQ_MASK)
+        chi2 = fixed_unsigned(fit.chi2, CHI_FRAC)
+    if dm.singular:
+        w5 = w6 = dm_chi2 = 0
+    else:
+        w5 = ((fixed_signed(dm.offset, RES_FRAC) & SEQ_MASK) << 32) | fixed_unsigned(
+            dm.error, RES_FRAC)
+        w6 = ((fixed_signed(dm.arrival, RES_FRAC) & SEQ_MASK) << 32) | fixed_unsigned(
+            dm.arrival_error, RES_FRAC)
+        dm_chi2 = fixed_unsigned(dm.chi2, CHI_FRAC, DMCHI_BITS)
+    w4 = (chi2 << 32) | ((dm.count & 0xFF) << 24) | dm_chi2
+    return [w2, w3, w4, w5, w6]
 
 
 def unpack_vector_subband(words):
-    """Fields of one subband of a vector record, from its five words (the
-    first three give everything but P)."""
+    """Fields of one subband of a vector record from its seven words: F, Q,
+    flags, n, x, P, T (exact integers), tau and err_tau (rows) and their raw
+    fields tau_raw and err_raw. reserved collects every bit that must be 0."""
     w0, w1, w2 = words[:3]
     out = {
         "f": to_signed(w0, 64),
@@ -893,11 +1112,35 @@ def unpack_vector_subband(words):
         "x": to_signed(w2 & 0xFFFF, 16),
         "reserved": (w2 >> 27) & 0x1FFF,
     }
-    if len(words) >= VEC_SB_WORDS:
-        w3, w4 = words[3:VEC_SB_WORDS]
+    if len(words) >= 5:
+        w3, w4 = words[3:5]
         out["p"] = w3 | ((w4 & ((1 << 30) - 1)) << 64)
-        out["reserved"] |= w4 >> 30
+        out["reserved"] |= (w4 >> 30) & 0x3FFFF
+    if len(words) >= VEC_SB_WORDS:
+        w4, w5, w6 = words[4:7]
+        out["t"] = to_signed((((w4 >> 48) & 0xFFFF) << 64) | w5, 80)
+        out["tau_raw"] = to_signed(w6 >> 32, 32)
+        out["err_raw"] = w6 & SEQ_MASK
+        out["tau"] = out["tau_raw"] / 2.0 ** TAU_FRAC
+        out["err_tau"] = out["err_raw"] / 2.0 ** RES_FRAC
     return out
+
+
+def pack_vector_subband(sb, tau=0.0, err_tau=0.0):
+    """The seven vector words of a subband, with tau and err_tau in rows."""
+    mask64 = (1 << 64) - 1
+    t = int(sb.t) & ((1 << 80) - 1)
+    q = int(sb.q)
+    p = int(getattr(sb, "p", 0))
+    return [
+        int(sb.f) & mask64,
+        q & mask64,
+        ((q >> 64) << 48) | ((sb.flags & 0xFF) << 40) | ((sb.n & 0x7FF) << 16) | (sb.x & 0xFFFF),
+        p & mask64,
+        ((t >> 64) << 48) | (p >> 64),
+        t & mask64,
+        ((fixed_signed(tau, TAU_FRAC) & SEQ_MASK) << 32) | fixed_unsigned(err_tau, RES_FRAC),
+    ]
 
 
 def vector_words(subbands):

@@ -47,9 +47,33 @@ class Tables:
         self.fit_mode = fit_mode
         self.delay_mode = delay_mode
         self.windows = [(0, 0, 0, 0)] * m.WINDOW_CODES
+        # boxcar width and edge margin per entry, None for the host's default
+        self.widths = [None] * m.WINDOW_CODES
+        self.edges = [None] * m.WINDOW_CODES
+        self.ref_delay = None
 
-    def set_window(self, code, on, pre, post, guard):
+    def set_window(self, code, on, pre, post, guard, width=None, edge=None):
+        """width is the boxcar the entry serves (on when not given), edge the
+        EDGE register when a test sets it."""
         self.windows[code] = (on, pre, post, guard)
+        self.widths[code] = width
+        self.edges[code] = edge
+
+    def edge(self, code):
+        """EDGE of an entry: half the boxcar width, plus a row in linear mode."""
+        if self.edges[code] is not None:
+            return self.edges[code]
+        width = self.widths[code] if self.widths[code] is not None else self.windows[code][0]
+        rows = 1 << m.EDGE_FRAC
+        return min(0xFFFF, (rows * width) // 2 + rows * m.extra_rows(self.delay_mode))
+
+    def ref_delays(self):
+        """REF_DELAY per subband: the mean of its channels' constants, rounded."""
+        if self.ref_delay is not None:
+            return [int(r) for r in self.ref_delay]
+        width = self.sb_channels
+        sums = self.delay[:self.channels].reshape(-1, width).sum(axis=1)
+        return [int((int(total) + width // 2) // width) for total in sums]
 
     def apb_writes(self, bank_index):
         """(address, data) pairs that load this bank."""
@@ -85,6 +109,10 @@ class Tables:
         for code, (on, pre, post, guard) in enumerate(self.windows):
             out.append((base + m.TBL_WINDOW + 8 * code, on | (pre << 16)))
             out.append((base + m.TBL_WINDOW + 8 * code + 4, post | (guard << 16)))
+        for code in range(m.WINDOW_CODES):
+            out.append((base + m.TBL_EDGE + 4 * code, self.edge(code)))
+        for j, ref in enumerate(self.ref_delays()):
+            out.append((base + m.TBL_REF_DELAY + 4 * j, ref))
         return out
 
     def set_constants(self, constants):

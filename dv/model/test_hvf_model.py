@@ -321,15 +321,205 @@ def test_records():
     check(w1 >> 22 & 1 == 1 and m.unpack_word1(w1)["delay_mode"] == 1
           and m.unpack_word1(w1)["reserved"] == 0 and m.unpack_word1(w1)["count"] == 12,
           "result word 1 bit 22")
-    check(m.vector_words(16) == 81, "vector of 16 subbands is 81 words")
+    w1 = m.record_word1(7, 3, 0, 0x80, 12, 900, m.DELAY_LINEAR, dm_singular=True)
+    check(w1 >> 21 & 1 == 1 and m.unpack_word1(w1)["dm_singular"] == 1
+          and m.unpack_word1(w1)["reserved"] == 0 and m.unpack_word1(w1)["flags"] == 0x80,
+          "DM_SINGULAR in word 1 bit 21")
+    check(m.vector_words(16) == 113, "vector of 16 subbands is 113 words")
     p = (0x2ABCDEF << 64) | 0x123456789ABCDEF0
+    t = -(0x1234 << 64) - 0x0FEDCBA987654321
     words = [(-5) & ((1 << 64) - 1), 7, (3 << 48) | (0x10 << 40) | (32 << 16) | 0xFFFE,
-             p & ((1 << 64) - 1), p >> 64]
+             p & ((1 << 64) - 1), ((t >> 64) & 0xFFFF) << 48 | (p >> 64),
+             t & ((1 << 64) - 1), (((-3 << 15) & 0xFFFFFFFF) << 32) | (5 << 14)]
     got = m.unpack_vector_subband(words)
     check(got["f"] == -5 and got["q"] == 7 + (3 << 64) and got["p"] == p and got["n"] == 32
-          and got["x"] == -2 and got["flags"] == 0x10 and got["reserved"] == 0,
-          "five-word vector subband")
-    check(m.unpack_vector_subband(words[:4] + [1 << 30])["reserved"] != 0, "P bits above 93")
+          and got["x"] == -2 and got["flags"] == 0x10 and got["reserved"] == 0 and got["t"] == t
+          and got["tau"] == -1.5 and got["err_tau"] == 1.25, "seven-word vector subband")
+    check(m.unpack_vector_subband(words[:4] + [words[4] | (1 << 30)] + words[5:])["reserved"] != 0,
+          "P bits above 93")
+    check(m.unpack_vector_subband(words[:4] + [words[4] | (1 << 47)] + words[5:])["reserved"] != 0,
+          "bits between T and P")
+    sb = m.SubbandResult()
+    sb.f, sb.q, sb.p, sb.t, sb.n, sb.x, sb.flags = -5, 7 + (3 << 64), p, t, 32, -2, 0x10
+    check(m.pack_vector_subband(sb, -1.5, 1.25) == words, "vector subband packed")
+    fit = m.FitResult()
+    fit.index, fit.error, fit.curvature, fit.amplitude, fit.chi2 = -2.5, 0.125, 0.0, 3.0, 7.5
+    dm = m.DmFitResult()
+    dm.count, dm.offset, dm.error, dm.arrival, dm.arrival_error, dm.chi2 = 12, -0.25, 0.5, 4.0, 1.0, 9.0
+    res = m.unpack_result([0, 0] + m.pack_result(fit, dm))
+    check((res["index"], res["error"], res["amplitude"], res["chi2"]) == (-2.5, 0.125, 3.0, 7.5)
+          and (res["dm_count"], res["dm_offset"], res["dm_error"], res["arrival"],
+               res["arrival_error"], res["dm_chi2"]) == (12, -0.25, 0.5, 4.0, 1.0, 9.0),
+          "result words 2 to 6 packed and unpacked")
+    dm.chi2 = 1e9
+    check(m.unpack_result([0, 0] + m.pack_result(fit, dm))["dm_chi2_raw"] == (1 << 24) - 1,
+          "DM chi-square saturates at 24 bits")
+    dm.singular = True
+    words = m.pack_result(fit, dm)
+    check(words[3] == 0 and words[4] == 0 and (words[2] >> 24) & 0xFF == 12
+          and words[2] & 0xFFFFFF == 0, "DM_SINGULAR keeps only the DM count")
+
+
+def test_table_registers():
+    bank = m.Bank(m.Build("hvf"))
+    check(bank.decode(0xF100) == ("edge", 0) and bank.decode(0xF13C) == ("edge", 15)
+          and bank.decode(0xF140) is None, "EDGE of 16 window entries")
+    check(bank.decode(0xF200) == ("ref_delay", 0) and bank.decode(0xF23C) == ("ref_delay", 15)
+          and bank.decode(0xF240) is None, "REF_DELAY up to the build's subbands")
+    check(m.Bank(m.Build("hvf_narrow")).decode(0xF27C) == ("ref_delay", 31),
+          "REF_DELAY of the narrow build")
+    bank.write("edge", 3, 0xFFFF1234)
+    bank.write("ref_delay", 2, 0xFFABCDEF)
+    check(bank.read("edge", 3) == 0x1234 and bank.read("ref_delay", 2) == 0xABCDEF,
+          "EDGE holds 16 bits and REF_DELAY 24")
+
+
+def pulse_rows(pulse, on, pre=4, post=4, guard=1, baseline=40, amplitude=100):
+    """Rows around s = 1000 with a flat pulse on the lags in pulse, and off
+    rows alternating about the baseline so that Q is not zero."""
+    rows = {}
+    for p in range(-pre - guard - 2, on + guard + post + 4):
+        value = baseline + (2 if p % 2 else -2)
+        if 0 <= p < on + 1:
+            value = baseline
+        if p in pulse:
+            value += amplitude
+        rows[1000 + p] = np.full(4096, value, dtype=np.uint8)
+    return lambda r: rows[r]
+
+
+def test_moment_weights():
+    for on in (1, 2, 3, 8):
+        for f in (0, 1, 77, 255):
+            t = m.moment_weights(m.DELAY_LINEAR, on, [f])[:, 0]
+            a = m.on_weights(m.DELAY_LINEAR, on, [f])[:, 0]
+            check(t.sum() == 0 and (a * t).sum() == 0 and abs(t).max() <= 256 * (on - 1),
+                  "moment weights of on %d, f %d sum to zero" % (on, f))
+            # the same moment over the interpolated samples y(q)
+            x = np.arange(3, 3 + on + 1, dtype=np.int64) ** 2
+            y = [(256 - f) * x[q] + f * x[q + 1] for q in range(on)]
+            check(int((t * x).sum()) == sum((2 * q - on + 1) * y[q] for q in range(on)),
+                  "moment over y(q), on %d, f %d" % (on, f))
+    t = m.moment_weights(m.DELAY_NEAREST, 4, [0, 0])
+    check(t.shape == (4, 2) and list(t[:, 0]) == [-768, -256, 256, 768], "nearest weights")
+
+
+def test_arrival_box():
+    # nearest, on 5: the pulse fills lags 1 and 2, centred a half row before the middle
+    window = m.Window(5, 4, 4, 1)
+    zero = np.zeros(128, dtype=np.int64)
+    cand = m.Candidate(1000, 1, 0, 0, 1, 1)
+    bank = hand_bank(m.DELAY_NEAREST, 0)
+    sb = m.integrate_subband(bank, 0, cand, window, zero, 0, pulse_rows({1, 2}, 5))
+    # X = 256 (8 * 400 - 5 * 320) per channel, M = 256 * (-4 * 40 - 2 * 140 + 2 * 40 + 4 * 40)
+    check(sb.f == 32 * 256 * 1600 and sb.t == 8 * 32 * 256 * -200, "F and T of a box")
+    tau, weight, err = m.arrival(sb, window)
+    check(tau == -0.5, "tau of a noise-free box is its centroid offset: %g" % tau)
+    u = m.variance_term(sb.q, 0, window)
+    u_t = (1 << 15) * 5 * sb.q
+    want = 7 * sb.f ** 2 / (8 * 24 * u_t / 6 + 2 * 0.25 * u)
+    check(abs(weight - want) < 1e-12 * want and abs(err - want ** -0.5) < 1e-12 * err,
+          "arrival weight and error worked through")
+    edge = 384  # a boxcar of 3 rows
+    sb.settle_arrival(5, edge, m.DELAY_NEAREST)
+    check(not sb.flags, "a box clear of the edges has no ARRIVAL")
+    # the pulse at lags 3 to 5 loses lag 5 to the guard row, tau = 1.5
+    cut = m.integrate_subband(bank, 0, cand, window, zero, 0, pulse_rows({3, 4, 5}, 5))
+    check(m.arrival(cut, window)[0] == 1.5, "tau of the cut pulse")
+    cut.settle_arrival(5, edge, m.DELAY_NEAREST)
+    check(cut.flags == m.FLAG_ARRIVAL, "a pulse cut by the window edge gets ARRIVAL")
+    # exactly at the bound: 256 |T| = (256 W - 2 E) F is not above it
+    check(not m.arrival_rule(cut.f, cut.q, cut.t, 5, 256, m.DELAY_NEAREST)
+          and m.arrival_rule(cut.f, cut.q, cut.t, 5, 257, m.DELAY_NEAREST),
+          "the ARRIVAL compare is strict")
+    # linear, f = 0 gives the nearest sums with an empty extra row
+    bank = hand_bank(m.DELAY_LINEAR, 0)
+    sb = m.integrate_subband(bank, 0, cand, window, zero, 0, pulse_rows({1, 2}, 5))
+    check(m.arrival(sb, window)[0] == -0.5, "linear tau at f = 0")
+    # a flag that leaves the subband unmeasured keeps ARRIVAL away, a free one leaves it open
+    cut = m.integrate_subband(hand_bank(m.DELAY_NEAREST, 0), 0, cand, window, zero, 0,
+                              pulse_rows({3, 4, 5}, 5))
+    cut.flags = m.FLAG_TABLE
+    cut.settle_arrival(5, edge, m.DELAY_NEAREST)
+    check(cut.flags == m.FLAG_TABLE and m.arrival(cut, window) == (0.0, 0.0, 0.0),
+          "TABLE subband is not measured")
+    cut.flags, cut.free_flags = 0, m.FLAG_RACE
+    cut.settle_arrival(5, edge, m.DELAY_NEAREST)
+    check(cut.flags == 0 and cut.free_flags == m.FLAG_RACE | m.FLAG_ARRIVAL, "ARRIVAL left open")
+
+
+def test_arrival_narrow_windows():
+    zero = np.zeros(128, dtype=np.int64)
+    cand = m.Candidate(1000, 1, 0, 0, 1, 1)
+    for mode in (m.DELAY_NEAREST, m.DELAY_LINEAR):
+        window = m.Window(1, 4, 4, 1)
+        sb = m.integrate_subband(hand_bank(mode, 64), 0, cand, window, zero, 0, pulse_rows({0}, 1))
+        check(sb.t == 0 and sb.f > 0, "on = 1 has no moment, mode %d" % mode)
+        sb.settle_arrival(1, 0, mode)
+        check(sb.flags == m.FLAG_ARRIVAL and m.arrival(sb, window) == (0.0, 0.0, 0.0),
+              "W = 1 is always ARRIVAL with zero arrival fields, mode %d" % mode)
+    window = m.Window(2, 4, 4, 1)
+    for mode, flagged in ((m.DELAY_NEAREST, 0), (m.DELAY_LINEAR, m.FLAG_ARRIVAL)):
+        sb = m.integrate_subband(hand_bank(mode, 0), 0, cand, window, zero, 0,
+                                 pulse_rows({0, 1}, 2))
+        check(sb.t == 0, "a centred pulse has T = 0")
+        sb.settle_arrival(2, 0, mode)
+        check(sb.flags == flagged, "W = 2 flags ARRIVAL in linear mode only")
+    sb = m.SubbandResult()
+    sb.f, sb.q, sb.t = 0, 10, 5
+    check(not m.arrival_rule(sb.f, sb.q, sb.t, 1, 0, m.DELAY_NEAREST), "F = 0 is never ARRIVAL")
+
+
+def test_dm_fit_by_hand():
+    res = m.dm_fit([1.0, 3.0], [0.5, 1.5], [4.0, 4.0], 6, 1)
+    check(not res.singular and res.count == 2, "two subbands fit")
+    check(res.offset == 0.5 and res.arrival == 3.0 and res.chi2 == 0.0,
+          "offset 0.5 and arrival W / 2 + 0: %g %g" % (res.offset, res.arrival))
+    check(abs(res.error - math.sqrt(1 / 8)) < 1e-15
+          and abs(res.arrival_error - math.sqrt(1 / 8 + 4 / 8)) < 1e-15, "errors by hand")
+    # three points, unequal weights: chi-square against a direct solve
+    r = np.array([0.2, 1.1, 1.9])
+    tau = np.array([0.1, -0.2, 0.4])
+    w = np.array([3.0, 1.0, 2.0])
+    res = m.dm_fit(r, tau, w, 4, 1)
+    coef, cov = np.polyfit(r, tau, 1, w=np.sqrt(w), cov="unscaled")
+    check(abs(res.offset - coef[0]) < 1e-12 and abs(res.arrival - 2 - coef[1]) < 1e-12,
+          "DM fit against polyfit")
+    check(abs(res.error - math.sqrt(cov[0, 0])) < 1e-12
+          and abs(res.arrival_error - math.sqrt(cov[1, 1])) < 1e-12, "DM errors against polyfit")
+    chi2 = float((w * (tau - np.polyval(coef, r)) ** 2).sum())
+    check(abs(res.chi2 - chi2) < 1e-12, "DM chi-square against polyfit")
+
+
+def test_dm_singular():
+    check(m.dm_fit([1.0], [0.5], [4.0], 6, 0).singular, "one subband is DM_SINGULAR")
+    check(m.dm_fit([], [], [], 6, 0).count == 0, "no subband")
+    # S_rr / S_w = 8 / 8 = 1
+    at = m.dm_fit([1.0, 3.0], [0.5, 1.5], [4.0, 4.0], 6, 1 << 32)
+    check(not at.singular and at.singular_free, "at the threshold: not below it, either verdict")
+    below = m.dm_fit([1.0, 3.0], [0.5, 1.5], [4.0, 4.0], 6, (1 << 32) + (1 << 24))
+    check(below.singular and not below.singular_free and below.offset == 0.0
+          and below.count == 2, "just below the threshold is DM_SINGULAR, count kept")
+    check(m.dm_fit([2.0, 2.0], [0.5, 1.5], [4.0, 4.0], 6, 0).singular,
+          "equal delay constants: determinant 0")
+    # a subband with no flag at all enters the fit, ARRIVAL keeps one out
+    window = m.Window(5, 4, 4, 1)
+    zero = np.zeros(128, dtype=np.int64)
+    cand = m.Candidate(1000, 1, 0, 0, 1, 1)
+    bank = hand_bank(m.DELAY_NEAREST, 0)
+    a = m.integrate_subband(bank, 0, cand, window, zero, 0, pulse_rows({1, 2}, 5))
+    b = m.integrate_subband(bank, 0, cand, window, zero, 1, pulse_rows({2, 3}, 5))
+    c = m.integrate_subband(bank, 0, cand, window, zero, 2, pulse_rows({3, 4, 5}, 5))
+    c.flags = m.FLAG_ARRIVAL
+    refs = [1 << 20, 3 << 20, 5 << 20]
+    near = m.dm_fit_subbands([a, b, c], window, refs, m.DELAY_NEAREST, 1)
+    check(near.count == 0 and not near.singular and near.offset == 0.0,
+          "nearest mode has no DM fit")
+    lin = m.dm_fit_subbands([a, b, c], window, refs, m.DELAY_LINEAR, 1)
+    check(lin.count == 2 and abs(lin.offset - 0.5) < 1e-12 and abs(lin.arrival - 1.5) < 1e-12,
+          "DM fit of two subbands, the ARRIVAL one left out: %g %g" % (lin.offset, lin.arrival))
+    check(m.fit_subbands([a, b, c], window, 0, 1).count == 3,
+          "the spectral fit keeps the ARRIVAL subband")
 
 
 def test_delay_mode_register():
