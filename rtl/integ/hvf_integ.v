@@ -49,6 +49,13 @@ module hvf_integ (
   localparam integer ONS_LSB = 0;
   localparam integer OFS_LSB = HVF_ONS_W;
   localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
+  localparam integer MOM_LSB = HVF_ONS_W + HVF_OFS_W + HVF_SQS_W;
+
+  // moment weights: lag 2p - on + 1 and on - 1 fit in the bits above the fraction
+  localparam integer LAG_W = HVF_TWT_W - HVF_DFRAC_W;
+  localparam integer LEVER_W = LAG_W - 1;
+  localparam integer EDGE_PROD_W = HVF_WEIGHT_W + LEVER_W + 1;
+  localparam integer MOM_ADD_W = HVF_SAMPLE_W + HVF_TWT_W;
 
   input wire clk;
   input wire rst_n;
@@ -161,6 +168,8 @@ module hvf_integ (
   reg [OFFSET_W-1:0] int_guard_pre_s2;
   reg [OFFSET_W-1:0] int_span_guard_s2;
   reg [OFFSET_W-1:0] int_span_guard_post_s2;
+  reg [LAG_W-1:0] int_centre_s2;
+  reg [LEVER_W-1:0] int_lever_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,6 +191,8 @@ module hvf_integ (
     int_guard_pre_s2       <= int_guard_s1 + int_pre_s1;
     int_span_guard_s2      <= int_span_s1 + int_guard_s1;
     int_span_guard_post_s2 <= int_span_s1 + int_guard_s1 + int_post_s1;
+    int_centre_s2          <= {int_row_s1[LAG_W-2:0], 1'b0} - int_on_s1[LAG_W-1:0] + 1'b1;
+    int_lever_s2           <= int_on_s1[LEVER_W-1:0] - 1'b1;
   end
 
   // row bounds on the delay: on-pulse when on_lo < d <= on_hi, likewise for both flanks
@@ -215,6 +226,8 @@ module hvf_integ (
   reg signed [BOUND_W-1:0] int_pre_lo_s3;
   reg signed [BOUND_W-1:0] int_post_hi_s3;
   reg signed [BOUND_W-1:0] int_post_lo_s3;
+  reg [LAG_W-1:0] int_centre_s3;
+  reg [LEVER_W-1:0] int_lever_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,6 +250,8 @@ module hvf_integ (
     int_pre_lo_s3  <= int_row_ext_s2 + int_guard_ext_s2;
     int_post_hi_s3 <= int_row_ext_s2 - int_span_guard_ext_s2;
     int_post_lo_s3 <= int_row_ext_s2 - int_span_guard_post_ext_s2;
+    int_centre_s3  <= int_centre_s2;
+    int_lever_s3   <= int_lever_s2;
   end
 
   // stage 4: lane weights, state read
@@ -245,9 +260,11 @@ module hvf_integ (
   reg [TAG_W-1:0] int_tag_s4;
   reg [HVF_BEAT_W-1:0] int_data_s4;
   reg [HVF_LANES*HVF_WEIGHT_W-1:0] int_weight_s4;
+  reg [HVF_LANES*HVF_TWT_W-1:0] int_moment_weight_s4;
   reg [HVF_LANES*HVF_DFRAC_W-1:0] int_frac_s4;
   reg [HVF_LANES-1:0] int_off_s4;
   wire [HVF_LANES*HVF_WEIGHT_W-1:0] int_weight_s3;
+  wire [HVF_LANES*HVF_TWT_W-1:0] int_moment_weight_s3;
   wire [HVF_LANES*HVF_DFRAC_W-1:0] int_frac_s3;
   wire [HVF_LANES-1:0] int_off_s3;
   wire [HVF_SBGRP_W-1:0] int_group_s4 = int_tag_s4[HVF_FLAGS_W+HVF_REASON_W+:HVF_SBGRP_W];
@@ -270,6 +287,7 @@ module hvf_integ (
       wire int_in_pre_s3 = (int_d_s3 <= int_pre_hi_s3) & (int_d_s3 > int_pre_lo_s3);
       wire int_in_post_s3 = (int_d_s3 <= int_post_hi_s3) & (int_d_s3 > int_post_lo_s3);
       reg [HVF_WEIGHT_W-1:0] int_w_s3;
+      reg [HVF_TWT_W-1:0] int_t_s3;
 
       // edge weights
       always @(*) begin
@@ -284,7 +302,33 @@ module hvf_integ (
         end
       end
 
+      // moment weight t = a (2p - on + 1) - 2f [p >= 1], modulo 2^HVF_TWT_W
+      wire [LAG_W-1:0] int_lag_s3 = int_centre_s3 - {
+        int_entry_s3[HVF_DENT_ROWS_LSB+:LAG_W-1], 1'b0
+      };
+      wire [HVF_TWT_W-1:0] int_inner_s3 = {int_lag_s3, {HVF_DFRAC_W{1'b0}}} - {
+        {(LAG_W - 1) {1'b0}}, int_f_s3, 1'b0
+      };
+
+      // edge rows share one multiply: (f - 256)(on - 1) at p = 0 and f (on - 1) at p = on
+      wire signed [HVF_WEIGHT_W-1:0] int_edge_a_s3 = {int_at_start_s3, int_f_s3};
+      wire signed [LEVER_W:0] int_lever_ext_s3 = {1'b0, int_lever_s3};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [EDGE_PROD_W-1:0] int_edge_t_s3 = int_edge_a_s3 * int_lever_ext_s3;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(*) begin
+        if (!int_in_on_s3) begin
+          int_t_s3 = {HVF_TWT_W{1'b0}};
+        end else if (int_at_start_s3 | int_at_end_s3) begin
+          int_t_s3 = int_edge_t_s3[HVF_TWT_W-1:0];
+        end else begin
+          int_t_s3 = int_inner_s3;
+        end
+      end
+
       assign int_weight_s3[lane*HVF_WEIGHT_W+:HVF_WEIGHT_W] = int_w_s3;
+      assign int_moment_weight_s3[lane*HVF_TWT_W+:HVF_TWT_W] = int_t_s3;
       assign int_frac_s3[lane*HVF_DFRAC_W+:HVF_DFRAC_W] = int_f_s3;
       assign int_off_s3[lane] = int_in_pre_s3 | int_in_post_s3;
     end
@@ -299,12 +343,14 @@ module hvf_integ (
   end
 
   always @(posedge clk) begin
-    int_ctl_s4    <= int_ctl_s3;
-    int_tag_s4    <= int_tag_s3;
-    int_data_s4   <= int_data_s3;
+    int_ctl_s4 <= int_ctl_s3;
+    int_tag_s4 <= int_tag_s3;
+    int_data_s4 <= int_data_s3;
     int_weight_s4 <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_WEIGHT_W) {1'b0}} : int_weight_s3;
-    int_frac_s4   <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_DFRAC_W) {1'b0}} : int_frac_s3;
-    int_off_s4    <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_off_s3;
+    int_moment_weight_s4 <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_TWT_W) {1'b0}} :
+        int_moment_weight_s3;
+    int_frac_s4 <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_DFRAC_W) {1'b0}} : int_frac_s3;
+    int_off_s4 <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_off_s3;
   end
 
   // stage 5: lane increments and forwarding selects
@@ -314,12 +360,14 @@ module hvf_integ (
   reg [HVF_LANES*ON_ADD_W-1:0] int_on_add_s5;
   reg [HVF_LANES*HVF_SAMPLE_W-1:0] int_off_add_s5;
   reg [HVF_LANES*SQ_W-1:0] int_sq_add_s5;
+  reg [HVF_LANES*MOM_ADD_W-1:0] int_mom_add_s5;
   reg [HVF_LANES*HVF_DFRAC_W-1:0] int_frac_s5;
   reg int_fwd1_s5;
   reg int_fwd2_s5;
   wire [HVF_LANES*ON_ADD_W-1:0] int_on_add_s4;
   wire [HVF_LANES*HVF_SAMPLE_W-1:0] int_off_add_s4;
   wire [HVF_LANES*SQ_W-1:0] int_sq_add_s4;
+  wire [HVF_LANES*MOM_ADD_W-1:0] int_mom_add_s4;
   wire [HVF_SBGRP_W-1:0] int_group_s5 = int_tag_s5[HVF_FLAGS_W+HVF_REASON_W+:HVF_SBGRP_W];
 
   // the weight multiply stays ahead of the read-modify-write, so forwarding keeps its one cycle
@@ -327,8 +375,12 @@ module hvf_integ (
     for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_incr
       wire [HVF_SAMPLE_W-1:0] int_x_s4 = int_data_s4[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W];
       wire [HVF_WEIGHT_W-1:0] int_w_s4 = int_weight_s4[lane*HVF_WEIGHT_W+:HVF_WEIGHT_W];
+      wire signed [HVF_SAMPLE_W:0] int_x_ext_s4 = {1'b0, int_x_s4};
+      wire signed [HVF_TWT_W-1:0] int_t_s4 = int_moment_weight_s4[lane*HVF_TWT_W+:HVF_TWT_W];
+      wire signed [MOM_ADD_W-1:0] int_xt_s4 = int_x_ext_s4 * int_t_s4;
       wire [SQ_W-1:0] int_sq_s4 = int_x_s4 * int_x_s4;
       assign int_on_add_s4[lane*ON_ADD_W+:ON_ADD_W] = int_x_s4 * int_w_s4;
+      assign int_mom_add_s4[lane*MOM_ADD_W+:MOM_ADD_W] = int_xt_s4;
       assign int_off_add_s4[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W] = int_off_s4[lane] ? int_x_s4 :
           {HVF_SAMPLE_W{1'b0}};
       assign int_sq_add_s4[lane*SQ_W+:SQ_W] = int_off_s4[lane] ? int_sq_s4 : {SQ_W{1'b0}};
@@ -379,6 +431,7 @@ module hvf_integ (
     int_on_add_s5  <= int_on_add_s4;
     int_off_add_s5 <= int_off_add_s4;
     int_sq_add_s5  <= int_sq_add_s4;
+    int_mom_add_s5 <= int_mom_add_s4;
     int_frac_s5    <= int_frac_s4;
   end
 
@@ -409,7 +462,13 @@ module hvf_integ (
       wire [HVF_SQS_W-1:0] int_sqs_s5 = int_old_s5[SQS_LSB+:HVF_SQS_W] + {
         {(HVF_SQS_W - SQ_W) {1'b0}}, int_sq_add_s5[lane*SQ_W+:SQ_W]
       };
-      assign int_state_s5[lane*HVF_STATE_W+:HVF_STATE_W] = {int_sqs_s5, int_ofs_s5, int_ons_s5};
+      wire [MOM_ADD_W-1:0] int_xt_s5 = int_mom_add_s5[lane*MOM_ADD_W+:MOM_ADD_W];
+      wire [HVF_MOM_W-1:0] int_mom_s5 = int_old_s5[MOM_LSB+:HVF_MOM_W] + {
+        {(HVF_MOM_W - MOM_ADD_W) {int_xt_s5[MOM_ADD_W-1]}}, int_xt_s5
+      };
+      assign int_state_s5[lane*HVF_STATE_W+:HVF_STATE_W] = {
+        int_mom_s5, int_sqs_s5, int_ofs_s5, int_ons_s5
+      };
     end
   endgenerate
 
@@ -471,7 +530,7 @@ module hvf_integ (
     int_h_s6 <= int_h_s5;
   end
 
-  // each lane of a final word is {h, S_2, S_1, S_on}
+  // each lane of a final word is {h, M, S_2, S_1, S_on}
   generate
     for (lane = 0; lane < HVF_LANES; lane = lane + 1) begin : g_final
       assign int_fw_data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W] = {
