@@ -144,6 +144,21 @@ module tb_hvf_integ;
   int    nearest_words = 0;
   logic  h_lane_seen[HVF_LANES] = '{default: 1'b0};
 
+  // moment cases: words by window (on = 1, 2, 3 and the largest) and mode, and the signs of M
+  localparam int ON_CLASSES = 4;
+  int    moment_words[ON_CLASSES][2] = '{default: 0};
+  int    moment_positive = 0;
+  int    moment_negative = 0;
+  longint moment_largest = 0;
+
+  // one-beat subbands at back-to-back rows: beats, cycles and forwarded updates of the phase
+  bit    rate_phase = 1'b0;
+  int    rate_beats = 0;
+  int    rate_chained = 0;
+  int    rate_forwards = 0;
+  longint rate_first_cycle = -1;
+  longint rate_last_cycle = -1;
+
   // every word leaves a fixed time after the beat that ends it, so the integrator never stalls
   longint word_due[$];
   longint latency_first = -1;
@@ -191,6 +206,51 @@ module tb_hvf_integ;
     return int'($urandom % 256);
   endfunction
 
+  // data of a job: random, full scale, or full scale only where the moment weight is positive
+  // (late) or negative (early), which gives the largest |M| of the window
+  localparam int DATA_RANDOM = 0;
+  localparam int DATA_FULL = 1;
+  localparam int DATA_LATE = 2;
+  localparam int DATA_EARLY = 3;
+
+  // moment weight of lag p written from the integration formula
+  function automatic longint moment_weight(input int p, input int on, input int f,
+                                           input bit linear);
+    longint weight = 256;
+    if (linear && p == 0) weight = 256 - f;
+    else if (linear && p == on) weight = f;
+    return weight * (2 * p - on + 1) - ((p >= 1) ? 2 * longint'(f) : 0);
+  endfunction
+
+  function automatic int on_class(input int on);
+    if (on == HVF_WIN_MAX) return 3;
+    if (on <= 3) return on - 1;
+    return -1;
+  endfunction
+
+  // the weights of a window sum to zero, alone and times a, and stay within 256 (on - 1)
+  task automatic check_moment_weights(input int on, input int f, input bit linear);
+    longint sum = 0;
+    longint sum_a = 0;
+    for (int p = 0; p < on + (linear ? 1 : 0); p++) begin
+      longint t = moment_weight(p, on, f, linear);
+      longint a = 256;
+      if (linear && p == 0) a = 256 - f;
+      else if (linear && p == on) a = f;
+      sum += t;
+      sum_a += a * t;
+      if (t > 256 * longint'(on - 1) || t < -256 * longint'(on - 1)) begin
+        errors++;
+        $error("moment weight %0d at on %0d f %0d p %0d out of range", t, on, f, p);
+      end
+    end
+    if (sum != 0 || sum_a != 0) begin
+      errors++;
+      $error("moment weights at on %0d f %0d linear %b sum to %0d and %0d", on, f, linear, sum,
+             sum_a);
+    end
+  endtask
+
   function automatic void note_edge(input int f, input bit at_end);
     foreach (FRAC_EDGE_VALUES[value]) begin
       if (f == FRAC_EDGE_VALUES[value]) edge_hits[value][at_end]++;
@@ -201,7 +261,7 @@ module tb_hvf_integ;
   task automatic make_job(input int groups_per_sb, input int subbands, input int on, input int pre,
                           input int post, input int guard, input int delay_base,
                           input int delay_spread, input int token_pct, input int drop_at,
-                          input int flag_pct, input bit full_scale, input bit linear = 1'b0,
+                          input int flag_pct, input int data_kind, input bit linear = 1'b0,
                           input int frac_kind = FRAC_RANDOM);
     job_t                    job;
     int                      span = on + (linear ? 1 : 0);
@@ -230,6 +290,7 @@ module tb_hvf_integ;
       longint s1             [HVF_SBGRP_MAX][HVF_LANES];
       longint s2             [HVF_SBGRP_MAX][HVF_LANES];
       longint h              [HVF_SBGRP_MAX][HVF_LANES];
+      longint mom            [HVF_SBGRP_MAX][HVF_LANES];
       int     dmin = 1 << 30;
       int     dmax = 0;
       int     first_row;
@@ -245,6 +306,7 @@ module tb_hvf_integ;
           son[g][lane] = 0;
           s1[g][lane]  = 0;
           s2[g][lane]  = 0;
+          mom[g][lane] = 0;
           h[g][lane]   = longint'(f) * (256 - f);
           if (d < dmin) dmin = d;
           if (d > dmax) dmax = d;
@@ -300,7 +362,18 @@ module tb_hvf_integ;
           b.drop = drop_now;
           b.job_end = b.sb_end && (sb == subbands - 1);
           for (int part = 0; part < HVF_BEAT_W / 32; part++) b.data[part*32+:32] = $urandom;
-          if (full_scale) b.data = '1;
+          if (data_kind == DATA_FULL) b.data = '1;
+          if (data_kind == DATA_LATE || data_kind == DATA_EARLY) begin
+            for (int lane = 0; lane < HVF_LANES; lane++) begin
+              int p = row - job.delay[(sb*groups_per_sb+g)*HVF_LANES+lane];
+              if (p >= 0 && p < span) begin
+                bit late = (2 * p - on + 1 > 0);
+                bit early = (2 * p - on + 1 < 0);
+                bit high = (data_kind == DATA_LATE) ? late : early;
+                b.data[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W] = high ? '1 : '0;
+              end
+            end
+          end
           b.job = index;
           beats.push_back(b);
           sb_flags |= b.flags;
@@ -315,6 +388,7 @@ module tb_hvf_integ;
               if (linear && p == 0) weight = 256 - f;
               else if (linear && p == on) weight = f;
               son[g][lane] += x * weight;
+              mom[g][lane] += x * moment_weight(p, on, f, linear);
               if (linear && (p == 0 || p == on)) note_edge(f, p == on);
             end else if ((p >= -(guard + pre) && p < -guard) ||
                          (p >= span + guard && p < span + guard + post)) begin
@@ -328,12 +402,20 @@ module tb_hvf_integ;
             for (int lane = 0; lane < HVF_LANES; lane++) begin
               w.data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W] = {
                 HVF_H_W'(h[g][lane]),
+                HVF_MOM_W'(mom[g][lane]),
                 HVF_SQS_W'(s2[g][lane]),
                 HVF_OFS_W'(s1[g][lane]),
                 HVF_ONS_W'(son[g][lane])
               };
             end
             if (linear && on == 1) on_one_words++;
+            if (on_class(on) >= 0) moment_words[on_class(on)][linear]++;
+            for (int lane = 0; lane < HVF_LANES; lane++) begin
+              if (mom[g][lane] > 0) moment_positive++;
+              if (mom[g][lane] < 0) moment_negative++;
+              if (mom[g][lane] > moment_largest) moment_largest = mom[g][lane];
+              if (-mom[g][lane] > moment_largest) moment_largest = -mom[g][lane];
+            end
             w.sb = b.sb;
             w.group = b.group;
             w.sb_end = b.sb_end;
@@ -367,8 +449,8 @@ module tb_hvf_integ;
     if (($urandom % 8) == 0) drop_at = int'($urandom % subbands);
     // a far delay now and then, to reach the top of the row range
     if (($urandom % 10) == 0) base = 60000 + int'($urandom % 5000);
-    make_job(groups, subbands, on, pre, post, guard, base, spread, token_pct, drop_at, 30, 1'b0,
-             $urandom % 2);
+    make_job(groups, subbands, on, pre, post, guard, base, spread, token_pct, drop_at, 30,
+             DATA_RANDOM, $urandom % 2);
   endtask
 
   // driver: waits for the slot of each job, then releases its beats with random gaps
@@ -533,6 +615,18 @@ module tb_hvf_integ;
     if (dut.int_fwd1_s5 || dut.int_fwd2_s5) forwards_near++;
   end
 
+  always @(posedge clk) begin
+    if (rate_phase && rst_n) begin
+      if (fch_bt_valid) begin
+        if (rate_first_cycle < 0) rate_first_cycle = $time / 10;
+        rate_last_cycle = $time / 10;
+        rate_beats++;
+        if (!fch_bt_first && !fch_bt_token) rate_chained++;
+      end
+      if (dut.int_fwd1_s5) rate_forwards++;
+    end
+  end
+
   task automatic wait_drained(input int limit);
     int waited = 0;
     while ((beats.size() > 0 || expected.size() > 0) && waited < limit) begin
@@ -544,6 +638,14 @@ module tb_hvf_integ;
 
   initial begin
     static int groups_choice[3] = '{1, 2, 8};
+    foreach (FRAC_EDGE_VALUES[value]) begin
+      for (int on = 1; on <= 5; on++) begin
+        check_moment_weights(on, FRAC_EDGE_VALUES[value], 1'b1);
+        check_moment_weights(on, 0, 1'b0);
+      end
+      check_moment_weights(HVF_WIN_MAX, FRAC_EDGE_VALUES[value], 1'b1);
+    end
+    check_moment_weights(HVF_WIN_MAX, 0, 1'b0);
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -551,27 +653,47 @@ module tb_hvf_integ;
     // every subband width at back-to-back rows, no gaps
     idle_pct = 0;
     for (int index = 0; index < 3; index++) begin
-      make_job(groups_choice[index], 3, 2, 2, 1, 1, 5, 3, 0, -1, 0, 1'b0);
+      make_job(groups_choice[index], 3, 2, 2, 1, 1, 5, 3, 0, -1, 0, DATA_RANDOM);
     end
     wait_drained(200000);
 
     // linear mode, the same widths back to back, edge fractions by lane, on = 1 and on = 3
     for (int index = 0; index < 3; index++) begin
-      make_job(groups_choice[index], 3, 1, 2, 2, 1, 5, 3, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
-      make_job(groups_choice[index], 2, 3, 1, 2, 0, 7, 2, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
+      make_job(groups_choice[index], 3, 1, 2, 2, 1, 5, 3, 0, -1, 0, DATA_RANDOM, 1'b1, FRAC_EDGES);
+      make_job(groups_choice[index], 2, 3, 1, 2, 0, 7, 2, 0, -1, 0, DATA_RANDOM, 1'b1, FRAC_EDGES);
     end
-    // one-beat subbands with one delay: every row updates the same word on the next cycle
-    for (int index = 0; index < 4; index++) begin
-      make_job(1, 4, 1 + index, 2, 3, index, 9, 0, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
+    // nearest mode at on = 1, 2 and 3
+    for (int index = 0; index < 3; index++) begin
+      make_job(groups_choice[index], 2, 1 + index, 2, 1, 1, 6, 3, 0, -1, 0, DATA_RANDOM);
     end
     // the largest whole-row delay, and delay 0
-    make_job(2, 2, 2, 2, 2, 1, 65535 - 3, 3, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
-    make_job(1, 2, 1, 1, 2, 0, 0, 0, 0, -1, 0, 1'b0, 1'b1, FRAC_EDGES);
+    make_job(2, 2, 2, 2, 2, 1, 65535 - 3, 3, 0, -1, 0, DATA_RANDOM, 1'b1, FRAC_EDGES);
+    make_job(1, 2, 1, 1, 2, 0, 0, 0, 0, -1, 0, DATA_RANDOM, 1'b1, FRAC_EDGES);
     // nearest and linear jobs alternating on the two slots
     for (int index = 0; index < 4; index++) begin
-      make_job(1, 2, 2, 1, 1, 1, 3, 2, 0, -1, 0, 1'b0, index[0], FRAC_RANDOM);
+      make_job(1, 2, 2, 1, 1, 1, 3, 2, 0, -1, 0, DATA_RANDOM, index[0], FRAC_RANDOM);
     end
     wait_drained(200000);
+
+    // one-beat subbands with one delay at back-to-back rows in both modes: every row after the
+    // first updates the word written in the cycle before, with no gap in the beats
+    rate_phase = 1'b1;
+    for (int index = 0; index < 8; index++) begin
+      make_job(1, 4, 1 + index / 2, 2, 3, index / 2, 9, 0, 0, -1, 0, DATA_RANDOM, index[0],
+               FRAC_EDGES);
+    end
+    wait_drained(200000);
+    rate_phase = 1'b0;
+    if (rate_beats == 0 || rate_last_cycle - rate_first_cycle + 1 != rate_beats) begin
+      errors++;
+      $error("beat rate: %0d beats over %0d cycles", rate_beats,
+             rate_last_cycle - rate_first_cycle + 1);
+    end
+    if (rate_forwards != rate_chained) begin
+      errors++;
+      $error("beat rate: %0d rows forwarded from the cycle before, expected %0d", rate_forwards,
+             rate_chained);
+    end
 
     // random streams, before a reset in mid-traffic
     idle_pct = 20;
@@ -591,7 +713,7 @@ module tb_hvf_integ;
     slot_busy   = '{1'b0, 1'b0};
     current_job = -1;
     // the first beat after reset is sampled at the first edge with rst_n high
-    make_job(1, 2, 3, 2, 2, 0, 4, 2, 0, -1, 0, 1'b0);
+    make_job(1, 2, 3, 2, 2, 0, 4, 2, 0, -1, 0, DATA_RANDOM);
     void'(try_start(beats[0].job));
     current_job = beats[0].job;
     drive_one(beats.pop_front());
@@ -603,14 +725,19 @@ module tb_hvf_integ;
     end
     wait_drained(1000000);
 
-    // the largest window at full scale fills every sum
+    // the largest window at full scale fills every sum, and full scale on one side of the
+    // window's middle gives the largest moment of either sign
     idle_pct = 0;
-    make_job(1, 2, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 3, 10, 4, 0, -1, 0, 1'b1);
-    make_job(2, 1, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 0, 0, 0, 0, -1, 0, 1'b1);
-    make_job(1, 2, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 2, 10, 4, 0, -1, 0, 1'b1, 1'b1,
+    make_job(1, 2, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 3, 10, 4, 0, -1, 0, DATA_FULL);
+    make_job(2, 1, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 0, 0, 0, 0, -1, 0, DATA_FULL);
+    make_job(1, 2, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 2, 10, 4, 0, -1, 0, DATA_FULL, 1'b1,
              FRAC_EDGES);
-    make_job(2, 1, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 0, 0, 0, 0, -1, 0, 1'b1, 1'b1,
+    make_job(2, 1, HVF_WIN_MAX, HVF_WIN_MAX, HVF_WIN_MAX, 0, 0, 0, 0, -1, 0, DATA_FULL, 1'b1,
              FRAC_RANDOM);
+    make_job(1, 1, HVF_WIN_MAX, 1, 1, 0, 12, 0, 0, -1, 0, DATA_LATE);
+    make_job(1, 1, HVF_WIN_MAX, 1, 1, 0, 12, 0, 0, -1, 0, DATA_EARLY);
+    make_job(1, 2, HVF_WIN_MAX, 1, 1, 1, 12, 2, 0, -1, 0, DATA_LATE, 1'b1, FRAC_EDGES);
+    make_job(1, 2, HVF_WIN_MAX, 1, 1, 1, 12, 2, 0, -1, 0, DATA_EARLY, 1'b1, FRAC_EDGES);
     wait_drained(1000000);
 
     if (beats.size() != 0 || expected.size() != 0) begin
@@ -640,6 +767,22 @@ module tb_hvf_integ;
       $error("coverage hole: %0d on = 1 words, %0d moved post-flank samples, %0d and %0d words",
              on_one_words, post_moved, linear_words, nearest_words);
     end
+    for (int index = 0; index < ON_CLASSES; index++) begin
+      if (moment_words[index][0] == 0 || moment_words[index][1] == 0) begin
+        errors++;
+        $error("coverage hole: on class %0d has %0d nearest and %0d linear words", index,
+               moment_words[index][0], moment_words[index][1]);
+      end
+    end
+    if (moment_positive == 0 || moment_negative == 0) begin
+      errors++;
+      $error("coverage hole: %0d positive and %0d negative moments", moment_positive,
+             moment_negative);
+    end
+    $display("%0d positive and %0d negative moments, largest |M| %0d", moment_positive,
+             moment_negative, moment_largest);
+    $display("%0d beats in %0d cycles at back-to-back rows, %0d forwarded from the cycle before",
+             rate_beats, rate_last_cycle - rate_first_cycle + 1, rate_forwards);
     $display("%0d words checked, %0d tokens, %0d forwarded reads, %0d jobs", words_checked,
              tokens_checked, forwards_near, jobs_made);
     $display("%0d linear and %0d nearest words, latency %0d cycles for every word", linear_words,
