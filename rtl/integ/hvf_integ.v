@@ -51,7 +51,7 @@ module hvf_integ (
   localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
   localparam integer MOM_LSB = HVF_ONS_W + HVF_OFS_W + HVF_SQS_W;
 
-  // moment weights: lag 2p - on + 1 and on - 1 fit in the bits above the fraction
+  // the lag 2p - on + 1 and on - 1 fit in the bits above the fraction
   localparam integer LAG_W = HVF_TWT_W - HVF_DFRAC_W;
   localparam integer LEVER_W = LAG_W - 1;
   localparam integer EDGE_PROD_W = HVF_WEIGHT_W + LEVER_W + 1;
@@ -343,14 +343,17 @@ module hvf_integ (
   end
 
   always @(posedge clk) begin
-    int_ctl_s4 <= int_ctl_s3;
-    int_tag_s4 <= int_tag_s3;
-    int_data_s4 <= int_data_s3;
+    int_ctl_s4    <= int_ctl_s3;
+    int_tag_s4    <= int_tag_s3;
+    int_data_s4   <= int_data_s3;
     int_weight_s4 <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_WEIGHT_W) {1'b0}} : int_weight_s3;
+    int_frac_s4   <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_DFRAC_W) {1'b0}} : int_frac_s3;
+    int_off_s4    <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_off_s3;
+  end
+
+  always @(posedge clk) begin
     int_moment_weight_s4 <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_TWT_W) {1'b0}} :
         int_moment_weight_s3;
-    int_frac_s4 <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_DFRAC_W) {1'b0}} : int_frac_s3;
-    int_off_s4 <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_off_s3;
   end
 
   // stage 5: lane increments and forwarding selects
