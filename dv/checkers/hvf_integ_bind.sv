@@ -7,6 +7,8 @@ bind hvf_integ hvf_integ_chk #(
     .LANE_W   (HVF_FW_LANE_W),
     .STATE_W  (HVF_STATE_W),
     .ONS_W    (HVF_ONS_W),
+    .MOM_W    (HVF_MOM_W),
+    .MOM_LSB  (HVF_ONS_W + HVF_OFS_W + HVF_SQS_W),
     .H_W      (HVF_H_W),
     .DFRAC_W  (HVF_DFRAC_W),
     .SAMPLE_W (HVF_SAMPLE_W),

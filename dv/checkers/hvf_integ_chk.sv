@@ -4,9 +4,11 @@ module hvf_integ_chk #(
     parameter int SBGRP_MAX = 32,
     parameter int WORD_W    = 2784,
     parameter int LANES     = 32,
-    parameter int LANE_W    = 87,
-    parameter int STATE_W   = 72,
+    parameter int LANE_W    = 124,
+    parameter int STATE_W   = 109,
     parameter int ONS_W     = 26,
+    parameter int MOM_W     = 37,
+    parameter int MOM_LSB   = 72,
     parameter int H_W       = 15,
     parameter int DFRAC_W   = 8,
     parameter int SAMPLE_W  = 8,
@@ -212,6 +214,24 @@ module hvf_integ_chk #(
     return 1'b1;
   endfunction
 
+  // every moment weight is within 256 (on - 1), and the weights add up to at most
+  // 128 on^2 + 512 on per channel
+  function automatic bit moments_in_range(input logic [WORD_W-1:0] data, input int on);
+    longint limit = longint'((1 << SAMPLE_W) - 1) * (128 * longint'(on) * on + 512 * on);
+    for (int lane = 0; lane < LANES; lane++) begin
+      longint moment = longint'($signed(data[lane*LANE_W+MOM_LSB+:MOM_W]));
+      if (moment > limit || moment < -limit) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit moments_zero(input logic [WORD_W-1:0] data);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (data[lane*LANE_W+MOM_LSB+:MOM_W] != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   wire rd_linear = rd_slot_q ? dly_slot_job[JOB_W+DMODE_LSB] : dly_slot_job[DMODE_LSB];
   wire fw_linear = int_fw_job[DMODE_LSB];
 
@@ -239,6 +259,20 @@ module hvf_integ_chk #(
       int_fw_data, int'(int_fw_job[ON_LSB+:WIN_W])
   ))
   else $error("%m: on-pulse sum above 255 x 256 x on");
+
+  a_moment_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid |-> moments_in_range(
+      int_fw_data, int'(int_fw_job[ON_LSB+:WIN_W])
+  ))
+  else $error("%m: centred moment above 255 (128 on^2 + 512 on)");
+
+  // with on = 1 every moment weight is zero in both modes
+  a_moment_zero_on_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && int_fw_job[ON_LSB+:WIN_W] == 1 |-> moments_zero(
+      int_fw_data
+  ))
+  else $error("%m: nonzero moment in a word of a window with on = 1");
 
   c_linear_word :
   cover property (@(posedge clk) disable iff (!rst_n) int_fw_valid && !int_fw_token && fw_linear);
