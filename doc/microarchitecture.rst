@@ -460,6 +460,10 @@ hvf_integ
 
 Inputs: the beat interface, ``dly_rd_data`` and ``dly_slot_job``. Outputs: ``int_dly_rd_*``, ``int_slot_free``/``int_slot_free_id`` and the final word interface (valid-only).
 
+The integrator is a pipeline of six stages that never stalls, so every final word leaves six cycles after the clock edge that samples the beat ending it. Stage 1 registers the beat and reads the delay RAM, and stage 2 forms the job's window offsets. Stage 3 compares each lane's delay with the row bounds and gives the on-pulse weight ``a_k(p)``, the moment weight ``t_k(p)`` (``HVF_TWT_W`` bits, signed) and the off-pulse select. The lag ``2p - on + 1`` is formed modulo ``2^(HVF_TWT_W - 8)`` from ``2 * row - on + 1`` of stage 2, which is exact because ``|t_k(p)| <= 256 * (on - 1)``. The two edge rows of linear mode share one multiply per lane, ``(f_k - 256) * (on - 1)`` at p = 0 and ``f_k * (on - 1)`` at p = on.
+
+Stage 4 issues the state read and multiplies each sample by both weights, and stage 5 adds the registered products to the state word. The state word of a lane is ``{M, S_2, S_1, S_on}`` (``HVF_STATE_W`` bits) and the state RAM holds one word per channel group of a subband. A read misses the writes of the two beats ahead of it, so stage 5 takes the word from stage 6 or stage 7 when the group matches. The products are ready before the read-modify-write, so a one-beat subband at back-to-back rows keeps one beat per cycle and the loop adds one term per field. Under ``HVF_ASAP7_MACROS`` the state RAM is tiled from 32 x 46 register files, 76 of them in the default build.
+
 .. list-table::
    :header-rows: 1
 
