@@ -147,6 +147,7 @@ module tb_hvf_integ;
   // moment cases: words by window (on = 1, 2, 3 and the largest) and mode, and the signs of M
   localparam int ON_CLASSES = 4;
   int    moment_words[ON_CLASSES][2] = '{default: 0};
+  int    moment_edges[4][ON_CLASSES] = '{default: 0};
   int    moment_positive = 0;
   int    moment_negative = 0;
   longint moment_largest = 0;
@@ -389,7 +390,14 @@ module tb_hvf_integ;
               else if (linear && p == on) weight = f;
               son[g][lane] += x * weight;
               mom[g][lane] += x * moment_weight(p, on, f, linear);
-              if (linear && (p == 0 || p == on)) note_edge(f, p == on);
+              if (linear && (p == 0 || p == on)) begin
+                note_edge(f, p == on);
+                foreach (FRAC_EDGE_VALUES[value]) begin
+                  if (f == FRAC_EDGE_VALUES[value] && on_class(on) >= 0) begin
+                    moment_edges[value][on_class(on)]++;
+                  end
+                end
+              end
             end else if ((p >= -(guard + pre) && p < -guard) ||
                          (p >= span + guard && p < span + guard + post)) begin
               s1[g][lane] += x;
@@ -772,6 +780,13 @@ module tb_hvf_integ;
         errors++;
         $error("coverage hole: on class %0d has %0d nearest and %0d linear words", index,
                moment_words[index][0], moment_words[index][1]);
+      end
+    end
+    foreach (moment_edges[value, index]) begin
+      if (moment_edges[value][index] == 0) begin
+        errors++;
+        $error("coverage hole: no edge sample at f = %0d in on class %0d", FRAC_EDGE_VALUES[value],
+               index);
       end
     end
     if (moment_positive == 0 || moment_negative == 0) begin
