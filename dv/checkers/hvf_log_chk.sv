@@ -6,6 +6,7 @@ module hvf_log_chk (
     msk_sb_f,
     msk_sb_q,
     msk_sb_p,
+    msk_sb_t,
     msk_sb_x,
     msk_sb_count,
     msk_sb_flags,
@@ -18,9 +19,14 @@ module hvf_log_chk (
     log_sb_y,
     log_sb_wm,
     log_sb_we,
+    log_sb_tau,
+    log_sb_twm,
+    log_sb_twe,
+    log_sb_terr,
     log_sb_f,
     log_sb_q,
     log_sb_p,
+    log_sb_t,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -33,9 +39,10 @@ module hvf_log_chk (
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
 
-  localparam int QUEUE_DEPTH = 16;
-  localparam int SIDE_W = HVF_F_W + HVF_Q_W + HVF_P_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
-      HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
+  localparam int QUEUE_DEPTH = 32;
+  localparam int SIDE_W = HVF_F_W + HVF_Q_W + HVF_P_W + HVF_T_W + HVF_LF_W + HVF_SBCH_W +
+      HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
+  localparam int ARRIVAL_W = HVF_TAU_W + HVF_WM_W + HVF_WE_W + HVF_RES_W;
 
   input logic clk;
   input logic rst_n;
@@ -44,6 +51,7 @@ module hvf_log_chk (
   input logic [HVF_F_W-1:0] msk_sb_f;
   input logic [HVF_Q_W-1:0] msk_sb_q;
   input logic [HVF_P_W-1:0] msk_sb_p;
+  input logic [HVF_T_W-1:0] msk_sb_t;
   input logic [HVF_LF_W-1:0] msk_sb_x;
   input logic [HVF_SBCH_W-1:0] msk_sb_count;
   input logic [HVF_FLAGS_W-1:0] msk_sb_flags;
@@ -56,9 +64,14 @@ module hvf_log_chk (
   input logic [HVF_Y_W-1:0] log_sb_y;
   input logic [HVF_WM_W-1:0] log_sb_wm;
   input logic [HVF_WE_W-1:0] log_sb_we;
+  input logic [HVF_TAU_W-1:0] log_sb_tau;
+  input logic [HVF_WM_W-1:0] log_sb_twm;
+  input logic [HVF_WE_W-1:0] log_sb_twe;
+  input logic [HVF_RES_W-1:0] log_sb_terr;
   input logic [HVF_F_W-1:0] log_sb_f;
   input logic [HVF_Q_W-1:0] log_sb_q;
   input logic [HVF_P_W-1:0] log_sb_p;
+  input logic [HVF_T_W-1:0] log_sb_t;
   input logic [HVF_LF_W-1:0] log_sb_x;
   input logic [HVF_SBCH_W-1:0] log_sb_count;
   input logic [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -79,6 +92,7 @@ module hvf_log_chk (
         msk_sb_f,
         msk_sb_q,
         msk_sb_p,
+        msk_sb_t,
         msk_sb_x,
         msk_sb_count,
         msk_sb_flags,
@@ -90,7 +104,7 @@ module hvf_log_chk (
   );
 
   hvf_hs_chk #(
-      .WIDTH(SIDE_W + HVF_Y_W + HVF_WM_W + HVF_WE_W)
+      .WIDTH(SIDE_W + HVF_Y_W + HVF_WM_W + HVF_WE_W + ARRIVAL_W)
   ) u_out_hs (
       .clk(clk),
       .rst_n(rst_n),
@@ -100,6 +114,7 @@ module hvf_log_chk (
         log_sb_f,
         log_sb_q,
         log_sb_p,
+        log_sb_t,
         log_sb_x,
         log_sb_count,
         log_sb_flags,
@@ -109,7 +124,11 @@ module hvf_log_chk (
         log_sb_job,
         log_sb_y,
         log_sb_wm,
-        log_sb_we
+        log_sb_we,
+        log_sb_tau,
+        log_sb_twm,
+        log_sb_twe,
+        log_sb_terr
       })
   );
 
@@ -148,15 +167,66 @@ module hvf_log_chk (
       (log_sb_flags & ~(8'd1 << HVF_FLAG_NEG)) == 0 |-> log_sb_flags[HVF_FLAG_NEG])
   else $error("%m: nonpositive fluence or zero variance without NEG");
 
+  logic [HVF_FLAGS_W-1:0] spectral_mask;
+  logic [HVF_FLAGS_W-1:0] unmeasured_mask;
+  assign spectral_mask = ~(HVF_FLAGS_W'(1) << HVF_FLAG_ARRIVAL);
+  assign unmeasured_mask = HVF_FLAGS_W'((1 << HVF_FLAG_GAP) | (1 << HVF_FLAG_RACE) |
+      (1 << HVF_FLAG_RDERR) | (1 << HVF_FLAG_MASKED) | (1 << HVF_FLAG_NEG) | (1 << HVF_FLAG_TABLE));
+
   a_flagged_no_weight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_sb_valid && (log_sb_flags != 0) |-> log_sb_y == 0 && log_sb_wm == 0 && log_sb_we == 0)
+      log_sb_valid && (log_sb_flags & spectral_mask) != 0 |->
+      log_sb_y == 0 && log_sb_wm == 0 && log_sb_we == 0)
   else $error("%m: flagged subband carries a weight");
 
   a_weight_normal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_sb_valid && (log_sb_flags == 0) |-> log_sb_wm[HVF_WM_W-1])
+      log_sb_valid && (log_sb_flags & spectral_mask) == 0 |-> log_sb_wm[HVF_WM_W-1])
   else $error("%m: weight mantissa not normalized");
+
+  // arrival rules
+  logic in_measured;
+  logic out_measured;
+  logic out_timed;
+  assign in_measured = $signed(
+      msk_sb_f
+  ) > 0 && msk_sb_q != 0 && (msk_sb_flags & unmeasured_mask) == 0;
+  assign out_measured = $signed(
+      log_sb_f
+  ) > 0 && log_sb_q != 0 && (log_sb_flags & unmeasured_mask) == 0;
+  assign out_timed = out_measured && log_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] >= 2;
+
+  a_arrival_measured_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid && msk_sb_flags[HVF_FLAG_ARRIVAL] |-> in_measured)
+  else $error("%m: ARRIVAL on a subband that is not measured");
+
+  a_arrival_not_neg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_sb_valid |-> !(log_sb_flags[HVF_FLAG_ARRIVAL] && log_sb_flags[HVF_FLAG_NEG]))
+  else $error("%m: ARRIVAL and NEG together");
+
+  a_arrival_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) log_sb_valid && !out_timed |->
+      log_sb_tau == 0 && log_sb_twm == 0 && log_sb_twe == 0 && log_sb_terr == 0)
+  else $error("%m: arrival on a subband of one row or not measured");
+
+  a_arrival_weight_normal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_sb_valid && out_timed |-> log_sb_twm[HVF_WM_W-1])
+  else $error("%m: arrival weight mantissa not normalized");
+
+  a_arrival_sign :
+  assert property (@(posedge clk) disable iff (!rst_n) log_sb_valid && out_timed |-> ($signed(
+      log_sb_tau
+  ) > 0 -> $signed(
+      log_sb_t
+  ) > 0) && ($signed(
+      log_sb_tau
+  ) < 0 -> $signed(
+      log_sb_t
+  ) < 0) && (log_sb_t == 0 -> log_sb_tau == 0))
+  else $error("%m: arrival of the wrong sign");
 
   // P is at most 2^14 Q because every edge term is, and is 0 in nearest mode
   a_p_bound :
@@ -169,7 +239,7 @@ module hvf_log_chk (
       msk_sb_valid && msk_sb_job[HVF_JOB_DMODE_LSB] == HVF_DELAY_NEAREST |-> msk_sb_p == 0)
   else $error("%m: P set in nearest mode");
 
-  // fields other than y and the weight leave unchanged and in order, NEG aside
+  // fields other than the results leave unchanged and in order, NEG aside
   logic [SIDE_W-1:0] passing[$];
   logic [SIDE_W-1:0] in_fields;
   logic [SIDE_W-1:0] out_fields;
@@ -179,6 +249,7 @@ module hvf_log_chk (
     msk_sb_f,
     msk_sb_q,
     msk_sb_p,
+    msk_sb_t,
     msk_sb_x,
     msk_sb_count,
     msk_sb_flags & neg_mask,
@@ -191,6 +262,7 @@ module hvf_log_chk (
     log_sb_f,
     log_sb_q,
     log_sb_p,
+    log_sb_t,
     log_sb_x,
     log_sb_count,
     log_sb_flags & neg_mask,
@@ -223,5 +295,14 @@ module hvf_log_chk (
 
   c_neg :
   cover property (@(posedge clk) disable iff (!rst_n) log_sb_valid && log_sb_flags[HVF_FLAG_NEG]);
+
+  c_arrival_negative :
+  cover property (@(posedge clk) disable iff (!rst_n) log_sb_valid && out_timed && $signed(
+      log_sb_tau
+  ) < 0);
+
+  c_arrival_flag :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      log_sb_valid && log_sb_flags[HVF_FLAG_ARRIVAL] && log_sb_wm != 0);
 
 endmodule

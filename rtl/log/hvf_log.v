@@ -6,6 +6,7 @@ module hvf_log (
     msk_sb_f,
     msk_sb_q,
     msk_sb_p,
+    msk_sb_t,
     msk_sb_x,
     msk_sb_count,
     msk_sb_flags,
@@ -18,9 +19,14 @@ module hvf_log (
     log_sb_y,
     log_sb_wm,
     log_sb_we,
+    log_sb_tau,
+    log_sb_twm,
+    log_sb_twe,
+    log_sb_terr,
     log_sb_f,
     log_sb_q,
     log_sb_p,
+    log_sb_t,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -45,6 +51,7 @@ module hvf_log (
   input wire [HVF_F_W-1:0] msk_sb_f;
   input wire [HVF_Q_W-1:0] msk_sb_q;
   input wire [HVF_P_W-1:0] msk_sb_p;
+  input wire [HVF_T_W-1:0] msk_sb_t;
   input wire [HVF_LF_W-1:0] msk_sb_x;
   input wire [HVF_SBCH_W-1:0] msk_sb_count;
   input wire [HVF_FLAGS_W-1:0] msk_sb_flags;
@@ -59,9 +66,14 @@ module hvf_log (
   output wire [HVF_Y_W-1:0] log_sb_y;
   output wire [HVF_WM_W-1:0] log_sb_wm;
   output wire [HVF_WE_W-1:0] log_sb_we;
+  output wire [HVF_TAU_W-1:0] log_sb_tau;
+  output wire [HVF_WM_W-1:0] log_sb_twm;
+  output wire [HVF_WE_W-1:0] log_sb_twe;
+  output wire [HVF_RES_W-1:0] log_sb_terr;
   output wire [HVF_F_W-1:0] log_sb_f;
   output wire [HVF_Q_W-1:0] log_sb_q;
   output wire [HVF_P_W-1:0] log_sb_p;
+  output wire [HVF_T_W-1:0] log_sb_t;
   output wire [HVF_LF_W-1:0] log_sb_x;
   output wire [HVF_SBCH_W-1:0] log_sb_count;
   output wire [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -73,9 +85,9 @@ module hvf_log (
   localparam integer MAG_W = HVF_F_W - 1;
   localparam integer NW_W = $clog2(3 * HVF_WIN_MAX + 1);
   localparam integer ARG_W = HVF_LOG_W + 2;
-  // a subband holds its place for 15 cycles when the sink is ready, so a
-  // stage more in the datapath needs a deeper queue to keep one per cycle
-  localparam integer QUEUE_DEPTH = 16;
+  // a subband holds its place for 28 cycles when the sink is ready, so a
+  // stage more in the arrival path needs a deeper queue to keep one per cycle
+  localparam integer QUEUE_DEPTH = 32;
   // -1 + 2 log2(ln 2) in units of 2^-16
   localparam signed [ARG_W-1:0] WEIGHT_OFFSET = -134842;
   // 8 fraction bits of F in units of 2^-20
@@ -102,11 +114,14 @@ module hvf_log (
   localparam integer Y_DELAY = U_STAGES + EXP2_STAGES + 1;
   localparam integer FLAG_DELAY = U_STAGES + LOG2_STAGES + EXP2_STAGES + 1;
 
-  // side fields and results, queued in arrival order; the side fields take
-  // three queues so that no array exceeds 4,096 bits
-  localparam integer SIDE_W = HVF_F_W + HVF_Q_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
-      HVF_REASON_W + HVF_SB_W + 1;
+  // side fields and results, queued in arrival order
+  localparam integer SIDE_W = HVF_F_W + HVF_Q_W + HVF_P_W + HVF_T_W + HVF_LF_W + HVF_SBCH_W +
+      HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
   localparam integer RES_W = HVF_Y_W + HVF_WM_W + HVF_WE_W;
+  localparam integer ARR_W = HVF_TAU_W + HVF_WM_W + HVF_WE_W + HVF_RES_W;
+  localparam [HVF_FLAGS_W-1:0] UNMEASURED = (1 << HVF_FLAG_GAP) | (1 << HVF_FLAG_RACE) |
+      (1 << HVF_FLAG_RDERR) | (1 << HVF_FLAG_MASKED) | (1 << HVF_FLAG_NEG) | (1 << HVF_FLAG_TABLE);
+  localparam [HVF_FLAGS_W-1:0] SPECTRAL = ~(1 << HVF_FLAG_ARRIVAL);
 
   wire log_accept = msk_sb_valid & msk_sb_ready;
   wire log_release = log_sb_valid & log_sb_ready;
@@ -125,6 +140,10 @@ module hvf_log (
   wire [HVF_FLAGS_W-1:0] log_flags_in = msk_sb_flags |
       ({{(HVF_FLAGS_W - 1) {1'b0}}, log_neg} << HVF_FLAG_NEG);
 
+  // measured subbands of a window of two rows or more carry an arrival
+  wire log_measured = ~msk_sb_f[HVF_F_W-1] & |msk_sb_f & |msk_sb_q & ~|(msk_sb_flags & UNMEASURED);
+  wire log_timed = log_measured & |log_on[HVF_WIN_W-1:1];
+
   // no subband is taken while in reset
   reg log_run_q;
 
@@ -139,6 +158,8 @@ module hvf_log (
   // input register
   reg log_valid_a;
   reg log_flagged_a;
+  reg log_timed_a;
+  reg [HVF_T_W-1:0] log_t_a;
   reg [MAG_W-1:0] log_f_a;
   reg [HVF_Q_W-1:0] log_q_a;
   reg [HVF_P_W-1:0] log_p_a;
@@ -166,7 +187,9 @@ module hvf_log (
       log_flank_a      <= log_flank;
       log_flank_on_a   <= log_flank_on;
       log_flank_less_a <= log_flank_less;
-      log_flagged_a    <= |log_flags_in;
+      log_flagged_a    <= |(log_flags_in & SPECTRAL);
+      log_timed_a      <= log_timed;
+      log_t_a          <= msk_sb_t;
     end
   end
 
@@ -274,6 +297,8 @@ module hvf_log (
   wire [HVF_Y_W-1:0] log_lf_fine;
   wire [HVF_Y_W-1:0] log_ln_fine;
   wire [HVF_Y_W-1:0] log_lflank_fine;
+  wire [HVF_Y_W-1:0] log_lflank_less_fine;
+  wire [HVF_Y_W-1:0] log_lu_fine;
 
   // the cores on the input register run in lock step with the one on U
   /* verilator lint_off PINCONNECTEMPTY */
@@ -322,7 +347,7 @@ module hvf_log (
       .in_data  (log_flank_less_a),
       .out_valid(),
       .out_data (log_lflank_less_core),
-      .out_fine ()
+      .out_fine (log_lflank_less_fine)
   );
 
   hvf_log2 #(
@@ -334,7 +359,7 @@ module hvf_log (
       .in_data  (log_u),
       .out_valid(log_valid_lu),
       .out_data (log_lu_core),
-      .out_fine ()
+      .out_fine (log_lu_fine)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -391,19 +416,59 @@ module hvf_log (
       .out_exp  (log_we_exp)
   );
 
-  // queues; every accepted subband owns a place in each
+  // arrival, its weight and its error
+  wire log_arr_valid;
+  wire [HVF_TAU_W-1:0] log_tau;
+  wire [HVF_WM_W-1:0] log_twm;
+  wire [HVF_WE_W-1:0] log_twe;
+  wire [HVF_RES_W-1:0] log_terr;
+
+  hvf_log_arrival #(
+      .MAG_W(MAG_W)
+  ) u_arrival (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (log_valid_a),
+      .in_timed  (log_timed_a),
+      .in_f      (log_f_a),
+      .in_t      (log_t_a),
+      .in_q      (log_q_a),
+      .in_p      (log_p_a),
+      .in_on     (log_on_a),
+      .in_lf     (log_lf_fine),
+      .in_ln     (log_lflank_fine),
+      .in_ln_less(log_lflank_less_fine),
+      .in_lu     (log_lu_fine),
+      .out_valid (log_arr_valid),
+      .out_tau   (log_tau),
+      .out_twm   (log_twm),
+      .out_twe   (log_twe),
+      .out_terr  (log_terr)
+  );
+
+  // queues; every accepted subband owns a place in each, and the side fields
+  // are too wide for flops at this depth
   wire [SIDE_W-1:0] log_side_in = {
-    msk_sb_f, msk_sb_q, msk_sb_x, msk_sb_count, log_flags_in, msk_sb_drop, msk_sb_idx, msk_sb_last
+    msk_sb_f,
+    msk_sb_q,
+    msk_sb_p,
+    msk_sb_t,
+    msk_sb_x,
+    msk_sb_count,
+    log_flags_in,
+    msk_sb_drop,
+    msk_sb_idx,
+    msk_sb_last,
+    msk_sb_job
   };
   wire [SIDE_W-1:0] log_side_out;
-  wire [HVF_P_W-1:0] log_p_out;
-  wire [HVF_JOB_W-1:0] log_job_out;
   wire log_side_full;
   wire [RES_W-1:0] log_res_out;
-  wire log_res_empty;
+  wire [ARR_W-1:0] log_arr_out;
+  wire log_arr_empty;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  hvf_fifo #(
+  hvf_fifo_ram #(
       .WIDTH(SIDE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_side_fifo (
@@ -420,38 +485,6 @@ module hvf_log (
   );
 
   hvf_fifo #(
-      .WIDTH(HVF_P_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_p_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (log_accept),
-      .push_data  (msk_sb_p),
-      .pop        (log_release),
-      .pop_data   (log_p_out),
-      .full       (),
-      .empty      (),
-      .almost_full(),
-      .count      ()
-  );
-
-  hvf_fifo #(
-      .WIDTH(HVF_JOB_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_job_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (log_accept),
-      .push_data  (msk_sb_job),
-      .pop        (log_release),
-      .pop_data   (log_job_out),
-      .full       (),
-      .empty      (),
-      .almost_full(),
-      .count      ()
-  );
-
-  hvf_fifo #(
       .WIDTH(RES_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_res_fifo (
@@ -462,7 +495,24 @@ module hvf_log (
       .pop        (log_release),
       .pop_data   (log_res_out),
       .full       (),
-      .empty      (log_res_empty),
+      .empty      (),
+      .almost_full(),
+      .count      ()
+  );
+
+  // the arrival of a subband is always ready after its weight
+  hvf_fifo #(
+      .WIDTH(ARR_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_arr_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (log_arr_valid),
+      .push_data  ({log_tau, log_twm, log_twe, log_terr}),
+      .pop        (log_release),
+      .pop_data   (log_arr_out),
+      .full       (),
+      .empty      (log_arr_empty),
       .almost_full(),
       .count      ()
   );
@@ -470,13 +520,12 @@ module hvf_log (
 
   // outputs
   assign msk_sb_ready = log_run_q & ~log_side_full;
-  assign log_sb_valid = ~log_res_empty;
-  assign {log_sb_f, log_sb_q, log_sb_x, log_sb_count, log_sb_flags, log_sb_drop, log_sb_idx,
-          log_sb_last} = log_side_out;
-  assign log_sb_p = log_p_out;
-  assign log_sb_job = log_job_out;
+  assign log_sb_valid = ~log_arr_empty;
+  assign {log_sb_f, log_sb_q, log_sb_p, log_sb_t, log_sb_x, log_sb_count, log_sb_flags, log_sb_drop,
+          log_sb_idx, log_sb_last, log_sb_job} = log_side_out;
   assign log_sb_y = log_res_out[RES_W-1-:HVF_Y_W];
   assign log_sb_wm = log_res_out[HVF_WE_W+:HVF_WM_W];
   assign log_sb_we = log_res_out[HVF_WE_W-1:0];
+  assign {log_sb_tau, log_sb_twm, log_sb_twe, log_sb_terr} = log_arr_out;
 
 endmodule
