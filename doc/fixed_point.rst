@@ -170,6 +170,49 @@ The moment weight ``t_k(p)`` is at most ``256 * (on - 1)`` in magnitude, a 19-bi
      - ``2^15 * W * Q`` with Q below 2^80 and W at most 2^10
      - 105-bit unsigned, formed exactly
 
+Arrival, its weight and its error
+---------------------------------
+
+tau comes from a division of normalized mantissas and the weight from logarithms with 20 fraction bits, so the errors below are far inside the tolerances of the specification. The error of a logarithm is counted in units of 2^-19, the bound of each core output at 20 fraction bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+     - bound
+     - measured (``make test-tb_hvf_log`` and its wide build, seeds 1 to 4)
+   * - tau
+     - 32-bit signed, 16 fraction bits, rounded to nearest, saturating at a magnitude of 2^15 - 2^-16 rows
+     - ``|T|`` and F truncated to 24-bit mantissas and a 28-bit quotient truncated, together below 1.1 x 2^-22 relative, plus 2^-17 rows from the rounding
+     - 0.034 x 2^-18 relative for ``|tau|`` of 256 rows or more, 0.50 x 2^-16 rows for ``|tau|`` up to 1 row
+   * - lA
+     - 34-bit signed, 20 fraction bits
+     - three logarithms and log2 6 rounded to 2^-21, 3.25 units
+     -
+   * - lB
+     - as lA
+     - ``2 log2 |T| - 2 log2 F - 1 + log2 U``, 5 units
+     -
+   * - ``log2 (1 + 2^-d)``
+     - d rounded to 16 fraction bits, ``1 + 2^-d`` with 40 fraction bits
+     - 2 units from the rounding of d, whose effect is at most half its own, 5.8 units from the relative 2^-16 of exp2 at d = 0, and 1 unit for the logarithm
+     -
+   * - ``log2 w_tau``
+     - 34-bit signed, 20 fraction bits, rounded to 16 for exp2
+     - 17 units where B dominates, because the error of log2 F then enters four times, and 4 units more from the rounding to 16 bits, so 1.31 x 2^-15
+     -
+   * - ``w_tau``
+     - 18-bit mantissa, 8-bit signed exponent
+     - 1.82 x 2^-16 relative from its logarithm and 2^-16 from exp2, so 2.8 x 2^-16 against the tolerance of 2^-12
+     - 0.86 x 2^-16 relative
+   * - ``err_tau``
+     - 32-bit unsigned, 16 fraction bits, rounded to nearest, saturating
+     - half the error of ``log2 w_tau`` and the rounding of its exponent, 1.08 x 2^-16 relative, 2^-16 from exp2 and 2^-17 rows from the rounding
+     - 1.04 x 2^-16 relative for ``err_tau`` of 1 row or more, and at most 0.50 of the tolerance of the specification
+
+The largest subband S/N that the fit admits is that at which the spectral weight ``w = (S/N * ln 2)^2`` reaches 2^20, the limit of the chi-square tolerance, which is ``2^10 / ln 2``, about 1,477. The arrival weight is ``12 (S/N)^2 U / (N (W^2 - 1) U_T)`` when T = 0 and is largest at W = 2 and N = 2, where it is ``8 (S/N)^2`` in nearest mode and at most ``28 (S/N)^2`` in linear mode with P at its bound of ``2^14 * Q``. At S/N 1,477 that is 2^24.1 and 2^25.9, far inside the exponent's range, and ``err_tau`` is 1.28 x 10^-4 rows, about 8 units of its last place, so the 2^-16 rows of its tolerance dominate there. The rounding of tau to 2^-17 rows stays below a sixteenth of ``err_tau`` at every S/N up to this limit.
+
 Index and the error of y
 ------------------------
 

@@ -532,6 +532,42 @@ hvf_log
 
 Takes the subband stream and gives ``log_sb_*`` with the same fields (``log_sb_p`` and ``log_sb_t`` included) plus ``log_sb_y`` (``HVF_Y_W``, 20 fractional bits), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), the arrival ``log_sb_tau`` (``HVF_TAU_W``, signed, 16 fractional bits), its weight ``log_sb_twm`` and ``log_sb_twe`` (``HVF_WM_W``, ``HVF_WE_W``) and its error ``log_sb_terr`` (``HVF_RES_W``, unsigned, 16 fractional bits), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined. ``hvf_log2`` rounds one sum twice, to 16 fractional bits (``out_data``) for the weight and to 20 (``out_fine``) for y.
 
+The arrival is formed in ``hvf_log_arrival`` beside the weight, from the same input register. A subband carries an arrival when it is measured and its window has two rows or more. Every other subband leaves with tau, ``w_tau`` and ``err_tau`` at zero. A subband whose only flag is ARRIVAL keeps its y and w, because the spectral fit still uses it. The weight of the arrival is formed in the log domain from logarithms with 20 fraction bits, in the steps below, counted in cycles after the input register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 1
+     - magnitude of T, ``W^2 - 1``, slice products ``W * Q_i`` and ``3 * P_i``
+   * - 4
+     - ``U_T``, summed from the slices as U is
+   * - 5 to 9
+     - log2 of F, N and N - 1 (cycle 5), of ``|T|`` and ``W^2 - 1`` (6), of ``U_T`` and U (9)
+   * - 10
+     - ``lA = log2 N + log2 (W^2 - 1) + log2 U_T - log2 6`` and ``lB = 2 log2 |T| - 2 log2 F - 1 + log2 U``
+   * - 11
+     - the larger of lA and lB, and ``-d = -|lA - lB|`` rounded to 16 fraction bits (lA alone when T = 0)
+   * - 14
+     - ``2^-d`` from ``hvf_exp2``
+   * - 15
+     - ``1 + 2^-d`` with 40 fraction bits
+   * - 20
+     - its log2, which completes ``log2 w_tau = log2 (N - 1) + 2 log2 F - log2 (A + B)``
+   * - 21
+     - the exponents ``log2 w_tau`` and ``-log2 w_tau / 2``, rounded to 16 fraction bits
+   * - 24
+     - ``w_tau`` and ``err_tau`` from two ``hvf_exp2`` instances
+   * - 25
+     - ``err_tau`` shifted to 16 fraction bits, rounded and saturated, and the results queued
+
+``w_tau`` is held to the exponent's range by ``hvf_exp2``, as the spectral weight is. ``err_tau`` is taken from the logarithm before that hold and saturates at 2^32 - 1.
+
+tau is divided in ``hvf_log_div`` in cycles 1 to 13 and waits for the weight. Both ``|T|`` and F are normalized to 24-bit mantissas after a leading-one detect, a restoring division gives 28 quotient bits at four per stage, and the quotient is shifted back by the difference of the exponents, rounded to nearest and saturated to a magnitude of 2^31 - 1 before the sign of T is applied. T = 0 gives tau = 0.
+
+A subband is held for 27 cycles from acceptance to output when the sink is ready, against 15 before the arrival was added. The queues are 32 deep, so one subband per cycle still passes. The side fields (F, Q, P, T, x, n, flags, drop reason, index, last and the descriptor) are too wide for flops at that depth and are held in an ``hvf_fifo_ram``. The spectral results (y, w) and the arrival results each have a queue of flops. The output is valid when the arrival queue holds a word, since the arrival of a subband is always queued after its spectral results.
+
 hvf_fit
 -------
 
