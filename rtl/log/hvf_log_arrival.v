@@ -120,18 +120,18 @@ module hvf_log_arrival #(
   wire [HVF_T_W-1:0] arr_t_mag = (in_t ^ {HVF_T_W{arr_t_neg}}) +
       {{(HVF_T_W - 1) {1'b0}}, arr_t_neg};
 
-  reg [HVF_T_W-1:0] arr_t_mag_b;
-  reg arr_t_neg_b;
-  reg [MAG_W-1:0] arr_f_b;
-  reg [WSQ_W-1:0] arr_wsq_less_b;
+  reg [HVF_T_W-1:0] arr_t_mag_s1;
+  reg arr_t_neg_s1;
+  reg [MAG_W-1:0] arr_f_s1;
+  reg [WSQ_W-1:0] arr_wsq_less_s1;
   reg [TZERO_STAGE-1:0] arr_tzero_d;
 
   always @(posedge clk) begin
-    arr_t_mag_b    <= arr_t_mag;
-    arr_t_neg_b    <= arr_t_neg;
-    arr_f_b        <= in_f;
-    arr_wsq_less_b <= in_on * in_on - {{(WSQ_W - 1) {1'b0}}, 1'b1};
-    arr_tzero_d    <= {arr_tzero_d[TZERO_STAGE-2:0], ~|in_t};
+    arr_t_mag_s1    <= arr_t_mag;
+    arr_t_neg_s1    <= arr_t_neg;
+    arr_f_s1        <= in_f;
+    arr_wsq_less_s1 <= in_on * in_on - {{(WSQ_W - 1) {1'b0}}, 1'b1};
+    arr_tzero_d     <= {arr_tzero_d[TZERO_STAGE-2:0], ~|in_t};
   end
 
   // U_T, each slice term 2^15 W Q_i - 3 P_i, signed
@@ -151,21 +151,21 @@ module hvf_log_arrival #(
     end
   end
 
-  reg [SLICES*WQ_W-1:0] arr_wq_b;
-  reg [SLICES*TP_W-1:0] arr_tp_b;
+  reg [SLICES*WQ_W-1:0] arr_wq_s1;
+  reg [SLICES*TP_W-1:0] arr_tp_s1;
   reg [SLICES*TERM_W-1:0] arr_term;
   integer term_slice;
 
   always @(*) begin
     for (term_slice = 0; term_slice < SLICES; term_slice = term_slice + 1) begin
       arr_term[term_slice*TERM_W+:TERM_W] =
-          ({1'b0, arr_wq_b[term_slice*WQ_W+:WQ_W], 15'd0}) -
-          {{(TERM_W - TP_W) {1'b0}}, arr_tp_b[term_slice*TP_W+:TP_W]};
+          ({1'b0, arr_wq_s1[term_slice*WQ_W+:WQ_W], 15'd0}) -
+          {{(TERM_W - TP_W) {1'b0}}, arr_tp_s1[term_slice*TP_W+:TP_W]};
     end
   end
 
   // the sum is split at LO_W like that of U, modulo 2^HVF_UT_W
-  reg [SLICES*TERM_W-1:0] arr_term_c;
+  reg [SLICES*TERM_W-1:0] arr_term_s2;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [HVF_UT_W+TERM_W-1:0] arr_term_ext;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -178,35 +178,35 @@ module hvf_log_arrival #(
     arr_lo_sum = {LO_SUM_W{1'b0}};
     arr_hi = {(SLICES * HI_W) {1'b0}};
     for (sum_slice = 0; sum_slice < SLICES; sum_slice = sum_slice + 1) begin
-      arr_term_ext = {{HVF_UT_W{arr_term_c[sum_slice*TERM_W+TERM_W-1]}},
-                      arr_term_c[sum_slice*TERM_W+:TERM_W]} << (sum_slice * SLICE_W);
+      arr_term_ext = {{HVF_UT_W{arr_term_s2[sum_slice*TERM_W+TERM_W-1]}},
+                      arr_term_s2[sum_slice*TERM_W+:TERM_W]} << (sum_slice * SLICE_W);
       arr_term_wide = arr_term_ext[HVF_UT_W-1:0];
       arr_lo_sum = arr_lo_sum + {{(LO_SUM_W - LO_W) {1'b0}}, arr_term_wide[LO_W-1:0]};
       arr_hi[sum_slice*HI_W+:HI_W] = arr_term_wide[HVF_UT_W-1:LO_W];
     end
   end
 
-  reg [LO_SUM_W-1:0] arr_lo_d;
-  reg [SLICES*HI_W-1:0] arr_hi_d;
+  reg [LO_SUM_W-1:0] arr_lo_s3;
+  reg [SLICES*HI_W-1:0] arr_hi_s3;
   reg [HI_W-1:0] arr_hi_sum;
   integer high_slice;
 
   always @(*) begin
-    arr_hi_sum = {{(HI_W - LO_SUM_W + LO_W) {1'b0}}, arr_lo_d[LO_SUM_W-1:LO_W]};
+    arr_hi_sum = {{(HI_W - LO_SUM_W + LO_W) {1'b0}}, arr_lo_s3[LO_SUM_W-1:LO_W]};
     for (high_slice = 0; high_slice < SLICES; high_slice = high_slice + 1) begin
-      arr_hi_sum = arr_hi_sum + arr_hi_d[high_slice*HI_W+:HI_W];
+      arr_hi_sum = arr_hi_sum + arr_hi_s3[high_slice*HI_W+:HI_W];
     end
   end
 
-  reg [HVF_UT_W-1:0] arr_ut;
+  reg [HVF_UT_W-1:0] arr_ut_s4;
 
   always @(posedge clk) begin
-    arr_wq_b   <= arr_wq;
-    arr_tp_b   <= arr_tp;
-    arr_term_c <= arr_term;
-    arr_lo_d   <= arr_lo_sum;
-    arr_hi_d   <= arr_hi;
-    arr_ut     <= {arr_hi_sum, arr_lo_d[LO_W-1:0]};
+    arr_wq_s1   <= arr_wq;
+    arr_tp_s1   <= arr_tp;
+    arr_term_s2 <= arr_term;
+    arr_lo_s3   <= arr_lo_sum;
+    arr_hi_s3   <= arr_hi;
+    arr_ut_s4   <= {arr_hi_sum, arr_lo_s3[LO_W-1:0]};
   end
 
   // logarithms of |T|, W^2 - 1 and U_T
@@ -221,7 +221,7 @@ module hvf_log_arrival #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (arr_valid_d[0]),
-      .in_data  (arr_t_mag_b),
+      .in_data  (arr_t_mag_s1),
       .out_valid(),
       .out_data (),
       .out_fine (arr_lt_core)
@@ -233,7 +233,7 @@ module hvf_log_arrival #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (arr_valid_d[0]),
-      .in_data  (arr_wsq_less_b),
+      .in_data  (arr_wsq_less_s1),
       .out_valid(),
       .out_data (),
       .out_fine (arr_lw_core)
@@ -245,7 +245,7 @@ module hvf_log_arrival #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (arr_valid_d[3]),
-      .in_data  (arr_ut),
+      .in_data  (arr_ut_s4),
       .out_valid(),
       .out_data (),
       .out_fine (arr_lut_core)
@@ -261,69 +261,69 @@ module hvf_log_arrival #(
   wire signed [LOG_W-1:0] arr_lut = {{(LOG_W - HVF_Y_W) {1'b0}}, arr_lut_core};
 
   // partial sums: log2 (N - 1) F^2, log2 N (W^2 - 1) / 6 and log2 T^2 / (2 F^2)
-  reg [LOG_W-1:0] arr_lf_f;
-  reg [LOG_W-1:0] arr_ln_f;
-  reg [LOG_W-1:0] arr_part_w_f;
-  reg [LOG_W-1:0] arr_part_a_g;
-  reg [LOG_W-1:0] arr_part_b_g;
+  reg [LOG_W-1:0] arr_lf_s6;
+  reg [LOG_W-1:0] arr_ln_s6;
+  reg [LOG_W-1:0] arr_part_w_s6;
+  reg [LOG_W-1:0] arr_part_a_s7;
+  reg [LOG_W-1:0] arr_part_b_s7;
   reg [PART_AB_DELAY*LOG_W-1:0] arr_part_a_d;
   reg [PART_AB_DELAY*LOG_W-1:0] arr_part_b_d;
   reg [PART_W_DELAY*LOG_W-1:0] arr_part_w_d;
 
   always @(posedge clk) begin
-    arr_lf_f     <= arr_lf;
-    arr_ln_f     <= arr_ln;
-    arr_part_w_f <= arr_ln_less + (arr_lf <<< 1);
-    arr_part_a_g <= arr_ln_f + arr_lw - LOG_SIX;
-    arr_part_b_g <= (arr_lt <<< 1) - (arr_lf_f <<< 1) - LOG_ONE;
-    arr_part_a_d <= {arr_part_a_d[(PART_AB_DELAY-1)*LOG_W-1:0], arr_part_a_g};
-    arr_part_b_d <= {arr_part_b_d[(PART_AB_DELAY-1)*LOG_W-1:0], arr_part_b_g};
-    arr_part_w_d <= {arr_part_w_d[(PART_W_DELAY-1)*LOG_W-1:0], arr_part_w_f};
+    arr_lf_s6     <= arr_lf;
+    arr_ln_s6     <= arr_ln;
+    arr_part_w_s6 <= arr_ln_less + (arr_lf <<< 1);
+    arr_part_a_s7 <= arr_ln_s6 + arr_lw - LOG_SIX;
+    arr_part_b_s7 <= (arr_lt <<< 1) - (arr_lf_s6 <<< 1) - LOG_ONE;
+    arr_part_a_d  <= {arr_part_a_d[(PART_AB_DELAY-1)*LOG_W-1:0], arr_part_a_s7};
+    arr_part_b_d  <= {arr_part_b_d[(PART_AB_DELAY-1)*LOG_W-1:0], arr_part_b_s7};
+    arr_part_w_d  <= {arr_part_w_d[(PART_W_DELAY-1)*LOG_W-1:0], arr_part_w_s6};
   end
 
   // log2 A and log2 B
   wire signed [LOG_W-1:0] arr_part_a = arr_part_a_d[(PART_AB_DELAY-1)*LOG_W+:LOG_W];
   wire signed [LOG_W-1:0] arr_part_b = arr_part_b_d[(PART_AB_DELAY-1)*LOG_W+:LOG_W];
 
-  reg signed  [LOG_W-1:0] arr_la;
-  reg signed  [LOG_W-1:0] arr_lb;
+  reg signed  [LOG_W-1:0] arr_la_s10;
+  reg signed  [LOG_W-1:0] arr_lb_s10;
 
   always @(posedge clk) begin
-    arr_la <= arr_part_a + arr_lut;
-    arr_lb <= arr_part_b + arr_lu;
+    arr_la_s10 <= arr_part_a + arr_lut;
+    arr_lb_s10 <= arr_part_b + arr_lu;
   end
 
   // larger term and the distance to the other, 16 fraction bits and not above 0
-  wire signed [LOG_W-1:0] arr_a_less_b = arr_la - arr_lb;
+  wire signed [LOG_W-1:0] arr_a_less_b = arr_la_s10 - arr_lb_s10;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [LOG_W-1:0] arr_b_less_a_round = arr_lb - arr_la + ROUND_ARG;
-  wire signed [LOG_W-1:0] arr_a_less_b_round = arr_la - arr_lb + ROUND_ARG;
+  wire signed [LOG_W-1:0] arr_b_less_a_round = arr_lb_s10 - arr_la_s10 + ROUND_ARG;
+  wire signed [LOG_W-1:0] arr_a_less_b_round = arr_la_s10 - arr_lb_s10 + ROUND_ARG;
   /* verilator lint_on UNUSEDSIGNAL */
   wire arr_a_larger = ~arr_a_less_b[LOG_W-1] | arr_tzero_d[TZERO_STAGE-1];
 
-  reg signed [LOG_W-1:0] arr_lmax_k;
-  reg signed [ARG_W-1:0] arr_distance_k;
+  reg signed [LOG_W-1:0] arr_lmax_s11;
+  reg signed [ARG_W-1:0] arr_distance_s11;
 
   always @(posedge clk) begin
-    arr_lmax_k <= arr_a_larger ? arr_la : arr_lb;
+    arr_lmax_s11 <= arr_a_larger ? arr_la_s10 : arr_lb_s10;
     if (arr_tzero_d[TZERO_STAGE-1]) begin
-      arr_distance_k <= ARG_FLOOR;
+      arr_distance_s11 <= ARG_FLOOR;
     end else if (arr_a_larger) begin
-      arr_distance_k <= arr_b_less_a_round[FRAC_W-HVF_LOG_FRAC+:ARG_W];
+      arr_distance_s11 <= arr_b_less_a_round[FRAC_W-HVF_LOG_FRAC+:ARG_W];
     end else begin
-      arr_distance_k <= arr_a_less_b_round[FRAC_W-HVF_LOG_FRAC+:ARG_W];
+      arr_distance_s11 <= arr_a_less_b_round[FRAC_W-HVF_LOG_FRAC+:ARG_W];
     end
   end
 
   // log2 w = log2 (N - 1) F^2 - max - log2 (1 + 2^-d), the last as log2 of 2^40 (1 + 2^-d) less 40
   wire signed [LOG_W-1:0] arr_part_w = arr_part_w_d[(PART_W_DELAY-1)*LOG_W+:LOG_W];
 
-  reg [LOG_W-1:0] arr_pre_l;
+  reg [LOG_W-1:0] arr_pre_s12;
   reg [PRE_DELAY*LOG_W-1:0] arr_pre_d;
 
   always @(posedge clk) begin
-    arr_pre_l <= arr_part_w - arr_lmax_k + SUM_LOG;
-    arr_pre_d <= {arr_pre_d[(PRE_DELAY-1)*LOG_W-1:0], arr_pre_l};
+    arr_pre_s12 <= arr_part_w - arr_lmax_s11 + SUM_LOG;
+    arr_pre_d   <= {arr_pre_d[(PRE_DELAY-1)*LOG_W-1:0], arr_pre_s12};
   end
 
   wire [HVF_WM_W-1:0] arr_tail_mant;
@@ -337,7 +337,7 @@ module hvf_log_arrival #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (arr_valid_d[10]),
-      .in_data  (arr_distance_k),
+      .in_data  (arr_distance_s11),
       .out_valid(),
       .out_mant (arr_tail_mant),
       .out_exp  (arr_tail_exp)
@@ -349,10 +349,10 @@ module hvf_log_arrival #(
       {arr_tail_exp[HVF_WE_W-1], arr_tail_exp};
   wire [SUM_W-2:0] arr_tail_wide = {arr_tail_mant, {(SUM_W - 1 - HVF_WM_W) {1'b0}}};
 
-  reg [SUM_W-1:0] arr_sum_o;
+  reg [SUM_W-1:0] arr_sum_s15;
 
   always @(posedge clk) begin
-    arr_sum_o <= SUM_ONE + {1'b0, arr_tail_wide >> arr_tail_shift};
+    arr_sum_s15 <= SUM_ONE + {1'b0, arr_tail_wide >> arr_tail_shift};
   end
 
   wire [HVF_Y_W-1:0] arr_lsum_core;
@@ -364,7 +364,7 @@ module hvf_log_arrival #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (arr_valid_d[14]),
-      .in_data  (arr_sum_o),
+      .in_data  (arr_sum_s15),
       .out_valid(),
       .out_data (),
       .out_fine (arr_lsum_core)
@@ -379,12 +379,12 @@ module hvf_log_arrival #(
   wire signed [LOG_W-1:0] arr_root_sum = arr_lsum - arr_pre + ROUND_ROOT;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed  [ARG_W-1:0] arr_weight_arg_u;
-  reg signed  [ARG_W-1:0] arr_root_arg_u;
+  reg signed  [ARG_W-1:0] arr_weight_arg_s21;
+  reg signed  [ARG_W-1:0] arr_root_arg_s21;
 
   always @(posedge clk) begin
-    arr_weight_arg_u <= arr_weight_sum[FRAC_W-HVF_LOG_FRAC+:ARG_W];
-    arr_root_arg_u   <= arr_root_sum[FRAC_W-HVF_LOG_FRAC+1+:ARG_W];
+    arr_weight_arg_s21 <= arr_weight_sum[FRAC_W-HVF_LOG_FRAC+:ARG_W];
+    arr_root_arg_s21   <= arr_root_sum[FRAC_W-HVF_LOG_FRAC+1+:ARG_W];
   end
 
   // weight and error
@@ -401,7 +401,7 @@ module hvf_log_arrival #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (arr_valid_d[20]),
-      .in_data  (arr_weight_arg_u),
+      .in_data  (arr_weight_arg_s21),
       .out_valid(),
       .out_mant (arr_weight_mant),
       .out_exp  (arr_weight_exp)
@@ -414,7 +414,7 @@ module hvf_log_arrival #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (arr_valid_d[20]),
-      .in_data  (arr_root_arg_u),
+      .in_data  (arr_root_arg_s21),
       .out_valid(),
       .out_mant (arr_root_mant),
       .out_exp  (arr_root_exp)
@@ -438,9 +438,9 @@ module hvf_log_arrival #(
       .DEN_W(MAG_W)
   ) u_div (
       .clk    (clk),
-      .in_num (arr_t_mag_b),
-      .in_neg (arr_t_neg_b),
-      .in_den (arr_f_b),
+      .in_num (arr_t_mag_s1),
+      .in_neg (arr_t_neg_s1),
+      .in_den (arr_f_s1),
       .out_tau(arr_tau_div)
   );
 
@@ -451,29 +451,29 @@ module hvf_log_arrival #(
   wire [HVF_TAU_W-1:0] arr_tau = arr_tau_d[(TAU_DELAY-1)*HVF_TAU_W+:HVF_TAU_W];
   wire arr_timed = arr_timed_d[RESULT_STAGE-2];
 
-  reg [HVF_TAU_W-1:0] arr_tau_y;
-  reg [HVF_WM_W-1:0] arr_twm_y;
-  reg [HVF_WE_W-1:0] arr_twe_y;
-  reg [HVF_RES_W-1:0] arr_terr_y;
+  reg [HVF_TAU_W-1:0] arr_tau_s25;
+  reg [HVF_WM_W-1:0] arr_twm_s25;
+  reg [HVF_WE_W-1:0] arr_twe_s25;
+  reg [HVF_RES_W-1:0] arr_terr_s25;
 
   always @(posedge clk) begin
     if (!arr_timed) begin
-      arr_tau_y  <= {HVF_TAU_W{1'b0}};
-      arr_twm_y  <= {HVF_WM_W{1'b0}};
-      arr_twe_y  <= {HVF_WE_W{1'b0}};
-      arr_terr_y <= {HVF_RES_W{1'b0}};
+      arr_tau_s25  <= {HVF_TAU_W{1'b0}};
+      arr_twm_s25  <= {HVF_WM_W{1'b0}};
+      arr_twe_s25  <= {HVF_WE_W{1'b0}};
+      arr_terr_s25 <= {HVF_RES_W{1'b0}};
     end else begin
-      arr_tau_y  <= arr_tau;
-      arr_twm_y  <= arr_weight_mant;
-      arr_twe_y  <= arr_weight_exp;
-      arr_terr_y <= arr_err_shift < 0 ? ERR_MAX : arr_err_rounded[ERR_WIDE_W-1:1];
+      arr_tau_s25  <= arr_tau;
+      arr_twm_s25  <= arr_weight_mant;
+      arr_twe_s25  <= arr_weight_exp;
+      arr_terr_s25 <= arr_err_shift < 0 ? ERR_MAX : arr_err_rounded[ERR_WIDE_W-1:1];
     end
   end
 
   assign out_valid = arr_valid_d[RESULT_STAGE-1];
-  assign out_tau   = arr_tau_y;
-  assign out_twm   = arr_twm_y;
-  assign out_twe   = arr_twe_y;
-  assign out_terr  = arr_terr_y;
+  assign out_tau   = arr_tau_s25;
+  assign out_twm   = arr_twm_s25;
+  assign out_twe   = arr_twe_s25;
+  assign out_terr  = arr_terr_s25;
 
 endmodule

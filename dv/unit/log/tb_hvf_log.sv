@@ -444,8 +444,8 @@ module tb_hvf_log;
         logic [HVF_UT_W-1:0] ut;
         ut = expected_ut.pop_front();
         ut_checked++;
-        if (dut.u_arrival.arr_ut !== ut)
-          fail($sformatf("U_T %0d, expected %0d", dut.u_arrival.arr_ut, ut));
+        if (dut.u_arrival.arr_ut_s4 !== ut)
+          fail($sformatf("U_T %0d, expected %0d", dut.u_arrival.arr_ut_s4, ut));
       end
     end
   end
