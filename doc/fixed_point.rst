@@ -216,7 +216,7 @@ The largest subband S/N that the fit admits is that at which the spectral weight
 Index and the error of y
 ------------------------
 
-The index is linear in the ordinates, b = sum c_i y_i, where c is the row of (A^T W A)^-1 A^T W that belongs to b, A has the columns 1, x and (running power law) x^2, and W holds the weights. Scaling every weight by one factor leaves c unchanged, so the effect of an error of y is set by the relative weights and the abscissae and not by the S/N level. Because the fit has a constant term, the c_i sum to zero and an error common to all subbands of a job, such as that of log2 N, does not move the index. With errors e_i of y the index therefore moves by at most G E, where G = sum |c_i| and E bounds the part of e_i that differs between subbands, which is the sum of the errors of log2 F and log2 n. The fit of the rounded inputs adds at most 2^-15, and the rounding of the index 2^-17.
+The index is linear in the ordinates, b = sum c_i y_i, where c is the row of (A^T W A)^-1 A^T W that belongs to b, A has the columns 1, x and (running power law) x^2, and W holds the weights. Scaling every weight by one factor leaves c unchanged, so the effect of an error of y is set by the relative weights and the abscissae and not by the S/N level. Because the fit has a constant term, the c_i sum to zero and an error common to all subbands of a job, such as that of log2 N, does not move the index. With errors e_i of y the index therefore moves by at most G E, where G = ``sum |c_i|`` and E bounds the part of e_i that differs between subbands, which is the sum of the errors of log2 F and log2 n. The fit of the rounded inputs adds at most 2^-15, and the rounding of the index 2^-17.
 
 The accepted bursts have an index from -10 to +10 and an S/N of 5 or more in every subband, with the same noise in every subband, so the weights follow the spectrum (w_i proportional to F_i^2). G was evaluated by ``dv/model/hvf_index_bound.py`` for 4 to 64 subbands of 32 channels and both fit modes on three kinds of table:
 

@@ -479,7 +479,7 @@ Logarithms
 
 log2 takes an unsigned integer of up to 128 bits and returns a signed value with 16 fractional bits, within 2^-15 of the exact logarithm for every input from 1 upward. The logarithms that form y are taken from the same cores with 20 fractional bits, each within 2^-19. exp2 takes a signed value with 16 fractional bits and returns an 18-bit mantissa m in [2^17, 2^18) and a signed exponent e, meaning ``m * 2^(e - 17)``, within a relative error of 2^-16.
 
-A subband with F <= 0 or Q = 0 that has no other flag is flagged NEG. For the unflagged subbands
+A subband with F <= 0 or Q = 0 that has no other flag is flagged NEG. For the subbands without a flag other than ARRIVAL
 
 ::
 
@@ -722,7 +722,7 @@ A vector record has word 0 only, followed by seven words per subband of the job'
 
 Bits not listed are 0, and F, Q, P and T of a narrower build are extended to these fields (T by its sign).
 
-Flags are one bit each: GAP (0), RACE (1), RDERR (2), MASKED (3), NEG (4), TABLE (5), SINGULAR (6), ARRIVAL (7). The flags of a result are the OR of its subbands' flags and SINGULAR, and DM_SINGULAR is in bit 21 of word 1. A drop record, including that of a job dropped after dispatch, has flags 0, DM_SINGULAR 0 and subband count 0. Index, error, curvature, amplitude, DM offset, arrival offset, their errors and tau saturate at the limits of their format, and both chi-squares at their largest value.
+Flags are one bit each: GAP (0), RACE (1), RDERR (2), MASKED (3), NEG (4), TABLE (5), SINGULAR (6), ARRIVAL (7). The flags of a result are the OR of its subbands' flags and SINGULAR, and DM_SINGULAR is in bit 21 of word 1. A drop record, including that of a job dropped after dispatch, has flags 0, DM_SINGULAR 0 and subband count 0. Index, error, curvature, amplitude, DM offset, arrival offset and their errors saturate at the limits of their format, and both chi-squares at their largest value. tau saturates at plus or minus 2^31 - 1 of its units and ``err_tau`` at 2^32 - 1.
 
 Records are emitted in job completion order with drop records interleaved. Their order relative to candidate arrival is free. A drop record made at intake or in the queue and a result compete at record boundaries and are served alternately when both wait. A vector is never separated from its result.
 
