@@ -12,6 +12,7 @@ module hvf_mask (
     int_fw_job_end,
     int_fw_job,
     cfg_bank_param,
+    cfg_bank_edge,
     msk_tbl_rd_en,
     msk_tbl_rd_bank,
     msk_tbl_rd_addr,
@@ -26,6 +27,7 @@ module hvf_mask (
     msk_sb_f,
     msk_sb_q,
     msk_sb_p,
+    msk_sb_t,
     msk_sb_x,
     msk_sb_count,
     msk_sb_flags,
@@ -51,6 +53,10 @@ module hvf_mask (
   localparam integer SUM_W = HVF_LF_W + $clog2(HVF_SBCH_MAX);
   localparam integer SHIFT_MAX = (HVF_HIST_BINS - 1) / 2 + HVF_HIST_OFFSET / 2 - 1;
   localparam integer THR_W = HVF_MULT_W + 2 + SHIFT_MAX;
+  // register stages of hvf_mask_arrival, read by the bound checker
+  /* verilator lint_off UNUSEDPARAM */
+  localparam integer ARR_LAT = 6;
+  /* verilator lint_on UNUSEDPARAM */
 
   // queue depths: a subband holds a pool credit from entry until pass two
   // ends, and at most RES_DEPTH more wait past it; a job has at least
@@ -80,6 +86,7 @@ module hvf_mask (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [2*HVF_BP_W-1:0] cfg_bank_param;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [2*HVF_WCODES*HVF_EDGE_W-1:0] cfg_bank_edge;
   output wire msk_tbl_rd_en;
   output wire msk_tbl_rd_bank;
   output wire [TBL_AW-1:0] msk_tbl_rd_addr;
@@ -94,6 +101,7 @@ module hvf_mask (
   output wire [HVF_F_W-1:0] msk_sb_f;
   output wire [HVF_Q_W-1:0] msk_sb_q;
   output wire [HVF_P_W-1:0] msk_sb_p;
+  output wire [HVF_T_W-1:0] msk_sb_t;
   output wire [HVF_LF_W-1:0] msk_sb_x;
   output wire [HVF_SBCH_W-1:0] msk_sb_count;
   output wire [HVF_FLAGS_W-1:0] msk_sb_flags;
@@ -163,7 +171,9 @@ module hvf_mask (
   localparam integer D_FLAGS = D_SB + HVF_SB_W;
   localparam integer D_DROP = D_FLAGS + HVF_FLAGS_W;
   localparam integer D_LAST = D_DROP + HVF_REASON_W;
-  localparam integer DESC_W = D_LAST + 1;
+  localparam integer D_WCODE = D_LAST + 1;
+  localparam integer D_DMODE = D_WCODE + HVF_WCODE_W;
+  localparam integer DESC_W = D_DMODE + 1;
 
   wire [HVF_WIN_W-1:0] msk_in_on = msk_in_job_q[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] msk_in_pre = msk_in_job_q[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W];
@@ -190,6 +200,8 @@ module hvf_mask (
   assign msk_desc_in[D_FLAGS+:HVF_FLAGS_W] = msk_in_flags_q;
   assign msk_desc_in[D_DROP+:HVF_REASON_W] = msk_in_drop_q;
   assign msk_desc_in[D_LAST] = msk_in_job_end_q;
+  assign msk_desc_in[D_WCODE+:HVF_WCODE_W] = msk_in_job_q[HVF_JOB_WCODE_LSB+:HVF_WCODE_W];
+  assign msk_desc_in[D_DMODE] = msk_in_job_q[HVF_JOB_DMODE_LSB];
 
   wire [DESC_W-1:0] msk_desc_head;
   wire              msk_desc_empty;
@@ -411,6 +423,7 @@ module hvf_mask (
   wire [HVF_F_W-1:0] msk_p2_f;
   wire [HVF_Q_W-1:0] msk_p2_q;
   wire [HVF_P_W-1:0] msk_p2_p;
+  wire [HVF_T_W-1:0] msk_p2_t;
   wire [  SUM_W-1:0] msk_p2_sum;
   wire [  CNT_W-1:0] msk_p2_count;
   wire               msk_p2_token;
@@ -464,40 +477,78 @@ module hvf_mask (
       .p2_res_f       (msk_p2_f),
       .p2_res_q       (msk_p2_q),
       .p2_res_p       (msk_p2_p),
+      .p2_res_t       (msk_p2_t),
       .p2_res_sum     (msk_p2_sum),
       .p2_res_count   (msk_p2_count)
   );
 
-  // mean log-frequency; the results ride along as {token, count, P, Q, F}
+  // edge margin and window of each subband, looked up as pass two starts and taken with it
+  // into the divider
+  localparam integer E_EDGE = 0;
+  localparam integer E_WIN = E_EDGE + HVF_EDGE_W;
+  localparam integer E_LINEAR = E_WIN + HVF_WIN_W;
+  localparam integer EDGE_CTX_W = E_LINEAR + 1;
+  wire [HVF_WCODE_W:0] msk_p2_entry = {msk_ctx1_head[D_BANK], msk_ctx1_head[D_WCODE+:HVF_WCODE_W]};
+  wire [EDGE_CTX_W-1:0] msk_edge_push = {
+    msk_ctx1_head[D_DMODE] == HVF_DELAY_LINEAR,
+    msk_ctx1_head[D_W+:HVF_WIN_W],
+    cfg_bank_edge[msk_p2_entry*HVF_EDGE_W+:HVF_EDGE_W]
+  };
+  wire [EDGE_CTX_W-1:0] msk_edge_head;
+  wire msk_div_take;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hvf_fifo #(
+      .WIDTH(EDGE_CTX_W),
+      .DEPTH(RES_DEPTH)
+  ) u_edge_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (msk_p2_start),
+      .push_data  (msk_edge_push),
+      .pop        (msk_div_take),
+      .pop_data   (msk_edge_head),
+      .full       (),
+      .empty      (),
+      .almost_full(),
+      .count      ()
+  );
+
+  // mean log-frequency; the results ride along as {T, token, count, P, Q, F} and the
+  // edge context above them
   localparam integer PAY_Q = HVF_F_W;
   localparam integer PAY_P = PAY_Q + HVF_Q_W;
   localparam integer PAY_COUNT = PAY_P + HVF_P_W;
   localparam integer PAY_TOKEN = PAY_COUNT + CNT_W;
-  localparam integer PAY_W = PAY_TOKEN + 1;
-  localparam integer DIV_IN_W = SUM_W + PAY_W;
+  localparam integer PAY_T = PAY_TOKEN + 1;
+  localparam integer KEEP_W = PAY_T + HVF_T_W;
+  localparam integer PAY_W = KEEP_W + EDGE_CTX_W;
+  localparam integer DIV_IN_W = SUM_W + KEEP_W;
   wire [DIV_IN_W-1:0] msk_div_head;
   wire                msk_div_empty;
   wire                msk_div_ready;
-  wire                msk_div_take = ~msk_div_empty & msk_div_ready;
   wire                msk_div_valid;
   wire [HVF_LF_W-1:0] msk_div_x;
   wire [   PAY_W-1:0] msk_div_payload;
+
+  assign msk_div_take = ~msk_div_empty & msk_div_ready;
 
   hvf_fifo #(
       .WIDTH(DIV_IN_W),
       .DEPTH(RES_DEPTH)
   ) u_div_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (msk_p2_res_valid),
-      .push_data  ({msk_p2_sum, msk_p2_token, msk_p2_count, msk_p2_p, msk_p2_q, msk_p2_f}),
-      .pop        (msk_div_take),
-      .pop_data   (msk_div_head),
-      .full       (),
-      .empty      (msk_div_empty),
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(msk_p2_res_valid),
+      .push_data({msk_p2_sum, msk_p2_t, msk_p2_token, msk_p2_count, msk_p2_p, msk_p2_q, msk_p2_f}),
+      .pop(msk_div_take),
+      .pop_data(msk_div_head),
+      .full(),
+      .empty(msk_div_empty),
       .almost_full(),
-      .count      ()
+      .count()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   hvf_mask_div #(
       .PAY_W(PAY_W)
@@ -506,20 +557,39 @@ module hvf_mask (
       .rst_n      (rst_n),
       .in_valid   (msk_div_take),
       .in_ready   (msk_div_ready),
-      .in_sum     (msk_div_head[PAY_W+:SUM_W]),
+      .in_sum     (msk_div_head[KEEP_W+:SUM_W]),
       .in_count   (msk_div_head[PAY_COUNT+:CNT_W]),
       .in_skip    (msk_div_head[PAY_TOKEN]),
-      .in_payload (msk_div_head[0+:PAY_W]),
+      .in_payload ({msk_edge_head, msk_div_head[0+:KEEP_W]}),
       .out_valid  (msk_div_valid),
       .out_x      (msk_div_x),
       .out_payload(msk_div_payload)
   );
 
+  // The compare works on the divider's held payload and is not timed by a valid. A subband
+  // with a count holds the divider for more than ARR_LAT cycles, so the flag is settled when
+  // its x leaves; tokens and empty subbands leave sooner, but are never flagged.
+  wire msk_div_arrival;
+
+  hvf_mask_arrival u_arrival (
+      .clk        (clk),
+      .in_f       (msk_div_payload[0+:HVF_F_W]),
+      .in_q       (msk_div_payload[PAY_Q+:HVF_Q_W]),
+      .in_t       (msk_div_payload[PAY_T+:HVF_T_W]),
+      .in_edge    (msk_div_payload[KEEP_W+E_EDGE+:HVF_EDGE_W]),
+      .in_w       (msk_div_payload[KEEP_W+E_WIN+:HVF_WIN_W]),
+      .in_linear  (msk_div_payload[KEEP_W+E_LINEAR]),
+      .out_arrival(msk_div_arrival)
+  );
+
   // results in subband order
-  localparam integer RES_W = HVF_LF_W + PAY_W;
+  localparam integer RES_ARRIVAL = KEEP_W;
+  localparam integer RES_X = RES_ARRIVAL + 1;
+  localparam integer RES_W = RES_X + HVF_LF_W;
   wire [RES_W-1:0] msk_res_head;
   wire             msk_res_empty;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   hvf_fifo #(
       .WIDTH(RES_W),
       .DEPTH(RES_DEPTH)
@@ -527,7 +597,7 @@ module hvf_mask (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (msk_div_valid),
-      .push_data  ({msk_div_x, msk_div_payload}),
+      .push_data  ({msk_div_x, msk_div_arrival, msk_div_payload[0+:KEEP_W]}),
       .pop        (msk_out_fire),
       .pop_data   (msk_res_head),
       .full       (),
@@ -537,14 +607,21 @@ module hvf_mask (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire                   msk_res_token = msk_res_head[PAY_TOKEN];
-  wire [      CNT_W-1:0] msk_res_count = msk_res_head[PAY_COUNT+:CNT_W];
-  wire                   msk_res_masked = ~msk_res_token & (msk_res_count == {CNT_W{1'b0}});
-  reg  [HVF_FLAGS_W-1:0] msk_masked_flag;
+  // a subband is measured unless a token, empty or flagged by the read; F and Q were tested
+  // with the compare
+  wire msk_res_token = msk_res_head[PAY_TOKEN];
+  wire [CNT_W-1:0] msk_res_count = msk_res_head[PAY_COUNT+:CNT_W];
+  wire msk_res_masked = ~msk_res_token & (msk_res_count == {CNT_W{1'b0}});
+  wire [HVF_FLAGS_W-1:0] msk_read_flags = msk_ctx2_head[C_FLAGS+:HVF_FLAGS_W];
+  wire msk_res_unread = msk_read_flags[HVF_FLAG_GAP] | msk_read_flags[HVF_FLAG_RACE] |
+      msk_read_flags[HVF_FLAG_RDERR] | msk_read_flags[HVF_FLAG_TABLE];
+  reg [HVF_FLAGS_W-1:0] msk_added_flags;
 
   always @(*) begin
-    msk_masked_flag = {HVF_FLAGS_W{1'b0}};
-    msk_masked_flag[HVF_FLAG_MASKED] = msk_res_masked;
+    msk_added_flags = {HVF_FLAGS_W{1'b0}};
+    msk_added_flags[HVF_FLAG_MASKED] = msk_res_masked;
+    msk_added_flags[HVF_FLAG_ARRIVAL] = msk_res_head[RES_ARRIVAL] & ~msk_res_token &
+        ~msk_res_masked & ~msk_res_unread;
   end
 
   // a token subband has no sums, its accumulators were never loaded
@@ -552,9 +629,10 @@ module hvf_mask (
   assign msk_sb_f     = msk_res_token ? {HVF_F_W{1'b0}} : msk_res_head[0+:HVF_F_W];
   assign msk_sb_q     = msk_res_token ? {HVF_Q_W{1'b0}} : msk_res_head[PAY_Q+:HVF_Q_W];
   assign msk_sb_p     = msk_res_token ? {HVF_P_W{1'b0}} : msk_res_head[PAY_P+:HVF_P_W];
-  assign msk_sb_x     = msk_res_token ? {HVF_LF_W{1'b0}} : msk_res_head[PAY_W+:HVF_LF_W];
+  assign msk_sb_t     = msk_res_token ? {HVF_T_W{1'b0}} : msk_res_head[PAY_T+:HVF_T_W];
+  assign msk_sb_x     = msk_res_token ? {HVF_LF_W{1'b0}} : msk_res_head[RES_X+:HVF_LF_W];
   assign msk_sb_count = msk_res_token ? {CNT_W{1'b0}} : msk_res_count;
-  assign msk_sb_flags = msk_ctx2_head[C_FLAGS+:HVF_FLAGS_W] | msk_masked_flag;
+  assign msk_sb_flags = msk_read_flags | msk_added_flags;
   assign msk_sb_drop  = msk_ctx2_head[C_DROP+:HVF_REASON_W];
   assign msk_sb_idx   = msk_ctx2_head[C_SB+:HVF_SB_W];
   assign msk_sb_last  = msk_ctx2_head[C_LAST];

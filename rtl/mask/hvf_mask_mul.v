@@ -1,7 +1,8 @@
 module hvf_mask_mul #(
     parameter integer A_W = 16,
     parameter integer B_W = 32,
-    parameter integer PIECE_W = 16
+    parameter integer PIECE_W = 16,
+    parameter integer SIGNED_B = 0
 ) (
     clk,
     a,
@@ -28,14 +29,25 @@ module hvf_mask_mul #(
     end
   endgenerate
 
-  wire    [B_PAD_W-1:0] mul_b_pad = {{(B_PAD_W - B_W) {1'b0}}, b};
+  // a signed b is extended over all four pieces and its top piece is taken as signed; the
+  // sums below then wrap to the two's complement product
+  // the sign and the top product go unused when b is unsigned
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      mul_b_sign = (SIGNED_B != 0) & b[B_W-1];
+  wire        [B_PAD_W-1:0] mul_b_pad = {{(B_PAD_W - B_W) {mul_b_sign}}, b};
+  wire signed [      A_W:0] mul_a_signed = {1'b0, a};
+  wire signed [PIECE_W-1:0] mul_top_signed = mul_b_pad[3*PIECE_W+:PIECE_W];
+  wire signed [     PP_W:0] mul_top_pp = mul_a_signed * mul_top_signed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // partial products
-  reg     [   PP_W-1:0] mul_pp_s1                                 [0:3];
-  integer               piece;
+  reg         [   PP_W-1:0] mul_pp_s1                                       [0:3];
+  integer                   piece;
   always @(posedge clk) begin
     for (piece = 0; piece < 4; piece = piece + 1) begin
-      if (piece < PIECES) begin
+      if (SIGNED_B != 0 && piece == 3) begin
+        mul_pp_s1[piece] <= mul_top_pp[PP_W-1:0];
+      end else if (piece < PIECES || SIGNED_B != 0) begin
         mul_pp_s1[piece] <= a * mul_b_pad[piece*PIECE_W+:PIECE_W];
       end else begin
         mul_pp_s1[piece] <= {PP_W{1'b0}};

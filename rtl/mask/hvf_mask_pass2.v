@@ -25,6 +25,7 @@ module hvf_mask_pass2 (
     p2_res_f,
     p2_res_q,
     p2_res_p,
+    p2_res_t,
     p2_res_sum,
     p2_res_count
 );
@@ -51,15 +52,18 @@ module hvf_mask_pass2 (
   localparam integer ONS_LSB = 0;
   localparam integer OFS_LSB = HVF_ONS_W;
   localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
+  localparam integer MOM_LSB = HVF_ONS_W + HVF_OFS_W + HVF_SQS_W;
 
   // sums of a row of 8, of a 64-channel gain group and of a subband
   localparam integer ROW_SON_W = HVF_ONS_W + 3;
   localparam integer ROW_S1_W = HVF_OFS_W + 3;
   localparam integer ROW_V_W = HVF_V_W + 3;
   localparam integer ROW_LF_W = HVF_LF_W + 3;
+  localparam integer ROW_M_W = HVF_MOM_W + 3;
   localparam integer GRP_SON_W = HVF_ONS_W + 6;
   localparam integer GRP_S1_W = HVF_OFS_W + 6;
   localparam integer GRP_V_W = HVF_V_W + 6;
+  localparam integer GRP_M_W = HVF_MOM_W + 6;
 
   // V h of one channel is below 2^(V_W + 14), as h is at most 2^14
   localparam integer VH_PIECE_W = (HVF_V_W + 3) / 4;
@@ -96,6 +100,7 @@ module hvf_mask_pass2 (
   output wire [HVF_F_W-1:0] p2_res_f;
   output wire [HVF_Q_W-1:0] p2_res_q;
   output wire [HVF_P_W-1:0] p2_res_p;
+  output wire [HVF_T_W-1:0] p2_res_t;
   output wire [SUM_W-1:0] p2_res_sum;
   output wire [CNT_W-1:0] p2_res_count;
 
@@ -214,6 +219,7 @@ module hvf_mask_pass2 (
   wire [ROW_LANES*HVF_ONS_W-1:0] p2_son_e2;
   wire [ROW_LANES*HVF_OFS_W-1:0] p2_s1_e2;
   wire [  ROW_LANES*HVF_H_W-1:0] p2_h_e2;
+  wire [ROW_LANES*HVF_MOM_W-1:0] p2_m_e2;
   genvar lane;
   generate
     for (lane = 0; lane < ROW_LANES; lane = lane + 1) begin : g_var
@@ -221,6 +227,7 @@ module hvf_mask_pass2 (
       assign p2_son_e2[lane*HVF_ONS_W+:HVF_ONS_W] = p2_lane_e2[ONS_LSB+:HVF_ONS_W];
       assign p2_s1_e2[lane*HVF_OFS_W+:HVF_OFS_W] = p2_lane_e2[OFS_LSB+:HVF_OFS_W];
       assign p2_h_e2[lane*HVF_H_W+:HVF_H_W] = p2_lane_e2[H_LSB+:HVF_H_W];
+      assign p2_m_e2[lane*HVF_MOM_W+:HVF_MOM_W] = p2_lane_e2[MOM_LSB+:HVF_MOM_W];
       hvf_mask_var u_var (
           .clk  (clk),
           .n_in (p2_ctl_e2[CTL_N+:HVF_N_W]),
@@ -231,12 +238,14 @@ module hvf_mask_pass2 (
     end
   endgenerate
 
-  localparam integer CARRY_W = CTL_W + ROW_LANES * (HVF_ONS_W + HVF_OFS_W + HVF_H_W) + SIDE_W;
+  localparam integer CARRY_W = CTL_W + ROW_LANES * (HVF_ONS_W + HVF_OFS_W + HVF_H_W + HVF_MOM_W) +
+      SIDE_W;
   wire                           p2_valid_e6;
   wire [              CTL_W-1:0] p2_ctl_e6;
   wire [ROW_LANES*HVF_ONS_W-1:0] p2_son_e6;
   wire [ROW_LANES*HVF_OFS_W-1:0] p2_s1_e6;
   wire [  ROW_LANES*HVF_H_W-1:0] p2_h_e6;
+  wire [ROW_LANES*HVF_MOM_W-1:0] p2_m_e6;
   wire [             SIDE_W-1:0] p2_side_e6;
 
   hvf_mask_delay #(
@@ -257,8 +266,8 @@ module hvf_mask_pass2 (
   ) u_carry_e6 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({p2_ctl_e2, p2_son_e2, p2_s1_e2, p2_h_e2, p2_side_e2}),
-      .q    ({p2_ctl_e6, p2_son_e6, p2_s1_e6, p2_h_e6, p2_side_e6})
+      .d    ({p2_ctl_e2, p2_son_e2, p2_s1_e2, p2_h_e2, p2_m_e2, p2_side_e2}),
+      .q    ({p2_ctl_e6, p2_son_e6, p2_s1_e6, p2_h_e6, p2_m_e6, p2_side_e6})
   );
 
   // V h per channel, ready three cycles after the compare
@@ -287,6 +296,7 @@ module hvf_mask_pass2 (
   reg [ROW_LANES*HVF_ONS_W-1:0] p2_son_e7;
   reg [ROW_LANES*HVF_OFS_W-1:0] p2_s1_e7;
   reg [ROW_LANES*HVF_V_W-1:0] p2_v_e7;
+  reg [ROW_LANES*HVF_MOM_W-1:0] p2_m_e7;
   reg [SIDE_W-1:0] p2_side_e7;
   reg [ROW_LANES-1:0] p2_gt_hi_e7;
   reg [ROW_LANES-1:0] p2_eq_hi_e7;
@@ -308,6 +318,7 @@ module hvf_mask_pass2 (
     p2_son_e7  <= p2_son_e6;
     p2_s1_e7   <= p2_s1_e6;
     p2_v_e7    <= p2_v_e6;
+    p2_m_e7    <= p2_m_e6;
     p2_side_e7 <= p2_side_e6;
     for (slot = 0; slot < ROW_LANES; slot = slot + 1) begin
       scaled = {{(CMP_W - HVF_V_W - 8) {1'b0}}, p2_v_e6[slot*HVF_V_W+:HVF_V_W], 8'd0};
@@ -328,6 +339,7 @@ module hvf_mask_pass2 (
   reg [ROW_LANES*ROW_S1_W-1:0] p2_s1_e8;
   reg [ROW_LANES*ROW_V_W-1:0] p2_v_e8;
   reg [ROW_LANES*ROW_LF_W-1:0] p2_lf_e8;
+  reg [ROW_LANES*ROW_M_W-1:0] p2_m_e8;
   reg [ROW_LANES*4-1:0] p2_cnt_e8;
 
   always @(posedge clk or negedge rst_n) begin
@@ -339,11 +351,13 @@ module hvf_mask_pass2 (
   end
 
   always @(posedge clk) begin : p_leaves
-    reg [HVF_LF_W-1:0] lf;
+    reg [ HVF_LF_W-1:0] lf;
+    reg [HVF_MOM_W-1:0] moment;
     p2_ctl_e8  <= p2_ctl_e7;
     p2_gain_e8 <= p2_side_e7[ROW_LANES*HVF_LF_W+ROW_LANES+:HVF_GAIN_W];
     for (slot = 0; slot < ROW_LANES; slot = slot + 1) begin
       lf = p2_side_e7[slot*HVF_LF_W+:HVF_LF_W];
+      moment = p2_m_e7[slot*HVF_MOM_W+:HVF_MOM_W];
       p2_son_e8[slot*ROW_SON_W+:ROW_SON_W] <= p2_keep_e7[slot] ?
           {3'd0, p2_son_e7[slot*HVF_ONS_W+:HVF_ONS_W]} : {ROW_SON_W{1'b0}};
       p2_s1_e8[slot*ROW_S1_W+:ROW_S1_W] <= p2_keep_e7[slot] ?
@@ -352,6 +366,8 @@ module hvf_mask_pass2 (
           {3'd0, p2_v_e7[slot*HVF_V_W+:HVF_V_W]} : {ROW_V_W{1'b0}};
       p2_lf_e8[slot*ROW_LF_W+:ROW_LF_W] <= p2_keep_e7[slot] ?
           {{3{lf[HVF_LF_W-1]}}, lf} : {ROW_LF_W{1'b0}};
+      p2_m_e8[slot*ROW_M_W+:ROW_M_W] <= p2_keep_e7[slot] ?
+          {{3{moment[HVF_MOM_W-1]}}, moment} : {ROW_M_W{1'b0}};
       p2_cnt_e8[slot*4+:4] <= {3'd0, p2_keep_e7[slot]};
     end
   end
@@ -383,6 +399,7 @@ module hvf_mask_pass2 (
   wire [ROW_S1_W-1:0] p2_s1_row_e12;
   wire [ROW_V_W-1:0] p2_v_row_e12;
   wire [ROW_LF_W-1:0] p2_lf_row_e12;
+  wire [ROW_M_W-1:0] p2_m_row_e12;
   wire [3:0] p2_cnt_row_e12;
 
   hvf_mask_tree #(
@@ -415,6 +432,14 @@ module hvf_mask_pass2 (
       .clk(clk),
       .in (p2_lf_e8),
       .sum(p2_lf_row_e12)
+  );
+
+  hvf_mask_tree #(
+      .WIDTH(ROW_M_W)
+  ) u_tree_m (
+      .clk(clk),
+      .in (p2_m_e8),
+      .sum(p2_m_row_e12)
   );
 
   hvf_mask_tree #(
@@ -465,6 +490,7 @@ module hvf_mask_pass2 (
   reg [GRP_SON_W-1:0] p2_gson_q;
   reg [GRP_S1_W-1:0] p2_gs1_q;
   reg [GRP_V_W-1:0] p2_gv_q;
+  reg [GRP_M_W-1:0] p2_gm_q;
   reg [SUM_W-1:0] p2_lsum_q;
   reg [CNT_W-1:0] p2_count_q;
   wire p2_gfirst_e12 = p2_ctl_e12[CTL_GFIRST];
@@ -475,6 +501,8 @@ module hvf_mask_pass2 (
       {3'd0, p2_s1_row_e12};
   wire [GRP_V_W-1:0] p2_gv_next = (p2_gfirst_e12 ? {GRP_V_W{1'b0}} : p2_gv_q) +
       {3'd0, p2_v_row_e12};
+  wire [GRP_M_W-1:0] p2_gm_next = (p2_gfirst_e12 ? {GRP_M_W{1'b0}} : p2_gm_q) +
+      {{3{p2_m_row_e12[ROW_M_W-1]}}, p2_m_row_e12};
   wire [SUM_W-1:0] p2_lsum_next = (p2_first_e12 ? {SUM_W{1'b0}} : p2_lsum_q) +
       {{(SUM_W - ROW_LF_W) {p2_lf_row_e12[ROW_LF_W-1]}}, p2_lf_row_e12};
   wire [CNT_W-1:0] p2_count_next = (p2_first_e12 ? {CNT_W{1'b0}} : p2_count_q) +
@@ -485,6 +513,7 @@ module hvf_mask_pass2 (
       p2_gson_q  <= p2_gson_next;
       p2_gs1_q   <= p2_gs1_next;
       p2_gv_q    <= p2_gv_next;
+      p2_gm_q    <= p2_gm_next;
       p2_lsum_q  <= p2_lsum_next;
       p2_count_q <= p2_count_next;
     end
@@ -549,6 +578,7 @@ module hvf_mask_pass2 (
   reg [ GRP_SON_W-1:0] p2_g_son_e13;
   reg [  GRP_S1_W-1:0] p2_g_s1_e13;
   reg [   GRP_V_W-1:0] p2_g_v_e13;
+  reg [   GRP_M_W-1:0] p2_g_m_e13;
   reg [HVF_GAIN_W-1:0] p2_g_gain_e13;
   reg                  p2_g_sbfirst_q;
 
@@ -575,6 +605,7 @@ module hvf_mask_pass2 (
     p2_g_son_e13 <= p2_gson_next;
     p2_g_s1_e13 <= p2_gs1_next;
     p2_g_v_e13 <= p2_gv_next;
+    p2_g_m_e13 <= p2_gm_next;
     p2_g_gain_e13 <= p2_gain_e12;
   end
 
@@ -593,6 +624,7 @@ module hvf_mask_pass2 (
       .sum_g_son    (p2_g_son_e13),
       .sum_g_s1     (p2_g_s1_e13),
       .sum_g_v      (p2_g_v_e13),
+      .sum_g_m      (p2_g_m_e13),
       .sum_g_gain   (p2_g_gain_e13),
       .sum_g_vh     (p2_g_vh_e17),
       .sum_res_valid(p2_res_valid),
@@ -600,6 +632,7 @@ module hvf_mask_pass2 (
       .sum_res_f    (p2_res_f),
       .sum_res_q    (p2_res_q),
       .sum_res_p    (p2_res_p),
+      .sum_res_t    (p2_res_t),
       .sum_res_sum  (p2_res_sum),
       .sum_res_count(p2_res_count)
   );

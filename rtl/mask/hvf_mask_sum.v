@@ -12,6 +12,7 @@ module hvf_mask_sum (
     sum_g_son,
     sum_g_s1,
     sum_g_v,
+    sum_g_m,
     sum_g_gain,
     sum_g_vh,
     sum_res_valid,
@@ -19,6 +20,7 @@ module hvf_mask_sum (
     sum_res_f,
     sum_res_q,
     sum_res_p,
+    sum_res_t,
     sum_res_sum,
     sum_res_count
 );
@@ -39,6 +41,9 @@ module hvf_mask_sum (
   localparam integer GS1_W = HVF_GAIN_W + GRP_S1_W;
   localparam integer GV_W = HVF_GAIN_W + GRP_V_W;
   localparam integer GGV_W = HVF_GAIN_W + GV_W;
+  localparam integer GRP_M_W = HVF_MOM_W + 6;
+  localparam integer GM_W = HVF_GAIN_W + GRP_M_W;
+  localparam integer SB_M_W = HVF_GAIN_W + HVF_MOM_W + $clog2(HVF_SBCH_MAX);
   localparam integer GRP_VH_W = HVF_V_W + HVF_H_W + 5;
   localparam integer GVH_W = HVF_GAIN_W + GRP_VH_W;
   localparam integer GGVH_W = HVF_GAIN_W + GVH_W;
@@ -65,6 +70,7 @@ module hvf_mask_sum (
   input wire [GRP_SON_W-1:0] sum_g_son;
   input wire [GRP_S1_W-1:0] sum_g_s1;
   input wire [GRP_V_W-1:0] sum_g_v;
+  input wire [GRP_M_W-1:0] sum_g_m;
   input wire [HVF_GAIN_W-1:0] sum_g_gain;
   // four cycles behind the other group inputs
   input wire [GRP_VH_W-1:0] sum_g_vh;
@@ -73,6 +79,7 @@ module hvf_mask_sum (
   output wire [HVF_F_W-1:0] sum_res_f;
   output wire [HVF_Q_W-1:0] sum_res_q;
   output wire [HVF_P_W-1:0] sum_res_p;
+  output wire [HVF_T_W-1:0] sum_res_t;
   output wire [SUM_W-1:0] sum_res_sum;
   output wire [CNT_W-1:0] sum_res_count;
 
@@ -93,6 +100,7 @@ module hvf_mask_sum (
   wire [GRP_SON_W-1:0] sum_g_son_e13 = sum_g_son;
   wire [GRP_S1_W-1:0] sum_g_s1_e13 = sum_g_s1;
   wire [GRP_V_W-1:0] sum_g_v_e13 = sum_g_v;
+  wire [GRP_M_W-1:0] sum_g_m_e13 = sum_g_m;
   wire [HVF_GAIN_W-1:0] sum_g_gain_e13 = sum_g_gain;
 
   // times the gain, and the variance sum times it once more
@@ -134,6 +142,21 @@ module hvf_mask_sum (
       .p  (sum_gv_e16)
   );
 
+  // the moment sum is signed; a fourth piece keeps the sign extension inside the multiplier
+  wire [GM_W-1:0] sum_gm_e16;
+
+  hvf_mask_mul #(
+      .A_W     (HVF_GAIN_W),
+      .B_W     (GRP_M_W),
+      .PIECE_W (GRP_M_W / 4 + 1),
+      .SIGNED_B(1)
+  ) u_mul_m (
+      .clk(clk),
+      .a  (sum_g_gain_e13),
+      .b  (sum_g_m_e13),
+      .p  (sum_gm_e16)
+  );
+
   hvf_mask_delay #(
       .WIDTH (HVF_GAIN_W),
       .STAGES(MUL_LAT),
@@ -157,18 +180,19 @@ module hvf_mask_sum (
 
   wire [GSON_W-1:0] sum_gson_e19;
   wire [ GS1_W-1:0] sum_gs1_e19;
+  wire [  GM_W-1:0] sum_gm_e19;
   wire              sum_g_valid_e19;
   wire [GCTL_W-1:0] sum_g_ctl_e19;
 
   hvf_mask_delay #(
-      .WIDTH (GSON_W + GS1_W),
+      .WIDTH (GSON_W + GS1_W + GM_W),
       .STAGES(MUL_LAT),
       .RESET (0)
   ) u_g_e19 (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({sum_gson_e16, sum_gs1_e16}),
-      .q    ({sum_gson_e19, sum_gs1_e19})
+      .d    ({sum_gson_e16, sum_gs1_e16, sum_gm_e16}),
+      .q    ({sum_gson_e19, sum_gs1_e19, sum_gm_e19})
   );
 
   hvf_mask_delay #(
@@ -197,6 +221,7 @@ module hvf_mask_sum (
   wire [SB_SON_W-1:0] sum_sb_son_e22;
   wire [ SB_S1_W-1:0] sum_sb_s1_e22;
   wire [ HVF_Q_W-1:0] sum_sb_q_e22;
+  wire [  SB_M_W-1:0] sum_sb_m_e22;
   wire                sum_sb_valid_e22;
   wire [  GCTL_W-1:0] sum_sb_ctl_e22;
   wire                sum_sbfirst_e19 = sum_g_ctl_e19[GCTL_SBFIRST];
@@ -247,6 +272,21 @@ module hvf_mask_sum (
       .in_data  ({{(HVF_Q_W - GGV_W) {1'b0}}, sum_ggv_e19}),
       .out_valid(),
       .out_data (sum_sb_q_e22)
+  );
+
+  hvf_mask_acc #(
+      .WIDTH(SB_M_W),
+      .LO_W (SB_M_W / 3),
+      .MID_W(SB_M_W / 3)
+  ) u_acc_m (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sum_g_valid_e19),
+      .in_first (sum_sbfirst_e19),
+      .in_last  (sum_sblast_e19),
+      .in_data  ({{(SB_M_W - GM_W) {sum_gm_e19[GM_W-1]}}, sum_gm_e19}),
+      .out_valid(),
+      .out_data (sum_sb_m_e22)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -384,6 +424,21 @@ module hvf_mask_sum (
       .p  (sum_wb_e25)
   );
 
+  // T = N * sum(g M)
+  wire [HVF_T_W-1:0] sum_t_e25;
+
+  hvf_mask_mul #(
+      .A_W     (HVF_N_W),
+      .B_W     (SB_M_W),
+      .PIECE_W (SB_M_W / 4 + 1),
+      .SIGNED_B(1)
+  ) u_mul_t (
+      .clk(clk),
+      .a  (sum_sb_ctl_e22[GCTL_N+:HVF_N_W]),
+      .b  (sum_sb_m_e22),
+      .p  (sum_t_e25)
+  );
+
   wire               sum_valid_e25;
   wire [HVF_Q_W-1:0] sum_q_e25;
   wire [ GCTL_W-1:0] sum_ctl_e25;
@@ -425,6 +480,8 @@ module hvf_mask_sum (
   reg [HVF_F_W-1:0] sum_f_e27;
   reg [HVF_Q_W-1:0] sum_q_e27;
   reg [GCTL_W-1:0] sum_ctl_e27;
+  reg [HVF_T_W-1:0] sum_t_e26;
+  reg [HVF_T_W-1:0] sum_t_e27;
 
   // the difference fits F_W bits, the top bits are its sign extension
   /* verilator lint_off UNUSEDSIGNAL */
@@ -453,6 +510,8 @@ module hvf_mask_sum (
     sum_f_e27       <= sum_diff_e26[HVF_F_W-1:0];
     sum_q_e27       <= sum_q_e26;
     sum_ctl_e27     <= sum_ctl_e26;
+    sum_t_e26       <= sum_t_e25;
+    sum_t_e27       <= sum_t_e26;
   end
 
   assign sum_res_valid = sum_valid_e27;
@@ -460,6 +519,7 @@ module hvf_mask_sum (
   assign sum_res_f     = sum_f_e27;
   assign sum_res_q     = sum_q_e27;
   assign sum_res_p     = sum_p_e27;
+  assign sum_res_t     = sum_t_e27;
   assign sum_res_sum   = sum_ctl_e27[GCTL_SUM+:SUM_W];
   assign sum_res_count = sum_ctl_e27[GCTL_COUNT+:CNT_W];
 

@@ -7,5 +7,6 @@ rtl/mask/hvf_mask_median.v
 rtl/mask/hvf_mask_div.v
 rtl/mask/hvf_mask_pass1.v
 rtl/mask/hvf_mask_sum.v
+rtl/mask/hvf_mask_arrival.v
 rtl/mask/hvf_mask_pass2.v
 rtl/mask/hvf_mask.v

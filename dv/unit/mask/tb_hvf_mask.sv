@@ -29,6 +29,7 @@ module tb_hvf_mask;
     logic signed [127:0]     f;
     logic [127:0]            q;
     logic [127:0]            p;
+    logic signed [127:0]     t;
     int                      x;
     int                      count;
     logic [HVF_FLAGS_W-1:0]  flags;
@@ -37,42 +38,49 @@ module tb_hvf_mask;
     logic                    last;
     logic [HVF_JOB_W-1:0]    job;
     bit                      token;
+    int                      reason;
+    int                      boundary;
+    int                      margin;
+    int                      on;
+    bit                      linear;
   } result_t;
 
-  logic                          clk = 1'b0;
-  logic                          rst_n = 1'b1;
-  logic                          int_fw_valid = 1'b0;
-  logic [       HVF_FWORD_W-1:0] int_fw_data = '0;
-  logic [          HVF_SB_W-1:0] int_fw_sb = '0;
-  logic [       HVF_SBGRP_W-1:0] int_fw_group = '0;
-  logic                          int_fw_sb_end = 1'b0;
-  logic                          int_fw_token = 1'b0;
-  logic [       HVF_FLAGS_W-1:0] int_fw_flags = '0;
-  logic [      HVF_REASON_W-1:0] int_fw_drop = '0;
-  logic                          int_fw_job_end = 1'b0;
-  logic [         HVF_JOB_W-1:0] int_fw_job = '0;
-  logic [        2*HVF_BP_W-1:0] cfg_bank_param = '0;
-  wire                           msk_tbl_rd_en;
-  wire                           msk_tbl_rd_bank;
-  wire  [            TBL_AW-1:0] msk_tbl_rd_addr;
-  wire  [        HVF_BEAM_W-1:0] msk_tbl_rd_beam;
-  wire  [ROW_LANES*HVF_LF_W-1:0] cfg_lf_rd_data;
-  wire  [         ROW_LANES-1:0] cfg_mask_rd_data;
-  wire  [        HVF_GAIN_W-1:0] cfg_gain_rd_data;
-  wire                           msk_credit_valid;
-  wire  [     HVF_POOLCNT_W-1:0] msk_credit_words;
-  wire                           msk_sb_valid;
-  logic                          msk_sb_ready = 1'b0;
-  wire  [           HVF_F_W-1:0] msk_sb_f;
-  wire  [           HVF_Q_W-1:0] msk_sb_q;
-  wire  [           HVF_P_W-1:0] msk_sb_p;
-  wire  [          HVF_LF_W-1:0] msk_sb_x;
-  wire  [        HVF_SBCH_W-1:0] msk_sb_count;
-  wire  [       HVF_FLAGS_W-1:0] msk_sb_flags;
-  wire  [      HVF_REASON_W-1:0] msk_sb_drop;
-  wire  [          HVF_SB_W-1:0] msk_sb_idx;
-  wire                           msk_sb_last;
-  wire  [         HVF_JOB_W-1:0] msk_sb_job;
+  logic                               clk = 1'b0;
+  logic                               rst_n = 1'b1;
+  logic                               int_fw_valid = 1'b0;
+  logic [            HVF_FWORD_W-1:0] int_fw_data = '0;
+  logic [               HVF_SB_W-1:0] int_fw_sb = '0;
+  logic [            HVF_SBGRP_W-1:0] int_fw_group = '0;
+  logic                               int_fw_sb_end = 1'b0;
+  logic                               int_fw_token = 1'b0;
+  logic [            HVF_FLAGS_W-1:0] int_fw_flags = '0;
+  logic [           HVF_REASON_W-1:0] int_fw_drop = '0;
+  logic                               int_fw_job_end = 1'b0;
+  logic [              HVF_JOB_W-1:0] int_fw_job = '0;
+  logic [             2*HVF_BP_W-1:0] cfg_bank_param = '0;
+  logic [2*HVF_WCODES*HVF_EDGE_W-1:0] cfg_bank_edge = '0;
+  wire                                msk_tbl_rd_en;
+  wire                                msk_tbl_rd_bank;
+  wire  [                 TBL_AW-1:0] msk_tbl_rd_addr;
+  wire  [             HVF_BEAM_W-1:0] msk_tbl_rd_beam;
+  wire  [     ROW_LANES*HVF_LF_W-1:0] cfg_lf_rd_data;
+  wire  [              ROW_LANES-1:0] cfg_mask_rd_data;
+  wire  [             HVF_GAIN_W-1:0] cfg_gain_rd_data;
+  wire                                msk_credit_valid;
+  wire  [          HVF_POOLCNT_W-1:0] msk_credit_words;
+  wire                                msk_sb_valid;
+  logic                               msk_sb_ready = 1'b0;
+  wire  [                HVF_F_W-1:0] msk_sb_f;
+  wire  [                HVF_Q_W-1:0] msk_sb_q;
+  wire  [                HVF_P_W-1:0] msk_sb_p;
+  wire  [                HVF_T_W-1:0] msk_sb_t;
+  wire  [               HVF_LF_W-1:0] msk_sb_x;
+  wire  [             HVF_SBCH_W-1:0] msk_sb_count;
+  wire  [            HVF_FLAGS_W-1:0] msk_sb_flags;
+  wire  [           HVF_REASON_W-1:0] msk_sb_drop;
+  wire  [               HVF_SB_W-1:0] msk_sb_idx;
+  wire                                msk_sb_last;
+  wire  [              HVF_JOB_W-1:0] msk_sb_job;
 
   hvf_mask dut (
       .clk             (clk),
@@ -88,6 +96,7 @@ module tb_hvf_mask;
       .int_fw_job_end  (int_fw_job_end),
       .int_fw_job      (int_fw_job),
       .cfg_bank_param  (cfg_bank_param),
+      .cfg_bank_edge   (cfg_bank_edge),
       .msk_tbl_rd_en   (msk_tbl_rd_en),
       .msk_tbl_rd_bank (msk_tbl_rd_bank),
       .msk_tbl_rd_addr (msk_tbl_rd_addr),
@@ -102,6 +111,7 @@ module tb_hvf_mask;
       .msk_sb_f        (msk_sb_f),
       .msk_sb_q        (msk_sb_q),
       .msk_sb_p        (msk_sb_p),
+      .msk_sb_t        (msk_sb_t),
       .msk_sb_x        (msk_sb_x),
       .msk_sb_count    (msk_sb_count),
       .msk_sb_flags    (msk_sb_flags),
@@ -118,6 +128,7 @@ module tb_hvf_mask;
   logic                         tbl_mask                  [2] [           HVF_CH_MAX];
   logic        [HVF_GAIN_W-1:0] tbl_gain                  [2] [HVF_BEAMS*GAIN_GROUPS];
   int                           bank_mult                 [2];
+  int                           tbl_edge                  [2] [           HVF_WCODES];
 
   int                           errors = 0;
   int                           cycle = 0;
@@ -137,6 +148,16 @@ module tb_hvf_mask;
   int                           p_masked_h = 0;
   int                           h_peak_kept = 0;
   int                           ready_pct = 80;
+  int                           arrival_set = 0;
+  int                           arrival_clear = 0;
+  int                           arrival_by_window = 0;
+  int                           arrival_by_margin = 0;
+  int                           negative_t = 0;
+  int                           boundary_seen             [3];
+  int                           edge_zero_measured = 0;
+  int                           edge_wide_measured = 0;
+  int                           forced_seen               [3];
+  int                           boundary_report = 0;
   int                           idle_pct = 10;
   logic                         in_reset = 1'b0;
   word_t                        words                     [$];
@@ -183,6 +204,25 @@ module tb_hvf_mask;
   function automatic void set_mult(input int bank, input int mult);
     bank_mult[bank] = mult;
     cfg_bank_param[bank*HVF_BP_W+HVF_BP_MULT_LSB+:HVF_MULT_W] = HVF_MULT_W'(mult);
+  endfunction
+
+  function automatic void set_edge(input int bank, input int code, input int margin);
+    tbl_edge[bank][code] = margin;
+    cfg_bank_edge[(bank*HVF_WCODES+code)*HVF_EDGE_W+:HVF_EDGE_W] = HVF_EDGE_W'(margin);
+  endfunction
+
+  // margins: zero, inside a window of up to 48 rows, and past any window
+  function automatic void fill_edges();
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int code = 0; code < HVF_WCODES; code++) begin
+        case ($urandom % 6)
+          0: set_edge(bank, code, 0);
+          1: set_edge(bank, code, 65535);
+          2: set_edge(bank, code, int'($urandom % 1024));
+          default: set_edge(bank, code, int'($urandom % (128 * 48 + 1)));
+        endcase
+      end
+    end
   endfunction
 
   function automatic void fill_tables(input int mask_pct);
@@ -260,28 +300,75 @@ module tb_hvf_mask;
     return int'($urandom % 256);
   endfunction
 
-  task automatic make_subband(input logic [HVF_JOB_W-1:0] job, input int sb, input int sb_ch,
-                              input bit token, input logic [HVF_FLAGS_W-1:0] flags,
-                              input logic [HVF_REASON_W-1:0] drop, input bit job_end,
-                              input int noisy_pct, input int full_pct, input bit linear);
+  // centred moment of one channel from fresh on-pulse samples; kinds 3 and 4 put full-scale
+  // samples where the weight is positive or negative
+  function automatic longint make_moment(input int on, input bit linear, input int f,
+                                         input int kind);
+    longint moment = 0;
+    int     last = linear ? on : on - 1;
+    for (int p = 0; p <= last; p++) begin
+      longint weight = 256;
+      longint t;
+      longint x;
+      if (linear && p == 0) weight = 256 - f;
+      if (linear && p == on) weight = f;
+      t = weight * (2 * p - on + 1) - ((linear && p >= 1) ? 2 * longint'(f) : 0);
+      case (kind)
+        3: x = (t > 0) ? 255 : 0;
+        4: x = (t < 0) ? 255 : 0;
+        default: x = longint'($urandom % 256);
+      endcase
+      moment += t * x;
+    end
+    return moment;
+  endfunction
+
+  // ARRIVAL from the exact integers
+  function automatic bit arrival_of(input result_t r, input int on, input bit linear,
+                                    input int margin, output int reason);
+    logic signed [127:0] lhs;
+    logic signed [127:0] rhs;
+    logic signed [127:0] scale;
+    logic [HVF_FLAGS_W-1:0] unmeasured = '0;
+    reason = 0;
+    unmeasured[HVF_FLAG_GAP] = 1'b1;
+    unmeasured[HVF_FLAG_RACE] = 1'b1;
+    unmeasured[HVF_FLAG_RDERR] = 1'b1;
+    unmeasured[HVF_FLAG_MASKED] = 1'b1;
+    unmeasured[HVF_FLAG_TABLE] = 1'b1;
+    if (r.token || r.f <= 0 || r.q == 0 || (r.flags & unmeasured) != '0) return 1'b0;
+    reason = 1;
+    if (on == 1 || (linear && on <= 2)) return 1'b1;
+    reason = 2;
+    scale = 256 * on - 2 * margin;
+    lhs = 256 * ((r.t < 0) ? -r.t : r.t);
+    rhs = scale * r.f;
+    return lhs > rhs;
+  endfunction
+
+  // reference of one subband from its channel sums, and its words
+  task automatic finish_subband(input logic [HVF_JOB_W-1:0] job, input int sb, input int sb_ch,
+                                input logic [HVF_FLAGS_W-1:0] flags,
+                                input logic [HVF_REASON_W-1:0] drop, input bit job_end,
+                                input longint son[], input longint s1[], input longint s2[],
+                                input longint h[], input longint moment[]);
     int      bank = int'(job[HVF_JOB_BANK_LSB]);
     int      beam = int'(job[HVF_JOB_BEAM_LSB+:HVF_BEAM_W]);
     int      on = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
     int      pre = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]);
     int      post = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
+    int      code = int'(job[HVF_JOB_WCODE_LSB+:HVF_WCODE_W]);
+    bit      linear = (job[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR);
     int      n_off = pre + post;
     int      groups = sb_ch / HVF_LANES;
     int      ch0 = sb * sb_ch;
-    longint  son                                                            [];
-    longint  s1                                                             [];
-    longint  s2                                                             [];
     longint  v                                                              [];
-    longint  h                                                              [];
     int      hist                                                           [HVF_HIST_BINS];
     int      n0 = 0;
     int      target;
     int      cum = 0;
     int      median = HVF_HIST_BINS - 1;
+    int      reason;
     longint  m_value;
     longint  threshold;
     result_t r;
@@ -289,6 +376,7 @@ module tb_hvf_mask;
     r.f = '0;
     r.q = '0;
     r.p = '0;
+    r.t = '0;
     r.x = 0;
     r.count = 0;
     r.flags = flags;
@@ -296,50 +384,14 @@ module tb_hvf_mask;
     r.idx = HVF_SB_W'(sb);
     r.last = job_end;
     r.job = job;
-    r.token = token;
-    if (token) begin
-      word_t w;
-      w.data = '0;
-      w.sb = HVF_SB_W'(sb);
-      w.group = '0;
-      w.sb_end = 1'b1;
-      w.token = 1'b1;
-      w.flags = flags;
-      w.drop = drop;
-      w.job_end = job_end;
-      w.job = job;
-      w.words = 0;
-      words.push_back(w);
-      expected.push_back(r);
-      return;
-    end
-    son = new[sb_ch];
-    s1  = new[sb_ch];
-    s2  = new[sb_ch];
-    v   = new[sb_ch];
-    h   = new[sb_ch];
+    r.token = 1'b0;
+    r.boundary = -1;
+    r.margin = tbl_edge[bank][code];
+    r.on = on;
+    r.linear = linear;
+    v = new[sb_ch];
     foreach (hist[bin]) hist[bin] = 0;
     for (int ch = 0; ch < sb_ch; ch++) begin
-      int     kind = (int'($urandom % 100) < noisy_pct) ? 2 : 1;
-      longint on_sq;
-      if (int'($urandom % 100) < full_pct) kind = 3;
-      if (($urandom % 20) == 0) kind = 0;
-      make_sums(n_off, kind, s1[ch], s2[ch]);
-      h[ch] = 0;
-      if (linear) begin
-        // the first row of the window at weight 256 - f, the rows inside at 256, one more at f
-        int     f = pick_frac();
-        longint first_x = (kind == 3) ? 255 : longint'($urandom % 256);
-        longint next_x = (kind == 3) ? 255 : longint'($urandom % 256);
-        make_sums(on - 1, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
-        if (kind == 3) son[ch] = longint'(on - 1) * 255;
-        son[ch] = longint'(256 - f) * first_x + 256 * son[ch] + longint'(f) * next_x;
-        h[ch]   = longint'(f) * (256 - f);
-      end else begin
-        make_sums(on, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
-        if (kind == 3) son[ch] = longint'(on) * 255;
-        son[ch] = 256 * son[ch];
-      end
       v[ch] = longint'(n_off) * s2[ch] - s1[ch] * s1[ch];
       if (!tbl_mask[bank][ch0+ch]) begin
         n0++;
@@ -360,6 +412,7 @@ module tb_hvf_mask;
       longint gain = longint'(tbl_gain[bank][beam*GAIN_GROUPS+(ch0+ch)/HVF_GAIN_GRP]);
       longint x = longint'(n_off) * son[ch] - 256 * longint'(on) * s1[ch];
       logic signed [127:0] x_wide = x;
+      logic signed [127:0] m_wide = moment[ch];
       logic signed [127:0] gain_wide = gain;
       if (tbl_mask[bank][ch0+ch]) begin
         if (h[ch] != 0) p_masked_h++;
@@ -372,22 +425,32 @@ module tb_hvf_mask;
       end
       r.count++;
       r.f += gain_wide * x_wide;
+      r.t += gain_wide * m_wide;
       r.q += 128'(gain * gain) * 128'(v[ch]);
       r.p += 128'(gain * gain) * 128'(v[ch]) * 128'(h[ch]);
       if (h[ch] == 16384) h_peak_kept++;
       lsum += longint'(tbl_lf[bank][ch0+ch]);
     end
+    r.t = r.t * n_off;
     if (r.count == 0) begin
       r.flags[HVF_FLAG_MASKED] = 1'b1;
     end else begin
       r.x = int'(floor_div(2 * lsum + r.count, 2 * r.count));
     end
+    if (arrival_of(r, on, linear, tbl_edge[bank][code], reason)) begin
+      r.flags[HVF_FLAG_ARRIVAL] = 1'b1;
+    end
+    r.reason = reason;
     for (int g = 0; g < groups; g++) begin
       word_t w;
       for (int lane = 0; lane < HVF_LANES; lane++) begin
         int ch = g * HVF_LANES + lane;
         w.data[lane*HVF_FW_LANE_W+:HVF_FW_LANE_W] = {
-          HVF_H_W'(h[ch]), HVF_SQS_W'(s2[ch]), HVF_OFS_W'(s1[ch]), HVF_ONS_W'(son[ch])
+          HVF_H_W'(h[ch]),
+          HVF_MOM_W'(moment[ch]),
+          HVF_SQS_W'(s2[ch]),
+          HVF_OFS_W'(s1[ch]),
+          HVF_ONS_W'(son[ch])
         };
       end
       w.sb = HVF_SB_W'(sb);
@@ -404,9 +467,95 @@ module tb_hvf_mask;
     expected.push_back(r);
   endtask
 
+  task automatic make_token(input logic [HVF_JOB_W-1:0] job, input int sb,
+                            input logic [HVF_FLAGS_W-1:0] flags,
+                            input logic [HVF_REASON_W-1:0] drop, input bit job_end);
+    word_t   w;
+    result_t r;
+    r.f = '0;
+    r.q = '0;
+    r.p = '0;
+    r.t = '0;
+    r.x = 0;
+    r.count = 0;
+    r.flags = flags;
+    r.drop = drop;
+    r.idx = HVF_SB_W'(sb);
+    r.last = job_end;
+    r.job = job;
+    r.token = 1'b1;
+    r.reason = 0;
+    r.boundary = -1;
+    r.margin = 0;
+    r.on = 0;
+    r.linear = 1'b0;
+    w.data = '0;
+    w.sb = HVF_SB_W'(sb);
+    w.group = '0;
+    w.sb_end = 1'b1;
+    w.token = 1'b1;
+    w.flags = flags;
+    w.drop = drop;
+    w.job_end = job_end;
+    w.job = job;
+    w.words = 0;
+    words.push_back(w);
+    expected.push_back(r);
+  endtask
+
+  task automatic make_subband(input logic [HVF_JOB_W-1:0] job, input int sb, input int sb_ch,
+                              input bit token, input logic [HVF_FLAGS_W-1:0] flags,
+                              input logic [HVF_REASON_W-1:0] drop, input bit job_end,
+                              input int noisy_pct, input int full_pct, input bit linear);
+    int     on = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    int     pre = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]);
+    int     post = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
+    int     n_off = pre + post;
+    longint son                                                            [];
+    longint s1                                                             [];
+    longint s2                                                             [];
+    longint h                                                              [];
+    longint moment                                                         [];
+    if (token) begin
+      make_token(job, sb, flags, drop, job_end);
+      return;
+    end
+    son    = new[sb_ch];
+    s1     = new[sb_ch];
+    s2     = new[sb_ch];
+    h      = new[sb_ch];
+    moment = new[sb_ch];
+    for (int ch = 0; ch < sb_ch; ch++) begin
+      int     kind = (int'($urandom % 100) < noisy_pct) ? 2 : 1;
+      int     f = 0;
+      longint on_sq;
+      if (int'($urandom % 100) < full_pct) kind = 3;
+      if (($urandom % 20) == 0) kind = 0;
+      make_sums(n_off, kind, s1[ch], s2[ch]);
+      h[ch] = 0;
+      if (linear) begin
+        // the first row of the window at weight 256 - f, the rows inside at 256, one more at f
+        longint first_x = (kind == 3) ? 255 : longint'($urandom % 256);
+        longint next_x = (kind == 3) ? 255 : longint'($urandom % 256);
+        f = pick_frac();
+        make_sums(on - 1, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
+        if (kind == 3) son[ch] = longint'(on - 1) * 255;
+        son[ch] = longint'(256 - f) * first_x + 256 * son[ch] + longint'(f) * next_x;
+        h[ch]   = longint'(f) * (256 - f);
+      end else begin
+        make_sums(on, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
+        if (kind == 3) son[ch] = longint'(on) * 255;
+        son[ch] = 256 * son[ch];
+      end
+      // full-scale channels push T to one end, the sign set by the subband
+      moment[ch] = make_moment(on, linear, f, (kind == 3) ? 3 + (sb % 2) : 0);
+    end
+    finish_subband(job, sb, sb_ch, flags, drop, job_end, son, s1, s2, h, moment);
+  endtask
+
   function automatic logic [HVF_JOB_W-1:0] make_desc(input int bank, input int beam, input int on,
                                                      input int pre, input int post,
-                                                     input bit linear);
+                                                     input bit linear, input int code = -1);
     logic [HVF_JOB_W+31:0] bits;
     for (int part = 0; part <= HVF_JOB_W / 32; part++) bits[part*32+:32] = $urandom;
     bits[HVF_JOB_BANK_LSB] = bank[0];
@@ -415,6 +564,7 @@ module tb_hvf_mask;
     bits[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(pre);
     bits[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
     bits[HVF_JOB_DMODE_LSB] = linear ? HVF_DELAY_LINEAR : HVF_DELAY_NEAREST;
+    if (code >= 0) bits[HVF_JOB_WCODE_LSB+:HVF_WCODE_W] = HVF_WCODE_W'(code);
     return bits[HVF_JOB_W-1:0];
   endfunction
 
@@ -447,11 +597,141 @@ module tb_hvf_mask;
       end else if (token) begin
         flags[HVF_FLAG_GAP] = 1'b1;
       end else if (($urandom % 6) == 0) begin
-        flags[HVF_FLAG_RACE+int'($urandom%2)] = 1'b1;
+        case ($urandom % 3)
+          0: flags[HVF_FLAG_RACE] = 1'b1;
+          1: flags[HVF_FLAG_RDERR] = 1'b1;
+          default: flags[HVF_FLAG_TABLE] = 1'b1;
+        endcase
       end
       make_subband(job, sb, sb_ch, token, flags, drop, sb == subbands - 1, noisy_pct, full_pct,
                    linear);
     end
+  endtask
+
+  // Two unmasked channels at gain 1 carry the subband, the first with all of the moment, so
+  // 256 |T| - (256 W - 2 E) F is 256 N |M| - K X. Both sides are even, and the search over S_on takes the nearest values
+  // reachable on each side, which are 256 N away in nearest mode with E = 0. Class 0 is
+  // equality, 1 just above and 2 just below.
+  task automatic make_boundary_subband(
+      input logic [HVF_JOB_W-1:0] job, input int sb, input int sb_ch, input bit job_end,
+      input int cls, input bit negative, input logic [HVF_FLAGS_W-1:0] flags = '0);
+    int     bank = int'(job[HVF_JOB_BANK_LSB]);
+    int     on = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    int     pre = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]);
+    int     post = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
+    int     code = int'(job[HVF_JOB_WCODE_LSB+:HVF_WCODE_W]);
+    bit     linear = (job[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR);
+    int     n_off = pre + post;
+    longint scale = 256 * longint'(on) - 2 * longint'(tbl_edge[bank][code]);
+    longint modulus = 256 * longint'(n_off);
+    longint level = 5 + longint'($urandom % 50);
+    longint mixed = 1 + longint'($urandom % (n_off - 1));
+    int     f = linear ? 1 + int'($urandom % 255) : 0;
+    longint best_son = 0;
+    longint best_mag = 0;
+    longint best_gap = -1;
+    int     best_other = 0;
+    longint son                                                             [];
+    longint s1                                                              [];
+    longint s2                                                              [];
+    longint h                                                               [];
+    longint moment                                                          [];
+    son    = new[sb_ch];
+    s1     = new[sb_ch];
+    s2     = new[sb_ch];
+    h      = new[sb_ch];
+    moment = new[sb_ch];
+    foreach (son[ch]) begin
+      son[ch] = 0;
+      s1[ch] = 0;
+      s2[ch] = 0;
+      h[ch] = 0;
+      moment[ch] = 0;
+    end
+    s1[0]  = longint'(n_off) * level + mixed;
+    s2[0]  = longint'(n_off - mixed) * level * level + mixed * (level + 1) * (level + 1);
+    h[0]   = longint'(f) * (256 - f);
+    son[1] = 256 * longint'(on) * (level + 1);
+    // a second channel without moment moves S_1 so that equality can be reached for every N
+    for (int other = 0; other < n_off && best_gap != 0; other++) begin
+      longint x_other = longint'(n_off) * son[1] - 256 * longint'(on) *
+          (longint'(n_off) * level + other);
+      for (int step = 0; step < 1024; step++) begin
+        longint son_try = linear ? 256 * longint'(on) * (level + 1) + 1 + step :
+            256 * (longint'(on) * (level + 1) + 1 + step);
+        longint x = longint'(n_off) * son_try - 256 * longint'(on) * s1[0] + x_other;
+        longint product = scale * x;
+        longint rem;
+        longint gap;
+        longint mag;
+        if (x <= 0) continue;
+        if (scale <= 0) begin
+          best_son   = son_try;
+          best_other = other;
+          best_mag   = (cls == 1) ? 1 + longint'($urandom % 1000) : 0;
+          best_gap   = 0;
+          break;
+        end
+        rem = product % modulus;
+        case (cls)
+          0: begin
+            gap = (rem == 0) ? 0 : -1;
+            mag = product / modulus;
+          end
+          1: begin
+            gap = modulus - rem;
+            mag = product / modulus + 1;
+          end
+          default: begin
+            gap = (rem == 0) ? modulus : rem;
+            mag = product / modulus - ((rem == 0) ? 1 : 0);
+          end
+        endcase
+        if (gap >= 0 && (best_gap < 0 || gap < best_gap)) begin
+          best_gap   = gap;
+          best_son   = son_try;
+          best_other = other;
+          best_mag   = mag;
+        end
+        if (best_gap == 0 || (best_gap == 2 && cls != 0)) break;
+      end
+      if (best_gap == 2 && cls != 0) break;
+    end
+    if (best_son == 0) begin
+      errors++;
+      $error("no boundary subband of class %0d for W %0d, N %0d, E %0d", cls, on, n_off,
+             tbl_edge[bank][code]);
+    end
+    s1[1] = longint'(n_off) * level + best_other;
+    s2[1] = longint'(n_off - best_other) * level * level + best_other * (level + 1) * (level + 1);
+    son[0] = best_son;
+    moment[0] = negative ? -best_mag : best_mag;
+    finish_subband(job, sb, sb_ch, flags, '0, job_end, son, s1, s2, h, moment);
+    if (scale > 0 && !(on == 1 || (linear && on <= 2)) && flags == '0) begin
+      expected[$].boundary = cls;
+      if (boundary_report < 64) begin
+        boundary_report++;
+        $display(
+            "boundary class %0d: W %0d N %0d E %0d %s, 256|T| - KF = %0d", cls, on, n_off,
+            tbl_edge[bank][code], linear ? "linear" : "nearest",
+            256 * ((expected[$].t < 0) ? -expected[$].t : expected[$].t) - 128'(scale) * expected[$].f);
+      end
+    end
+  endtask
+
+  // six boundary subbands (each class with both signs), one flagged TABLE and a token
+  task automatic make_boundary_job(input int bank, input int code, input int on, input int pre,
+                                   input int post, input bit linear, input int margin);
+    logic [  HVF_JOB_W-1:0] job;
+    logic [HVF_FLAGS_W-1:0] flags = '0;
+    set_edge(bank, code, margin);
+    job = make_desc(bank, int'($urandom % HVF_BEAMS), on, pre, post, linear, code);
+    for (int sb = 0; sb < 6; sb++) make_boundary_subband(job, sb, 32, 1'b0, sb / 2, sb % 2);
+    flags[HVF_FLAG_TABLE] = 1'b1;
+    make_boundary_subband(job, 6, 32, 1'b0, 1, 1'b0, flags);
+    flags = '0;
+    flags[HVF_FLAG_GAP] = 1'b1;
+    make_token(job, 7, flags, '0, 1'b1);
   endtask
 
   // driver: credits are taken before the words of a subband, one before a token
@@ -553,6 +833,28 @@ module tb_hvf_mask;
           $error("subband %0d: F %0d Q %0d, expected %0d %0d", r.idx, $signed(msk_sb_f), msk_sb_q,
                  r.f, r.q);
         end
+        if (msk_sb_t !== HVF_T_W'(r.t) || (r.t >>> (HVF_T_W - 1)) != ((r.t < 0) ? -1 : 0)) begin
+          errors++;
+          $error("subband %0d: T %0d, expected %0d", r.idx, $signed(msk_sb_t), r.t);
+        end
+        if (msk_sb_flags[HVF_FLAG_ARRIVAL] !== r.flags[HVF_FLAG_ARRIVAL]) begin
+          errors++;
+          $error("subband %0d: ARRIVAL %b, expected %b (W %0d, E %0d, %s, T %0d, F %0d)", r.idx,
+                 msk_sb_flags[HVF_FLAG_ARRIVAL], r.flags[HVF_FLAG_ARRIVAL], r.on, r.margin,
+                 r.linear ? "linear" : "nearest", r.t, r.f);
+        end
+        if (r.t < 0) negative_t++;
+        if (r.reason != 0) begin
+          if (r.flags[HVF_FLAG_ARRIVAL]) arrival_set++;
+          else arrival_clear++;
+          if (r.reason == 1 && r.on == 1) forced_seen[r.linear?1 : 0]++;
+          if (r.reason == 1 && r.on == 2) forced_seen[2]++;
+          if (r.reason == 2 && r.margin == 0) edge_zero_measured++;
+          if (r.reason == 2 && 2 * r.margin >= 256 * r.on) edge_wide_measured++;
+          if (r.reason == 2 && r.flags[HVF_FLAG_ARRIVAL]) arrival_by_margin++;
+          if (r.reason == 1) arrival_by_window++;
+        end
+        if (r.boundary >= 0) boundary_seen[r.boundary]++;
         if (msk_sb_p !== HVF_P_W'(r.p) || (r.p >> HVF_P_W) != 0) begin
           errors++;
           $error("subband %0d: P %0d, expected %0d", r.idx, msk_sb_p, r.p);
@@ -604,13 +906,45 @@ module tb_hvf_mask;
     return sb_ch;
   endfunction
 
+  // cycles from the first to the last result of back-to-back subbands, in hundredths
+  task automatic measure_rate(input int sb_ch, input int jobs, output int hundredths);
+    int first_cycle;
+    int first_count;
+    int subbands = (HVF_CH_MAX / sb_ch < 8) ? HVF_CH_MAX / sb_ch : 8;
+    ready_pct  = 100;
+    idle_pct   = 0;
+    linear_pct = 0;
+    for (int index = 0; index < jobs; index++) make_job(sb_ch, subbands, 0, -1, 10, 0, 1'b0);
+    while (expected.size() == subbands * jobs) @(posedge clk);
+    first_cycle = cycle;
+    first_count = results_checked;
+    while (expected.size() > 0) @(posedge clk);
+    hundredths = 100 * (cycle - first_cycle) / (results_checked - first_count);
+    linear_pct = 50;
+    wait_drained(100000);
+  endtask
+
   initial begin
+    int rate_narrow;
+    int rate_wide;
     #1 rst_n = 1'b0;
     fill_tables(10);
+    fill_edges();
     set_mult(0, 768);
     set_mult(1, 512 + int'($urandom % 1024));
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
+
+    // subband rate: the divider of the mean log-frequency sets it for one-row subbands
+    measure_rate(32, 16, rate_narrow);
+    measure_rate(256, 8, rate_wide);
+    $display("rate: %0d.%02d cycles a subband of 32 channels, %0d.%02d of 256", rate_narrow / 100,
+             rate_narrow % 100, rate_wide / 100, rate_wide % 100);
+    if (rate_narrow > 1200) begin
+      errors++;
+      $error("subbands of 32 channels take %0d.%02d cycles each, more than 12", rate_narrow / 100,
+             rate_narrow % 100);
+    end
 
     // every subband width once, no gaps and no stall
     ready_pct = 100;
@@ -687,6 +1021,35 @@ module tb_hvf_mask;
     linear_pct = 50;
     wait_drained(200000);
 
+    // arrival boundaries, E = 0 and E past the window, W = 1 and 2 in both modes
+    fill_tables(0);
+    for (int e = 0; e < HVF_BEAMS * GAIN_GROUPS; e++) begin
+      tbl_gain[0][e] = 1;
+      tbl_gain[1][e] = 1;
+    end
+    set_mult(0, 65535);
+    set_mult(1, 65535);
+    ready_pct = 80;
+    idle_pct  = 10;
+    make_boundary_job(0, 0, 2, 1, 1, 1'b0, 0);
+    make_boundary_job(1, 0, 3, 2, 2, 1'b0, 0);
+    make_boundary_job(0, 1, 3, 1, 2, 1'b1, 0);
+    make_boundary_job(1, 1, 4, 2, 3, 1'b1, 100);
+    make_boundary_job(0, 2, 5, 3, 4, 1'b1, 301);
+    make_boundary_job(1, 2, 4, 1, 1, 1'b0, 200);
+    make_boundary_job(0, 3, 8, 4, 5, 1'b1, 1000);
+    make_boundary_job(1, 3, 6, 4, 4, 1'b0, 767);
+    make_boundary_job(0, 4, 3, 2, 1, 1'b1, 383);
+    make_boundary_job(1, 4, 7, 16, 16, 1'b1, 0);
+    make_boundary_job(0, 5, 4, 2, 2, 1'b1, 512);
+    make_boundary_job(1, 5, 6, 3, 3, 1'b0, 65535);
+    make_boundary_job(0, 6, 1, 2, 2, 1'b0, 0);
+    make_boundary_job(1, 6, 1, 3, 2, 1'b1, 0);
+    make_boundary_job(0, 7, 2, 2, 3, 1'b1, 0);
+    make_boundary_job(1, 7, 2, 1, 2, 1'b1, 65535);
+    wait_drained(200000);
+    fill_edges();
+
     // everything masked: statically, or by a zero multiple
     fill_tables(100);
     make_job(64, 4, 0, -1, 10, 0, 1'b0);
@@ -740,6 +1103,26 @@ module tb_hvf_mask;
       $error("coverage hole: %0d masked, %0d over threshold, %0d negative x, %0d pool stalls",
              masked_seen, thresh_masked, negative_x, stalls_with_pool_full);
     end
+    if (arrival_set == 0 || arrival_clear == 0 || arrival_by_margin == 0 ||
+        arrival_by_window == 0 || negative_t == 0 || edge_zero_measured == 0 ||
+        edge_wide_measured == 0) begin
+      errors++;
+      $error({"coverage hole: ARRIVAL %0d set, %0d clear, %0d by compare, %0d by window, ",
+              "%0d negative T, %0d measured with E = 0, %0d with E >= 128 W"}, arrival_set,
+               arrival_clear, arrival_by_margin, arrival_by_window, negative_t, edge_zero_measured,
+               edge_wide_measured);
+    end
+    if (boundary_seen[0] < 12 || boundary_seen[1] < 12 || boundary_seen[2] < 12 ||
+        forced_seen[0] == 0 || forced_seen[1] == 0 || forced_seen[2] == 0) begin
+      errors++;
+      $error({"coverage hole: boundary %0d equal, %0d above, %0d below, W = 1 %0d nearest ",
+              "%0d linear, W = 2 linear %0d"}, boundary_seen[0], boundary_seen[1],
+               boundary_seen[2], forced_seen[0], forced_seen[1], forced_seen[2]);
+    end
+    $display("ARRIVAL: %0d set (%0d by compare, %0d by window), %0d clear, %0d negative T",
+             arrival_set, arrival_by_margin, arrival_by_window, arrival_clear, negative_t);
+    $display("boundary: %0d equal, %0d above, %0d below", boundary_seen[0], boundary_seen[1],
+             boundary_seen[2]);
     if (linear_results == 0 || p_nonzero == 0 || p_masked_h == 0 || h_peak_kept == 0) begin
       errors++;
       $error("coverage hole: %0d linear subbands, %0d with P, %0d masked with h, %0d peak h",
