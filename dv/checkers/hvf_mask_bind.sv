@@ -8,14 +8,20 @@ bind hvf_mask hvf_mask_chk #(
     .F_W(HVF_F_W),
     .Q_W(HVF_Q_W),
     .P_W(HVF_P_W),
+    .T_W(HVF_T_W),
+    .FLAGS_W(HVF_FLAGS_W),
     .LANES(HVF_LANES),
     .LANE_W(HVF_FW_LANE_W),
     .H_LSB(HVF_STATE_W),
     .H_W(HVF_H_W),
     .JOB_W(HVF_JOB_W),
     .DMODE_LSB(HVF_JOB_DMODE_LSB),
-    .OUT_W     (HVF_F_W + HVF_Q_W + HVF_P_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W + HVF_REASON_W +
-                HVF_SB_W + 1 + HVF_JOB_W),
+    .ON_LSB(HVF_JOB_WIN_LSB + HVF_WENT_ON_LSB),
+    .WIN_W(HVF_WIN_W),
+    .OUT_W     (HVF_F_W + HVF_Q_W + HVF_P_W + HVF_T_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
+                HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W),
+    .ARR_IN_W(PAY_W),
+    .ARR_LAT(ARR_LAT),
     .MID_DEPTH(MID_DEPTH),
     .RES_DEPTH(RES_DEPTH)
 ) u_hvf_mask_chk (
@@ -35,6 +41,7 @@ bind hvf_mask hvf_mask_chk #(
       msk_sb_f,
       msk_sb_q,
       msk_sb_p,
+      msk_sb_t,
       msk_sb_x,
       msk_sb_count,
       msk_sb_flags,
@@ -47,6 +54,8 @@ bind hvf_mask hvf_mask_chk #(
     .msk_sb_f(msk_sb_f),
     .msk_sb_q(msk_sb_q),
     .msk_sb_p(msk_sb_p),
+    .msk_sb_t(msk_sb_t),
+    .msk_sb_flags(msk_sb_flags),
     .msk_sb_job(msk_sb_job),
     .pool_wen(msk_pool_wen),
     .pool_waddr(msk_pool_waddr),
@@ -66,5 +75,8 @@ bind hvf_mask hvf_mask_chk #(
     .ctx2_empty(u_ctx2_fifo.empty),
     .job_empty(u_job_fifo.empty),
     .mid_cnt(int'(msk_mid_cnt_q)),
-    .res_cnt(int'(msk_res_cnt_q))
+    .res_cnt(int'(msk_res_cnt_q)),
+    .div_valid(msk_div_valid),
+    .div_skip(msk_div_payload[PAY_TOKEN] | (msk_div_payload[PAY_COUNT+:HVF_SBCH_W] == '0)),
+    .arr_in(msk_div_payload)
 );

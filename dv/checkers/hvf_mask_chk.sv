@@ -8,15 +8,21 @@ module hvf_mask_chk #(
     parameter int F_W        = 56,
     parameter int Q_W        = 80,
     parameter int P_W        = 94,
+    parameter int T_W        = 75,
+    parameter int FLAGS_W    = 8,
     parameter int LANES      = 32,
     parameter int LANE_W     = 87,
     parameter int H_LSB      = 72,
     parameter int H_W        = 15,
     parameter int JOB_W      = 256,
     parameter int DMODE_LSB  = 0,
+    parameter int ON_LSB     = 0,
+    parameter int WIN_W      = 11,
     parameter int OUT_W      = 400,
     parameter int MID_DEPTH  = 4,
-    parameter int RES_DEPTH  = 4
+    parameter int RES_DEPTH  = 4,
+    parameter int ARR_IN_W   = 300,
+    parameter int ARR_LAT    = 6
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -35,6 +41,8 @@ module hvf_mask_chk #(
     input logic [         F_W-1:0] msk_sb_f,
     input logic [         Q_W-1:0] msk_sb_q,
     input logic [         P_W-1:0] msk_sb_p,
+    input logic [         T_W-1:0] msk_sb_t,
+    input logic [     FLAGS_W-1:0] msk_sb_flags,
     input logic [       JOB_W-1:0] msk_sb_job,
     input logic                    pool_wen,
     input logic [      POOL_W-1:0] pool_waddr,
@@ -54,8 +62,18 @@ module hvf_mask_chk #(
     input logic                    ctx2_empty,
     input logic                    job_empty,
     input int                      mid_cnt,
-    input int                      res_cnt
+    input int                      res_cnt,
+    input logic                    div_valid,
+    input logic                    div_skip,
+    input logic [    ARR_IN_W-1:0] arr_in
 );
+
+  `include "hvf_params.vh"
+  `include "hvf_defs.vh"
+
+  // a subband is measured when F > 0, Q > 0 and none of these flags is set
+  localparam int UNMEASURED = (1 << HVF_FLAG_GAP) | (1 << HVF_FLAG_RACE) |
+      (1 << HVF_FLAG_RDERR) | (1 << HVF_FLAG_MASKED) | (1 << HVF_FLAG_TABLE);
 
   hvf_hs_chk #(
       .WIDTH(OUT_W)
@@ -179,8 +197,51 @@ module hvf_mask_chk #(
 
   a_empty_subband_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msk_sb_valid && msk_sb_count == '0 |-> msk_sb_f == '0 && msk_sb_q == '0 && msk_sb_p == '0)
-  else $error("%m: subband without unmasked channels has F, Q or P");
+      msk_sb_valid && msk_sb_count == '0 |->
+      msk_sb_f == '0 && msk_sb_q == '0 && msk_sb_p == '0 && msk_sb_t == '0)
+  else $error("%m: subband without unmasked channels has F, Q, P or T");
+
+  // ARRIVAL
+  wire measured = !msk_sb_f[F_W-1] && msk_sb_f != '0 && msk_sb_q != '0 &&
+      (msk_sb_flags & FLAGS_W'(UNMEASURED)) == '0;
+  wire [WIN_W-1:0] sb_on = msk_sb_job[ON_LSB+:WIN_W];
+
+  a_arrival_measured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid && msk_sb_flags[HVF_FLAG_ARRIVAL] |-> measured)
+  else $error("%m: ARRIVAL on a subband that is not measured");
+
+  a_arrival_narrow_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid && measured && (sb_on == 1 || (sb_on == 2 && msk_sb_job[DMODE_LSB])) |->
+      msk_sb_flags[HVF_FLAG_ARRIVAL])
+  else $error("%m: measured subband of window %0d without ARRIVAL", sb_on);
+
+  // the compare is sampled with the divider's result, so its inputs must have held long enough
+  logic [ARR_IN_W-1:0] arr_in_q;
+  int                  arr_stable_q;
+  int                  arr_stable;
+
+  always_comb arr_stable = (arr_in == arr_in_q) ? arr_stable_q + 1 : 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_in_q     <= '0;
+      arr_stable_q <= 0;
+    end else begin
+      arr_in_q     <= arr_in;
+      arr_stable_q <= (arr_stable > ARR_LAT) ? ARR_LAT : arr_stable;
+    end
+  end
+
+  a_arrival_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      div_valid && !div_skip |-> arr_stable >= ARR_LAT)
+  else $error("%m: arrival compare sampled %0d cycles after its inputs changed", arr_stable);
+
+  c_arrival_compare :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid && measured && sb_on > 2 && msk_sb_flags[HVF_FLAG_ARRIVAL]);
 
   // edge terms: none in nearest mode, and h <= 2^14 bounds P by Q
   function automatic bit edge_terms_zero(input logic [LANES*LANE_W-1:0] data);
