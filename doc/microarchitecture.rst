@@ -527,6 +527,12 @@ Inputs: the final word interface, ``cfg_bank_param``, ``cfg_bank_edge``, ``cfg_l
      - ``HVF_JOB_W``
      - descriptor
 
+Pass one reads a subband's words from the pool to find the median bin, and pass two reads them again, one row of 8 channels per cycle, to mask the channels and form the sums. T is formed beside F in pass two. The signed ``M`` of the unmasked channels is summed per row and per 64-channel gain group like ``S_on``, each group sum is multiplied by its gain, the products are accumulated over the subband and the total is multiplied by N. T therefore leaves pass two in the same cycle as F.
+
+The edge margin E of the subband's window entry is selected from ``cfg_bank_edge`` by the job's bank and width code when pass two starts. It waits in a queue of four entries, with W and the delay mode, until the subband enters the divider that forms the mean log-frequency. The ARRIVAL compare (``hvf_mask_arrival``) has no valid and works on the payload that the divider holds. It forms ``256 W - 2 E`` and ``|T|``, multiplies the margin term by F in three stages and compares the two sides in halves, six register stages in all. A subband with unmasked channels holds the divider for 12 cycles, so the flag is settled when its x leaves. Tokens and empty subbands leave after one cycle with an unsettled flag, which the output clears together with the flags that make a subband unmeasured. The bound checker asserts that the compare's inputs have held for six cycles whenever a subband with unmasked channels leaves the divider.
+
+The divider takes a subband with unmasked channels every 12 cycles, which sets the rate of subbands of 32 channels. From 128 channels on, pass two sets it at one cycle a row plus one (33 cycles for 256 channels). The arrival uses three multipliers of its own (gain by group moment, N by subband moment, margin term by F) and adds no cycle to the subband path.
+
 hvf_log
 -------
 
