@@ -158,6 +158,7 @@ module tb_hvf_mask;
   int                           edge_wide_measured = 0;
   int                           forced_seen               [3];
   int                           boundary_report = 0;
+  int                           t_bits_max = 0;
   int                           idle_pct = 10;
   logic                         in_reset = 1'b0;
   word_t                        words                     [$];
@@ -844,6 +845,11 @@ module tb_hvf_mask;
                  r.linear ? "linear" : "nearest", r.t, r.f);
         end
         if (r.t < 0) negative_t++;
+        for (int bit_index = 0; bit_index < 127; bit_index++) begin
+          if (((r.t < 0) ? -r.t : r.t) >> bit_index != 0 && bit_index + 1 > t_bits_max) begin
+            t_bits_max = bit_index + 1;
+          end
+        end
         if (r.reason != 0) begin
           if (r.flags[HVF_FLAG_ARRIVAL]) arrival_set++;
           else arrival_clear++;
@@ -1123,6 +1129,7 @@ module tb_hvf_mask;
              arrival_set, arrival_by_margin, arrival_by_window, arrival_clear, negative_t);
     $display("boundary: %0d equal, %0d above, %0d below", boundary_seen[0], boundary_seen[1],
              boundary_seen[2]);
+    $display("largest |T| has %0d bits, T is %0d bits signed", t_bits_max, HVF_T_W);
     if (linear_results == 0 || p_nonzero == 0 || p_masked_h == 0 || h_peak_kept == 0) begin
       errors++;
       $error("coverage hole: %0d linear subbands, %0d with P, %0d masked with h, %0d peak h",
