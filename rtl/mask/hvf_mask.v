@@ -497,7 +497,6 @@ module hvf_mask (
   wire [EDGE_CTX_W-1:0] msk_edge_head;
   wire msk_div_take;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   hvf_fifo #(
       .WIDTH(EDGE_CTX_W),
       .DEPTH(RES_DEPTH)
@@ -548,7 +547,6 @@ module hvf_mask (
       .almost_full(),
       .count()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   hvf_mask_div #(
       .PAY_W(PAY_W)
@@ -566,9 +564,9 @@ module hvf_mask (
       .out_payload(msk_div_payload)
   );
 
-  // The compare works on the divider's held payload and is not timed by a valid. A subband
-  // with a count holds the divider for more than ARR_LAT cycles, so the flag is settled when
-  // its x leaves; tokens and empty subbands leave sooner, but are never flagged.
+  // The compare has no valid and works on the payload the divider holds. A subband with
+  // unmasked channels holds it longer than ARR_LAT cycles, so the flag has settled when its x
+  // leaves. Tokens and empty subbands leave sooner, but they are never flagged.
   wire msk_div_arrival;
 
   hvf_mask_arrival u_arrival (
@@ -589,7 +587,6 @@ module hvf_mask (
   wire [RES_W-1:0] msk_res_head;
   wire             msk_res_empty;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   hvf_fifo #(
       .WIDTH(RES_W),
       .DEPTH(RES_DEPTH)
@@ -607,13 +604,12 @@ module hvf_mask (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // a subband is measured unless a token, empty or flagged by the read; F and Q were tested
-  // with the compare
+  // flags that leave a subband unmeasured, F and Q being tested in the compare
   wire msk_res_token = msk_res_head[PAY_TOKEN];
   wire [CNT_W-1:0] msk_res_count = msk_res_head[PAY_COUNT+:CNT_W];
   wire msk_res_masked = ~msk_res_token & (msk_res_count == {CNT_W{1'b0}});
   wire [HVF_FLAGS_W-1:0] msk_read_flags = msk_ctx2_head[C_FLAGS+:HVF_FLAGS_W];
-  wire msk_res_unread = msk_read_flags[HVF_FLAG_GAP] | msk_read_flags[HVF_FLAG_RACE] |
+  wire msk_res_excluded = msk_read_flags[HVF_FLAG_GAP] | msk_read_flags[HVF_FLAG_RACE] |
       msk_read_flags[HVF_FLAG_RDERR] | msk_read_flags[HVF_FLAG_TABLE];
   reg [HVF_FLAGS_W-1:0] msk_added_flags;
 
@@ -621,7 +617,7 @@ module hvf_mask (
     msk_added_flags = {HVF_FLAGS_W{1'b0}};
     msk_added_flags[HVF_FLAG_MASKED] = msk_res_masked;
     msk_added_flags[HVF_FLAG_ARRIVAL] = msk_res_head[RES_ARRIVAL] & ~msk_res_token &
-        ~msk_res_masked & ~msk_res_unread;
+        ~msk_res_masked & ~msk_res_excluded;
   end
 
   // a token subband has no sums, its accumulators were never loaded

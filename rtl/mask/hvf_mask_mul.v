@@ -29,8 +29,8 @@ module hvf_mask_mul #(
     end
   endgenerate
 
-  // a signed b is extended over all four pieces and its top piece is taken as signed; the
-  // sums below then wrap to the two's complement product
+  // A signed b is extended over all four pieces and its top piece is taken as signed. The
+  // sums below then wrap to the two's complement product.
   // the sign and the top product go unused when b is unsigned
   /* verilator lint_off UNUSEDSIGNAL */
   wire                      mul_b_sign = (SIGNED_B != 0) & b[B_W-1];

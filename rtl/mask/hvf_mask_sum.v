@@ -142,7 +142,7 @@ module hvf_mask_sum (
       .p  (sum_gv_e16)
   );
 
-  // the moment sum is signed; a fourth piece keeps the sign extension inside the multiplier
+  // the moment sum is signed, and a fourth piece holds its sign extension
   wire [GM_W-1:0] sum_gm_e16;
 
   hvf_mask_mul #(
