@@ -8,4 +8,6 @@ rtl/fit/hvf_fit_fromfp.v
 rtl/fit/hvf_fit_root.v
 rtl/fit/hvf_fit_moments.v
 rtl/fit/hvf_fit_solve.v
+rtl/fit/hvf_fit_dm_moments.v
+rtl/fit/hvf_fit_dm_solve.v
 rtl/fit/hvf_fit.v
