@@ -9,6 +9,11 @@ module hvf_fit_chk (
     log_sb_f,
     log_sb_q,
     log_sb_p,
+    log_sb_t,
+    log_sb_tau,
+    log_sb_twm,
+    log_sb_twe,
+    log_sb_terr,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -28,6 +33,13 @@ module hvf_fit_chk (
     fit_res_flags,
     fit_res_drop,
     fit_res_vec,
+    fit_res_dm,
+    fit_res_dm_err,
+    fit_res_arr,
+    fit_res_arr_err,
+    fit_res_dm_chi2,
+    fit_res_dm_count,
+    fit_res_dm_singular,
     fit_vec_valid,
     fit_vec_ready,
     fit_vec_data,
@@ -37,9 +49,12 @@ module hvf_fit_chk (
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
 
-  localparam int IN_W = HVF_Y_W + HVF_WM_W + HVF_WE_W + HVF_F_W + HVF_Q_W + HVF_P_W + HVF_LF_W +
-      HVF_SBCH_W + HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
-  localparam int RES_W = HVF_JOB_W + 5 * HVF_RES_W + 7 + HVF_FLAGS_W + HVF_REASON_W + 1;
+  localparam int IN_W = HVF_Y_W + HVF_WM_W + HVF_WE_W + HVF_F_W + HVF_Q_W + HVF_P_W + HVF_T_W +
+      HVF_TAU_W + HVF_WM_W + HVF_WE_W + HVF_RES_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
+      HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
+  localparam int RES_W = HVF_JOB_W + 9 * HVF_RES_W + HVF_DMCHI_W + 7 + 7 + 1 + HVF_FLAGS_W +
+      HVF_REASON_W + 1;
+  localparam int T_EXT_LSB = HVF_VEC_THI_LSB + ((HVF_T_W > 64) ? HVF_T_W - 65 : 0);
   localparam int BUFFERS = 2;
 
   input logic clk;
@@ -52,6 +67,11 @@ module hvf_fit_chk (
   input logic [HVF_F_W-1:0] log_sb_f;
   input logic [HVF_Q_W-1:0] log_sb_q;
   input logic [HVF_P_W-1:0] log_sb_p;
+  input logic [HVF_T_W-1:0] log_sb_t;
+  input logic [HVF_TAU_W-1:0] log_sb_tau;
+  input logic [HVF_WM_W-1:0] log_sb_twm;
+  input logic [HVF_WE_W-1:0] log_sb_twe;
+  input logic [HVF_RES_W-1:0] log_sb_terr;
   input logic [HVF_LF_W-1:0] log_sb_x;
   input logic [HVF_SBCH_W-1:0] log_sb_count;
   input logic [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -71,6 +91,13 @@ module hvf_fit_chk (
   input logic [HVF_FLAGS_W-1:0] fit_res_flags;
   input logic [HVF_REASON_W-1:0] fit_res_drop;
   input logic fit_res_vec;
+  input logic [HVF_RES_W-1:0] fit_res_dm;
+  input logic [HVF_RES_W-1:0] fit_res_dm_err;
+  input logic [HVF_RES_W-1:0] fit_res_arr;
+  input logic [HVF_RES_W-1:0] fit_res_arr_err;
+  input logic [HVF_DMCHI_W-1:0] fit_res_dm_chi2;
+  input logic [6:0] fit_res_dm_count;
+  input logic fit_res_dm_singular;
   input logic fit_vec_valid;
   input logic fit_vec_ready;
   input logic [HVF_REC_W-1:0] fit_vec_data;
@@ -91,6 +118,11 @@ module hvf_fit_chk (
         log_sb_f,
         log_sb_q,
         log_sb_p,
+        log_sb_t,
+        log_sb_tau,
+        log_sb_twm,
+        log_sb_twe,
+        log_sb_terr,
         log_sb_x,
         log_sb_count,
         log_sb_flags,
@@ -118,7 +150,14 @@ module hvf_fit_chk (
         fit_res_count,
         fit_res_flags,
         fit_res_drop,
-        fit_res_vec
+        fit_res_vec,
+        fit_res_dm,
+        fit_res_dm_err,
+        fit_res_arr,
+        fit_res_arr_err,
+        fit_res_dm_chi2,
+        fit_res_dm_count,
+        fit_res_dm_singular
       })
   );
 
@@ -211,7 +250,33 @@ module hvf_fit_chk (
       fit_res_flags[HVF_FLAG_SINGULAR])
   else $error("%m: fewer than two subbands without SINGULAR");
 
-  // a vector follows its result at once and carries five words per subband
+  // DM fit: zeros when DM_SINGULAR or in nearest mode, and its subbands are
+  // among those of the spectral fit
+  wire chk_res_linear = fit_res_job[HVF_JOB_DMODE_LSB];
+  wire chk_dm_zero = fit_res_dm == 0 && fit_res_dm_err == 0 && fit_res_arr == 0 &&
+      fit_res_arr_err == 0 && fit_res_dm_chi2 == 0;
+
+  a_dm_singular_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fit_res_valid && fit_res_dm_singular |-> chk_dm_zero)
+  else $error("%m: DM_SINGULAR result with values");
+
+  a_dm_nearest_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_res_valid && !chk_res_linear |->
+      chk_dm_zero && fit_res_dm_count == 0 && !fit_res_dm_singular)
+  else $error("%m: DM fields set in nearest mode");
+
+  a_dm_too_few_singular :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fit_res_valid && chk_res_linear && fit_res_dm_count < 2 |-> fit_res_dm_singular)
+  else $error("%m: fewer than two DM subbands without DM_SINGULAR");
+
+  a_dm_count_subset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fit_res_valid |-> fit_res_dm_count <= fit_res_count)
+  else $error("%m: DM count %0d above the fit's %0d", fit_res_dm_count, fit_res_count);
+
+  // a vector follows its result at once and carries its words per subband
   a_vector_after_result :
   assert property (@(posedge clk) disable iff (!rst_n) fit_vec_valid |-> vector_open)
   else $error("%m: vector word outside a vector");
@@ -231,7 +296,7 @@ module hvf_fit_chk (
         fit_vec_last
     );
 
-  // unused bits of the subband words are 0, and F is sign-extended
+  // unused bits of the subband words are 0, and F and T are sign-extended
   int vector_slot;
   assign vector_slot = vector_words % HVF_VEC_SB_WORDS;
 
@@ -243,8 +308,13 @@ module hvf_fit_chk (
   a_vector_unused_zero :
   assert property (@(posedge clk) disable iff (!rst_n) fit_vec_valid |->
       (vector_slot != 2 || fit_vec_data[HVF_VEC_FLAGS_LSB-1:HVF_VEC_COUNT_LSB+HVF_SBCH_W] == '0) &&
-      (vector_slot != 4 || fit_vec_data[HVF_REC_W-1:94-HVF_REC_W] == '0))
+      (vector_slot != 4 || fit_vec_data[HVF_VEC_THI_LSB-1:94-HVF_REC_W] == '0))
   else $error("%m: vector word %0d has bits set outside its fields", vector_slot);
+
+  a_vector_t_extended :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_vec_valid && vector_slot == 4 |->
+      fit_vec_data[HVF_REC_W-1:T_EXT_LSB] == '0 || &fit_vec_data[HVF_REC_W-1:T_EXT_LSB])
+  else $error("%m: T not sign-extended in the vector");
 
   c_both_buffers :
   cover property (@(posedge clk) disable iff (!rst_n) held_jobs == BUFFERS);

@@ -8,6 +8,9 @@ module tb_hvf_fit;
   localparam int STREAM_JOBS = 20;
   // cycles between results for back-to-back jobs of the build's subband count
   localparam int CYCLES_PER_JOB_LIMIT = 320 + 4 * HVF_SB_MAX;
+  // jobs of four subbands; one in twenty runs the DM fit alone, which the
+  // spectral fit without it finished at once
+  localparam int SHORT_CYCLES_LIMIT = 300;
   localparam real INDEX_LIMIT = 0.005;
   localparam real ERROR_LIMIT = 0.02;
   localparam real AMP_LIMIT = 0.005;
@@ -19,6 +22,10 @@ module tb_hvf_fit;
   localparam real Y_SCALE = 1048576.0;
   localparam real LN2 = 0.6931471805599453;
   localparam real TWO_PI = 6.283185307179586;
+  localparam real TAU_SCALE = 65536.0;
+  localparam real REF_SCALE = 1048576.0;
+  localparam real DM_OFFSET_REL_LIMIT = 0.02;
+  localparam real DM_CHI2_MAX = 65535.99609375;
 
   typedef struct {
     logic [HVF_F_W-1:0]      f;
@@ -34,6 +41,11 @@ module tb_hvf_fit;
     logic [HVF_Y_W-1:0]      y;
     logic [HVF_WM_W-1:0]     wm;
     logic [HVF_WE_W-1:0]     we;
+    logic [HVF_T_W-1:0]      t;
+    logic [HVF_TAU_W-1:0]    tau;
+    logic [HVF_WM_W-1:0]     twm;
+    logic [HVF_WE_W-1:0]     twe;
+    logic [HVF_RES_W-1:0]    terr;
   } subband_t;
 
   typedef struct {
@@ -51,94 +63,147 @@ module tb_hvf_fit;
     real                     curv;
     real                     amp;
     real                     chi2;
+    bit                      dm_on;
+    int                      dm_used;
+    bit                      dm_singular;
+    bit                      dm_borderline;
+    real                     dm_det;
+    real                     dm;
+    real                     dm_err;
+    real                     arr;
+    real                     arr_err;
+    real                     dm_chi2;
     logic [HVF_REC_W-1:0]    words[HVF_VEC_SB_WORDS*HVF_SB_MAX];
   } result_t;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
-  logic                        log_sb_valid = 1'b0;
-  logic                        log_sb_ready;
-  subband_t                    in_sb;
-  logic     [  2*HVF_BP_W-1:0] cfg_bank_param = '0;
-  logic                        cfg_vector_en = 1'b0;
-  logic                        fit_res_valid;
-  logic                        fit_res_ready = 1'b0;
-  logic     [   HVF_JOB_W-1:0] fit_res_job;
-  logic     [   HVF_RES_W-1:0] fit_res_index;
-  logic     [   HVF_RES_W-1:0] fit_res_err;
-  logic     [   HVF_RES_W-1:0] fit_res_curv;
-  logic     [   HVF_RES_W-1:0] fit_res_amp;
-  logic     [   HVF_RES_W-1:0] fit_res_chi2;
-  logic     [             6:0] fit_res_count;
-  logic     [ HVF_FLAGS_W-1:0] fit_res_flags;
-  logic     [HVF_REASON_W-1:0] fit_res_drop;
-  logic                        fit_res_vec;
-  logic                        fit_vec_valid;
-  logic                        fit_vec_ready = 1'b0;
-  logic     [   HVF_REC_W-1:0] fit_vec_data;
-  logic                        fit_vec_last;
+  logic                                    clk = 1'b0;
+  logic                                    rst_n = 1'b0;
+  logic                                    log_sb_valid = 1'b0;
+  logic                                    log_sb_ready;
+  subband_t                                in_sb;
+  logic     [              2*HVF_BP_W-1:0] cfg_bank_param = '0;
+  logic     [2*HVF_SB_MAX*HVF_CONST_W-1:0] cfg_bank_ref = '0;
+  logic                                    cfg_vector_en = 1'b0;
+  logic                                    fit_res_valid;
+  logic                                    fit_res_ready = 1'b0;
+  logic     [               HVF_JOB_W-1:0] fit_res_job;
+  logic     [               HVF_RES_W-1:0] fit_res_index;
+  logic     [               HVF_RES_W-1:0] fit_res_err;
+  logic     [               HVF_RES_W-1:0] fit_res_curv;
+  logic     [               HVF_RES_W-1:0] fit_res_amp;
+  logic     [               HVF_RES_W-1:0] fit_res_chi2;
+  logic     [                         6:0] fit_res_count;
+  logic     [             HVF_FLAGS_W-1:0] fit_res_flags;
+  logic     [            HVF_REASON_W-1:0] fit_res_drop;
+  logic                                    fit_res_vec;
+  logic     [               HVF_RES_W-1:0] fit_res_dm;
+  logic     [               HVF_RES_W-1:0] fit_res_dm_err;
+  logic     [               HVF_RES_W-1:0] fit_res_arr;
+  logic     [               HVF_RES_W-1:0] fit_res_arr_err;
+  logic     [             HVF_DMCHI_W-1:0] fit_res_dm_chi2;
+  logic     [                         6:0] fit_res_dm_count;
+  logic                                    fit_res_dm_singular;
+  logic                                    fit_vec_valid;
+  logic                                    fit_vec_ready = 1'b0;
+  logic     [               HVF_REC_W-1:0] fit_vec_data;
+  logic                                    fit_vec_last;
 
-  subband_t                    stimulus             [$];
-  result_t                     expected             [$];
-  result_t                     vector_job;
-  int                          vector_words = 0;
-  bit                          vector_open = 1'b0;
-  int                          errors = 0;
-  int                          cycles = 0;
-  int                          results = 0;
-  int                          fitted = 0;
-  int                          singulars = 0;
-  int                          vectors = 0;
-  int                          vectors_by_mode[2] = '{0, 0};
-  int                          p_high_checked = 0;
-  int                          valid_percent = 100;
-  int                          ready_percent = 100;
-  real                         worst_index = 0.0;
-  real                         worst_err = 0.0;
-  real                         worst_amp = 0.0;
-  real                         worst_curv = 0.0;
-  real                         worst_chi2 = 0.0;
-  real                         bound_index = -1.0;
-  real                         det_thresh           [2];
+  subband_t                                stimulus              [$];
+  result_t                                 expected              [$];
+  result_t                                 vector_job;
+  int                                      vector_words = 0;
+  bit                                      vector_open = 1'b0;
+  int                                      errors = 0;
+  int                                      cycles = 0;
+  int                                      results = 0;
+  int                                      fitted = 0;
+  int                                      singulars = 0;
+  int                                      vectors = 0;
+  int                                      vectors_by_mode       [2] = '{0, 0};
+  int                                      p_high_checked = 0;
+  int                                      valid_percent = 100;
+  int                                      ready_percent = 100;
+  real                                     worst_index = 0.0;
+  real                                     worst_err = 0.0;
+  real                                     worst_amp = 0.0;
+  real                                     worst_curv = 0.0;
+  real                                     worst_chi2 = 0.0;
+  real                                     bound_index = -1.0;
+  real                                     det_thresh            [2];
+  real                                     ref_value             [2]                 [HVF_SB_MAX];
+  // arrivals come from their own generator, so the spectral stimulus of a
+  // seed stays that of the fit without them
+  int                                      dm_seed = 7;
+  bit                                      force_linear = 1'b0;
+  int                                      force_bank = -1;
+  int                                      dm_target = -1;
+  bit                                      arrival_enable = 1'b1;
+  int                                      dm_fitted = 0;
+  int                                      dm_singulars = 0;
+  int                                      dm_nearest = 0;
+  int                                      dm_used_seen          [4] = '{0, 0, 0, 0};
+  int                                      dm_alone = 0;
+  int                                      dm_det_below = 0;
+  int                                      dm_det_above = 0;
+  int                                      arrival_subbands = 0;
+  int                                      dm_words_checked = 0;
+  real                                     worst_dm = 0.0;
+  real                                     worst_arr = 0.0;
+  real                                     worst_dm_err = 0.0;
+  real                                     worst_arr_err = 0.0;
+  real                                     worst_dm_chi2 = 0.0;
 
   always #5 clk = ~clk;
 
   hvf_fit dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .log_sb_valid  (log_sb_valid),
-      .log_sb_ready  (log_sb_ready),
-      .log_sb_y      (in_sb.y),
-      .log_sb_wm     (in_sb.wm),
-      .log_sb_we     (in_sb.we),
-      .log_sb_f      (in_sb.f),
-      .log_sb_q      (in_sb.q),
-      .log_sb_p      (in_sb.p),
-      .log_sb_x      (in_sb.x),
-      .log_sb_count  (in_sb.count),
-      .log_sb_flags  (in_sb.flags),
-      .log_sb_drop   (in_sb.drop),
-      .log_sb_idx    (in_sb.idx),
-      .log_sb_last   (in_sb.last),
-      .log_sb_job    (in_sb.job),
-      .cfg_bank_param(cfg_bank_param),
-      .cfg_vector_en (cfg_vector_en),
-      .fit_res_valid (fit_res_valid),
-      .fit_res_ready (fit_res_ready),
-      .fit_res_job   (fit_res_job),
-      .fit_res_index (fit_res_index),
-      .fit_res_err   (fit_res_err),
-      .fit_res_curv  (fit_res_curv),
-      .fit_res_amp   (fit_res_amp),
-      .fit_res_chi2  (fit_res_chi2),
-      .fit_res_count (fit_res_count),
-      .fit_res_flags (fit_res_flags),
-      .fit_res_drop  (fit_res_drop),
-      .fit_res_vec   (fit_res_vec),
-      .fit_vec_valid (fit_vec_valid),
-      .fit_vec_ready (fit_vec_ready),
-      .fit_vec_data  (fit_vec_data),
-      .fit_vec_last  (fit_vec_last)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .log_sb_valid       (log_sb_valid),
+      .log_sb_ready       (log_sb_ready),
+      .log_sb_y           (in_sb.y),
+      .log_sb_wm          (in_sb.wm),
+      .log_sb_we          (in_sb.we),
+      .log_sb_f           (in_sb.f),
+      .log_sb_q           (in_sb.q),
+      .log_sb_p           (in_sb.p),
+      .log_sb_t           (in_sb.t),
+      .log_sb_tau         (in_sb.tau),
+      .log_sb_twm         (in_sb.twm),
+      .log_sb_twe         (in_sb.twe),
+      .log_sb_terr        (in_sb.terr),
+      .log_sb_x           (in_sb.x),
+      .log_sb_count       (in_sb.count),
+      .log_sb_flags       (in_sb.flags),
+      .log_sb_drop        (in_sb.drop),
+      .log_sb_idx         (in_sb.idx),
+      .log_sb_last        (in_sb.last),
+      .log_sb_job         (in_sb.job),
+      .cfg_bank_param     (cfg_bank_param),
+      .cfg_bank_ref       (cfg_bank_ref),
+      .cfg_vector_en      (cfg_vector_en),
+      .fit_res_valid      (fit_res_valid),
+      .fit_res_ready      (fit_res_ready),
+      .fit_res_job        (fit_res_job),
+      .fit_res_index      (fit_res_index),
+      .fit_res_err        (fit_res_err),
+      .fit_res_curv       (fit_res_curv),
+      .fit_res_amp        (fit_res_amp),
+      .fit_res_chi2       (fit_res_chi2),
+      .fit_res_count      (fit_res_count),
+      .fit_res_flags      (fit_res_flags),
+      .fit_res_drop       (fit_res_drop),
+      .fit_res_vec        (fit_res_vec),
+      .fit_res_dm         (fit_res_dm),
+      .fit_res_dm_err     (fit_res_dm_err),
+      .fit_res_arr        (fit_res_arr),
+      .fit_res_arr_err    (fit_res_arr_err),
+      .fit_res_dm_chi2    (fit_res_dm_chi2),
+      .fit_res_dm_count   (fit_res_dm_count),
+      .fit_res_dm_singular(fit_res_dm_singular),
+      .fit_vec_valid      (fit_vec_valid),
+      .fit_vec_ready      (fit_vec_ready),
+      .fit_vec_data       (fit_vec_data),
+      .fit_vec_last       (fit_vec_last)
   );
 
   task automatic fail(input string what);
@@ -155,6 +220,18 @@ module tb_hvf_fit;
     real u2;
     u1 = (real'($urandom) + 1.0) / 4294967297.0;
     u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+
+  function automatic real dm_uniform(input real low, input real high);
+    return low + (high - low) * (real'($unsigned($random(dm_seed))) / 4294967296.0);
+  endfunction
+
+  function automatic real dm_gaussian();
+    real u1;
+    real u2;
+    u1 = (real'($unsigned($random(dm_seed))) + 1.0) / 4294967297.0;
+    u2 = real'($unsigned($random(dm_seed))) / 4294967296.0;
     return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
   endfunction
 
@@ -269,17 +346,21 @@ module tb_hvf_fit;
     endcase
   endfunction
 
-  // the five vector words of a subband, written from the record format
+  // the vector words of a subband, written from the record format
   task automatic vector_words_of(input subband_t sb, inout result_t res, input int i);
     logic [127:0] q;
     logic [127:0] p;
+    logic [127:0] t;
     q = 128'(sb.q);
     p = 128'(sb.p);
-    res.words[HVF_VEC_SB_WORDS*i]   = HVF_REC_W'($signed(sb.f));
+    t = 128'($signed(sb.t));
+    res.words[HVF_VEC_SB_WORDS*i] = HVF_REC_W'($signed(sb.f));
     res.words[HVF_VEC_SB_WORDS*i+1] = q[63:0];
     res.words[HVF_VEC_SB_WORDS*i+2] = {q[79:64], sb.flags, 13'd0, sb.count, sb.x};
     res.words[HVF_VEC_SB_WORDS*i+3] = p[63:0];
-    res.words[HVF_VEC_SB_WORDS*i+4] = {34'd0, p[93:64]};
+    res.words[HVF_VEC_SB_WORDS*i+4] = {t[79:64], 18'd0, p[93:64]};
+    res.words[HVF_VEC_SB_WORDS*i+5] = t[63:0];
+    res.words[HVF_VEC_SB_WORDS*i+6] = {sb.tau, sb.terr};
   endtask
 
   task automatic add_job(input int subbands, input int kind);
@@ -313,7 +394,9 @@ module tb_hvf_fit;
     int drop_from;
 
     for (int i = 0; i < HVF_JOB_W; i += 32) job[i+:32] = $urandom;
+    if (force_linear) job[HVF_JOB_DMODE_LSB] = 1'b1;
     bank = $urandom_range(1, 0);
+    if (force_bank >= 0) bank = force_bank;
     job[HVF_JOB_BANK_LSB] = bank[0];
     mode = int'(cfg_bank_param[bank*HVF_BP_W+HVF_BP_MODE_LSB]);
     on = $urandom_range(HVF_WIN_MAX, 1);
@@ -327,6 +410,7 @@ module tb_hvf_fit;
     x0 = uniform(-0.6, 0.6);
     span = uniform(0.15, 1.4);
     drop_from = ($urandom % 8 == 0) ? $urandom_range(subbands - 1, 0) : subbands;
+    job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(on);
 
     // keep F and Q inside their widths
     top = (HVF_Q_W - 6) / 2;
@@ -424,8 +508,6 @@ module tb_hvf_fit;
       res.flags |= sb[i].flags;
       if (i >= drop_from) res.drop = HVF_DROP_GENERATION;
       sb[i].p = random_p(sb[i].q, job[HVF_JOB_DMODE_LSB]);
-      vector_words_of(sb[i], res, i);
-      stimulus.push_back(sb[i]);
     end
 
     // singular rule on the normalized central moments
@@ -463,7 +545,167 @@ module tb_hvf_fit;
       res.err   = $sqrt(var_index);
       res.chi2  = chi2;
     end
+    add_arrivals(sb, subbands, on, res);
     expected.push_back(res);
+  endtask
+
+  // Arrivals on a line tau = a + b r over the bank's delay constants, with
+  // errors from 0.003 to 0.5 rows, quantized as the log unit gives them. A
+  // measured subband whose arrival leaves the window is flagged ARRIVAL, and
+  // so is one in twelve of the others, as the edge margin would.
+  task automatic add_arrivals(inout subband_t sb[HVF_SB_MAX], input int subbands, input int on,
+                              inout result_t res);
+    real rs[HVF_SB_MAX];
+    real ts[HVF_SB_MAX];
+    real ws[HVF_SB_MAX];
+    real offset;
+    real slope;
+    real half;
+    real top;
+    int bank;
+    bit linear;
+    int used;
+    int kept;
+
+    bank = int'(res.job[HVF_JOB_BANK_LSB]);
+    linear = res.job[HVF_JOB_DMODE_LSB];
+    half = on / 2.0;
+    top = 1.0e-3;
+    for (int i = 0; i < subbands; i++) if (ref_value[bank][i] > top) top = ref_value[bank][i];
+    slope  = dm_uniform(-1.0, 1.0) * on / (4.0 * top);
+    offset = dm_uniform(-0.25, 0.25) * on;
+
+    kept   = 0;
+    for (int i = 0; i < subbands; i++) begin
+      logic [127:0] wide;
+      for (int k = 0; k < 128; k += 32) wide[k+:32] = $random(dm_seed);
+      sb[i].t = HVF_T_W'(wide);
+      sb[i].tau = '0;
+      sb[i].twm = '0;
+      sb[i].twe = '0;
+      sb[i].terr = '0;
+      if (sb[i].flags != 0) continue;
+      if (arrival_enable && (on == 1 || (linear && on <= 2))) sb[i].flags[HVF_FLAG_ARRIVAL] = 1'b1;
+      if (on >= 2) begin
+        real err;
+        real w;
+        real tau;
+        real m;
+        real code;
+        int  e;
+        err = $pow(10.0, dm_uniform(-2.5, -0.3));
+        w   = 1.0 / (err * err);
+        e   = $rtoi($floor(log2_real(w)));
+        m   = $floor(w / $pow(2.0, e - 17) + 0.5);
+        if (m >= 262144.0) begin
+          m = 131072.0;
+          e++;
+        end
+        if (m < 131072.0) begin
+          m = m * 2.0;
+          e--;
+        end
+        w = m * $pow(2.0, e - 17);
+        tau = offset + slope * ref_value[bank][i] + err * dm_gaussian();
+        code = $floor(tau * TAU_SCALE + 0.5);
+        sb[i].tau = HVF_TAU_W'($rtoi(code));
+        sb[i].twm = HVF_WM_W'($rtoi(m));
+        sb[i].twe = HVF_WE_W'(e);
+        sb[i].terr = HVF_RES_W'($rtoi($floor(TAU_SCALE / $sqrt(w) + 0.5)));
+        if (arrival_enable) begin
+          if (code / TAU_SCALE > half || code / TAU_SCALE < -half) begin
+            sb[i].flags[HVF_FLAG_ARRIVAL] = 1'b1;
+          end
+          if (dm_target < 0 && dm_uniform(0.0, 1.0) < 1.0 / 12.0) begin
+            sb[i].flags[HVF_FLAG_ARRIVAL] = 1'b1;
+          end
+          if (dm_target >= 0 && sb[i].flags == 0) begin
+            if (kept >= dm_target) sb[i].flags[HVF_FLAG_ARRIVAL] = 1'b1;
+            else kept++;
+          end
+        end
+      end
+    end
+
+    // float64 fit of the unflagged subbands, moments about the weighted mean of r
+    res.dm_on = linear;
+    res.dm_singular = 1'b0;
+    res.dm_borderline = 1'b0;
+    res.dm_det = 0.0;
+    used = 0;
+    for (int i = 0; i < subbands; i++) begin
+      if (sb[i].flags[HVF_FLAG_ARRIVAL]) arrival_subbands++;
+      if (linear && sb[i].flags == 0) begin
+        rs[used] = ref_value[bank][i];
+        ts[used] = real'($signed(sb[i].tau)) / TAU_SCALE;
+        ws[used] = real'(sb[i].twm) * $pow(2.0, real'($signed(sb[i].twe)) - 17.0);
+        used++;
+      end
+    end
+    res.dm_used = used;
+    if (linear && used < 2) res.dm_singular = 1'b1;
+    if (linear && used >= 2) begin
+      real total;
+      real mean_r;
+      real mean_t;
+      real srr;
+      real srt;
+      real thresh;
+      total  = 0.0;
+      mean_r = 0.0;
+      mean_t = 0.0;
+      for (int i = 0; i < used; i++) begin
+        total += ws[i];
+        mean_r += ws[i] * rs[i];
+        mean_t += ws[i] * ts[i];
+      end
+      mean_r /= total;
+      mean_t /= total;
+      srr = 0.0;
+      srt = 0.0;
+      for (int i = 0; i < used; i++) begin
+        srr += ws[i] * (rs[i] - mean_r) * (rs[i] - mean_r);
+        srt += ws[i] * (rs[i] - mean_r) * (ts[i] - mean_t);
+      end
+      thresh = det_thresh[bank];
+      res.dm_det = srr / total;
+      res.dm_singular = (res.dm_det < thresh) || (res.dm_det <= 0.0);
+      res.dm_borderline = (res.dm_det > 0.9 * thresh && res.dm_det < 1.1 * thresh) ||
+          res.dm_det < 1.0e-12;
+      if (!res.dm_singular) begin
+        real a;
+        real b;
+        b = srt / srr;
+        a = mean_t - b * mean_r;
+        res.dm = b;
+        res.dm_err = $sqrt(1.0 / srr);
+        res.arr = half + a;
+        res.arr_err = $sqrt(1.0 / total + mean_r * mean_r / srr);
+        res.dm_chi2 = 0.0;
+        for (int i = 0; i < used; i++) begin
+          res.dm_chi2 += ws[i] * (ts[i] - a - b * rs[i]) * (ts[i] - a - b * rs[i]);
+        end
+      end
+    end
+
+    for (int i = 0; i < subbands; i++) begin
+      res.flags |= sb[i].flags;
+      vector_words_of(sb[i], res, i);
+      stimulus.push_back(sb[i]);
+    end
+  endtask
+
+  // delay constants of both banks, base + spread * u with u uniform in [0, 1)
+  task automatic set_refs(input real base, input real spread);
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int j = 0; j < HVF_SB_MAX; j++) begin
+        real code;
+        code = $floor((base + spread * dm_uniform(0.0, 1.0)) * REF_SCALE + 0.5);
+        if (code > 16777215.0) code = 16777215.0;
+        cfg_bank_ref[(bank*HVF_SB_MAX+j)*HVF_CONST_W+:HVF_CONST_W] = HVF_CONST_W'($rtoi(code));
+        ref_value[bank][j] = code / REF_SCALE;
+      end
+    end
   endtask
 
   // Worst accepted case of the index against y errors: a running power law
@@ -579,8 +821,6 @@ module tb_hvf_fit;
       sb[i].last = (i == subbands - 1);
       sb[i].job = job;
       sb[i].p = random_p(sb[i].q, job[HVF_JOB_DMODE_LSB]);
-      vector_words_of(sb[i], res, i);
-      stimulus.push_back(sb[i]);
     end
 
     // the case must be well clear of the singular rule
@@ -605,6 +845,7 @@ module tb_hvf_fit;
     res.curv  = coef[2];
     res.err   = $sqrt(var_index);
     res.chi2  = chi2;
+    add_arrivals(sb, subbands, ON, res);
     expected.push_back(res);
   endtask
 
@@ -637,6 +878,77 @@ module tb_hvf_fit;
     if (diff > limit) fail($sformatf("%s %f, expected %f", name, got, want));
   endtask
 
+  // an offset is compared in units of its float64 error, beyond half a step
+  task automatic compare_scaled(input string name, input real got, input real want,
+                                input real scale, inout real worst);
+    real rel;
+    rel = got - want;
+    if (rel < 0.0) rel = -rel;
+    rel = (rel > HALF_STEP) ? (rel - HALF_STEP) / scale : 0.0;
+    if (rel > worst) worst = rel;
+    if (rel > DM_OFFSET_REL_LIMIT) begin
+      fail($sformatf("%s %f, expected %f with error %f", name, got, want, scale));
+    end
+  endtask
+
+  task automatic check_dm(input result_t res);
+    real rel;
+    real want;
+    bit  zero;
+    if (fit_res_dm_count !== 7'(res.dm_used)) begin
+      fail($sformatf("DM count %0d, expected %0d", fit_res_dm_count, res.dm_used));
+    end
+    zero = (fit_res_dm === '0) && (fit_res_dm_err === '0) && (fit_res_arr === '0) &&
+        (fit_res_arr_err === '0) && (fit_res_dm_chi2 === '0);
+    if (!res.dm_on) begin
+      dm_nearest++;
+      if (fit_res_dm_singular !== 1'b0 || !zero) fail("DM fields set in nearest mode");
+      return;
+    end
+    if (res.dm_used == res.subbands) dm_used_seen[3]++;
+    else if (res.dm_used <= 2) dm_used_seen[res.dm_used]++;
+    if (res.dm_borderline) begin
+      if (fit_res_dm_singular === 1'b1 && !zero) fail("DM_SINGULAR result with values");
+      return;
+    end
+    if (fit_res_dm_singular !== res.dm_singular) begin
+      fail($sformatf(
+           "DM_SINGULAR %b, expected %b (normalized determinant %e, %0d used)",
+           fit_res_dm_singular,
+           res.dm_singular,
+           res.dm_det,
+           res.dm_used
+           ));
+      return;
+    end
+    if (res.dm_singular) begin
+      dm_singulars++;
+      if (res.dm_used >= 2 && res.dm_det > 0.0 && res.dm_det > det_thresh[res.job[HVF_JOB_BANK_LSB]] / 3.0)
+        dm_det_below++;
+      if (!zero) fail("DM_SINGULAR result with values");
+      return;
+    end
+    dm_fitted++;
+    if (res.dm_det < 3.0 * det_thresh[res.job[HVF_JOB_BANK_LSB]]) dm_det_above++;
+    if (res.singular) dm_alone++;
+    compare_scaled("DM offset", fixed_real(fit_res_dm, HVF_RES_FRAC), res.dm, res.dm_err, worst_dm);
+    compare_scaled("arrival offset", fixed_real(fit_res_arr, HVF_RES_FRAC), res.arr, res.arr_err,
+                   worst_arr);
+    compare_scaled("DM offset error", real'(fit_res_dm_err) / 65536.0, res.dm_err, res.dm_err,
+                   worst_dm_err);
+    compare_scaled("arrival offset error", real'(fit_res_arr_err) / 65536.0, res.arr_err,
+                   res.arr_err, worst_arr_err);
+    want = (res.dm_chi2 > DM_CHI2_MAX) ? DM_CHI2_MAX : res.dm_chi2;
+    rel  = real'(fit_res_dm_chi2) / 256.0 - want;
+    if (rel < 0.0) rel = -rel;
+    if (rel > CHI2_LIMIT) rel = (rel - CHI2_LIMIT) / want;
+    else rel = 0.0;
+    if (rel > worst_dm_chi2) worst_dm_chi2 = rel;
+    if (rel > CHI2_REL_LIMIT) begin
+      fail($sformatf("DM chi-square %f, expected %f", real'(fit_res_dm_chi2) / 256.0, want));
+    end
+  endtask
+
   task automatic check_result(input result_t res);
     real got_err;
     real rel;
@@ -647,6 +959,7 @@ module tb_hvf_fit;
     if (fit_res_count !== 7'(res.used))
       fail($sformatf("count %0d, expected %0d", fit_res_count, res.used));
     if (fit_res_vec !== cfg_vector_en) fail("vector flag differs from the enable");
+    check_dm(res);
     if (res.borderline) begin
       if ((fit_res_flags & ~(1 << HVF_FLAG_SINGULAR)) !== (res.flags & ~(1 << HVF_FLAG_SINGULAR))) begin
         fail($sformatf("flags %b, expected %b", fit_res_flags, res.flags));
@@ -719,8 +1032,8 @@ module tb_hvf_fit;
                  vector_job.words[vector_words]
                  ));
           end
-          if (vector_words % HVF_VEC_SB_WORDS == HVF_VEC_SB_WORDS - 1 && fit_vec_data != 0)
-            p_high_checked++;
+          if (vector_words % HVF_VEC_SB_WORDS == 4 && fit_vec_data[29:0] != 0) p_high_checked++;
+          if (vector_words % HVF_VEC_SB_WORDS == 6 && fit_vec_data[63:32] != 0) dm_words_checked++;
           vector_words++;
           if (fit_vec_last !== (vector_words == HVF_VEC_SB_WORDS * vector_job.subbands))
             fail("vector last misplaced");
@@ -777,13 +1090,15 @@ module tb_hvf_fit;
     if (expected.size() != 0) fail($sformatf("%0d results missing", expected.size()));
   endtask
 
-  task automatic measure_stream();
+  task automatic measure_stream(input int subbands, input string figure, input int limit);
     int first;
     int last_seen;
     int start_results;
     valid_percent = 100;
     ready_percent = 100;
-    for (int k = 0; k < STREAM_JOBS; k++) add_job(HVF_SB_MAX, 0);
+    force_linear  = 1'b1;
+    for (int k = 0; k < STREAM_JOBS; k++) add_job(subbands, 0);
+    force_linear = 1'b0;
     start_results = results;
     first = 0;
     last_seen = 0;
@@ -794,20 +1109,23 @@ module tb_hvf_fit;
         last_seen = cycles;
       end
     end
-    $display("FIGURE fit_cycles_per_job %0d", (last_seen - first) / (STREAM_JOBS - 1));
-    if ((last_seen - first) / (STREAM_JOBS - 1) > CYCLES_PER_JOB_LIMIT) begin
+    $display("FIGURE %s %0d", figure, (last_seen - first) / (STREAM_JOBS - 1));
+    if ((last_seen - first) / (STREAM_JOBS - 1) > limit) begin
       fail($sformatf("%0d cycles per job", (last_seen - first) / (STREAM_JOBS - 1)));
     end
   endtask
 
   initial begin
     set_banks(0.0, 0.0);
+    set_refs(0.5, 6.0);
+    if ($test$plusargs("no_arrival")) arrival_enable = 1'b0;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #4 rst_n = 1'b1;
 
-    measure_stream();
+    measure_stream(HVF_SB_MAX, "fit_cycles_per_job", CYCLES_PER_JOB_LIMIT);
+    measure_stream(4, "fit_cycles_per_short_job", SHORT_CYCLES_LIMIT);
     run_jobs(JOBS_PER_PHASE, 100, 100);
     cfg_vector_en = 1'b1;
     run_jobs(JOBS_PER_PHASE, 60, 40);
@@ -834,13 +1152,67 @@ module tb_hvf_fit;
     wait_idle();
     if (bound_index < 0.0) fail("bound case not checked");
 
+    // DM fit: none, one, two and every subband used
+    force_linear  = 1'b1;
+    valid_percent = 90;
+    ready_percent = 70;
+    for (int target = 0; target < 4; target++) begin
+      dm_target = (target == 3) ? HVF_SB_MAX : target;
+      for (int k = 0; k < 4; k++) add_job($urandom_range(HVF_SB_MAX, 4), 0);
+    end
+    dm_target = -1;
+    wait_idle();
+
+    // spectral fit too few or singular, DM fit not
+    force_bank = 1;
+    for (int k = 0; k < 6; k++) begin
+      add_job($urandom_range(HVF_SB_MAX, 4), 1);
+      add_job($urandom_range(HVF_SB_MAX, 4), 2);
+    end
+    force_bank = -1;
+    wait_idle();
+
+    // DM threshold on both sides: spreads of r near the threshold
+    set_banks(1.0e-4, 1.0e-4);
+    for (int k = 0; k < 10; k++) begin
+      set_refs(dm_uniform(0.0, 4.0), $sqrt(12.0e-4 * dm_uniform(0.3, 3.0)));
+      run_jobs(6, 100, 100);
+    end
+    force_linear = 1'b0;
+    set_banks(0.0, 0.0);
+    set_refs(0.5, 6.0);
+
     if (fitted < JOBS_PER_PHASE || singulars < 5 || vectors < 10) begin
       fail($sformatf(
            "too few cases: %0d fitted, %0d singular, %0d vectors", fitted, singulars, vectors));
     end
+    if (dm_fitted < 20 || dm_singulars < 5 || dm_nearest < 20 || dm_alone == 0 ||
+        dm_det_below == 0 || dm_det_above == 0 || dm_used_seen[0] == 0 || dm_used_seen[1] == 0 ||
+        dm_used_seen[2] == 0 || dm_used_seen[3] == 0 || arrival_subbands == 0 ||
+        dm_words_checked == 0) begin
+      fail($sformatf(
+           "too few DM cases: %0d fitted, %0d singular, %0d nearest, %0d alone, threshold %0d/%0d, used 0/1/2/all %0d/%0d/%0d/%0d, %0d ARRIVAL, %0d tau words",
+           dm_fitted,
+           dm_singulars,
+           dm_nearest,
+           dm_alone,
+           dm_det_below,
+           dm_det_above,
+           dm_used_seen[0],
+           dm_used_seen[1],
+           dm_used_seen[2],
+           dm_used_seen[3],
+           arrival_subbands,
+           dm_words_checked
+           ));
+    end
     if (vectors_by_mode[0] == 0 || vectors_by_mode[1] == 0 || p_high_checked == 0) begin
-      fail($sformatf("vectors per mode %0d and %0d, %0d with the top of P", vectors_by_mode[0],
-                     vectors_by_mode[1], p_high_checked));
+      fail($sformatf(
+           "vectors per mode %0d and %0d, %0d with the top of P",
+           vectors_by_mode[0],
+           vectors_by_mode[1],
+           p_high_checked
+           ));
     end
     $display("results %0d, fitted %0d, singular %0d, vectors %0d (nearest %0d, linear %0d)",
              results, fitted, singulars, vectors, vectors_by_mode[0], vectors_by_mode[1]);
@@ -850,6 +1222,14 @@ module tb_hvf_fit;
     $display("FIGURE fit_amp_worst %0.5f", worst_amp);
     $display("FIGURE fit_curv_worst %0.5f", worst_curv);
     $display("FIGURE fit_chi2_worst_rel %0.5f", worst_chi2);
+    $display(
+        "DM fits %0d, DM_SINGULAR %0d, nearest %0d, DM fit alone %0d, threshold %0d below and %0d above",
+        dm_fitted, dm_singulars, dm_nearest, dm_alone, dm_det_below, dm_det_above);
+    $display("FIGURE fit_dm_offset_worst_rel %0.5f", worst_dm);
+    $display("FIGURE fit_arrival_offset_worst_rel %0.5f", worst_arr);
+    $display("FIGURE fit_dm_error_worst_rel %0.5f", worst_dm_err);
+    $display("FIGURE fit_arrival_error_worst_rel %0.5f", worst_arr_err);
+    $display("FIGURE fit_dm_chi2_worst_rel %0.5f", worst_dm_chi2);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
