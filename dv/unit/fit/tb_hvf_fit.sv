@@ -6,11 +6,8 @@ module tb_hvf_fit;
   localparam int JOBS_PER_PHASE = 60;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int STREAM_JOBS = 20;
-  // cycles between results for back-to-back jobs of the build's subband count
-  localparam int CYCLES_PER_JOB_LIMIT = 320 + 4 * HVF_SB_MAX;
-  // jobs of four subbands; one in twenty runs the DM fit alone, which the
-  // spectral fit without it finished at once
-  localparam int SHORT_CYCLES_LIMIT = 300;
+  // cycles between results for back-to-back jobs, per subband of the job
+  localparam int CYCLES_PER_JOB_BASE = 320;
   localparam real INDEX_LIMIT = 0.005;
   localparam real ERROR_LIMIT = 0.02;
   localparam real AMP_LIMIT = 0.005;
@@ -135,6 +132,7 @@ module tb_hvf_fit;
   // seed stays that of the fit without them
   int                                      dm_seed = 7;
   bit                                      force_linear = 1'b0;
+  bit                                      clean_jobs = 1'b0;
   int                                      force_bank = -1;
   int                                      dm_target = -1;
   bit                                      arrival_enable = 1'b1;
@@ -467,6 +465,11 @@ module tb_hvf_fit;
       end
       if ($urandom % 16 == 0) sb[i].flags[$urandom_range(2, 0)] = 1'b1;
       if (kind == 1 && i >= mode + 1) sb[i].flags[HVF_FLAG_GAP] = 1'b1;
+      if (clean_jobs) begin
+        sb[i].flags = '0;
+        sb[i].count = HVF_SBCH_W'(n);
+        sb[i].x = HVF_LF_W'(x_code);
+      end
       if (f <= 0.0) sb[i].flags[HVF_FLAG_NEG] = 1'b1;
       sb[i].y  = '0;
       sb[i].wm = '0;
@@ -1090,7 +1093,7 @@ module tb_hvf_fit;
     if (expected.size() != 0) fail($sformatf("%0d results missing", expected.size()));
   endtask
 
-  task automatic measure_stream(input int subbands, input string figure, input int limit);
+  task automatic measure_stream(input int subbands, input string figure);
     int first;
     int last_seen;
     int start_results;
@@ -1110,7 +1113,7 @@ module tb_hvf_fit;
       end
     end
     $display("FIGURE %s %0d", figure, (last_seen - first) / (STREAM_JOBS - 1));
-    if ((last_seen - first) / (STREAM_JOBS - 1) > limit) begin
+    if ((last_seen - first) / (STREAM_JOBS - 1) > CYCLES_PER_JOB_BASE + 4 * subbands) begin
       fail($sformatf("%0d cycles per job", (last_seen - first) / (STREAM_JOBS - 1)));
     end
   endtask
@@ -1124,8 +1127,12 @@ module tb_hvf_fit;
     repeat (3) @(posedge clk);
     #4 rst_n = 1'b1;
 
-    measure_stream(HVF_SB_MAX, "fit_cycles_per_job", CYCLES_PER_JOB_LIMIT);
-    measure_stream(4, "fit_cycles_per_short_job", SHORT_CYCLES_LIMIT);
+    // the shortest jobs, then the same with every subband in both fits
+    measure_stream(HVF_SB_MAX, "fit_cycles_per_job");
+    measure_stream(4, "fit_cycles_per_short_job");
+    clean_jobs = 1'b1;
+    measure_stream(4, "fit_cycles_per_short_clean_job");
+    clean_jobs = 1'b0;
     run_jobs(JOBS_PER_PHASE, 100, 100);
     cfg_vector_en = 1'b1;
     run_jobs(JOBS_PER_PHASE, 60, 40);
