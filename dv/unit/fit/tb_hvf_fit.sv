@@ -135,6 +135,8 @@ module tb_hvf_fit;
   bit                                      clean_jobs = 1'b0;
   int                                      force_bank = -1;
   int                                      dm_target = -1;
+  real                                     dm_noise = 1.0;
+  int                                      dm_chi2_held = 0;
   bit                                      arrival_enable = 1'b1;
   int                                      dm_fitted = 0;
   int                                      dm_singulars = 0;
@@ -609,7 +611,7 @@ module tb_hvf_fit;
           e--;
         end
         w = m * $pow(2.0, e - 17);
-        tau = offset + slope * ref_value[bank][i] + err * dm_gaussian();
+        tau = offset + slope * ref_value[bank][i] + dm_noise * err * dm_gaussian();
         code = $floor(tau * TAU_SCALE + 0.5);
         sb[i].tau = HVF_TAU_W'($rtoi(code));
         sb[i].twm = HVF_WM_W'($rtoi(m));
@@ -941,8 +943,12 @@ module tb_hvf_fit;
                    worst_dm_err);
     compare_scaled("arrival offset error", real'(fit_res_arr_err) / 65536.0, res.arr_err,
                    res.arr_err, worst_arr_err);
-    want = (res.dm_chi2 > DM_CHI2_MAX) ? DM_CHI2_MAX : res.dm_chi2;
-    rel  = real'(fit_res_dm_chi2) / 256.0 - want;
+    want = res.dm_chi2;
+    if (want > DM_CHI2_MAX) begin
+      want = DM_CHI2_MAX;
+      dm_chi2_held++;
+    end
+    rel = real'(fit_res_dm_chi2) / 256.0 - want;
     if (rel < 0.0) rel = -rel;
     if (rel > CHI2_LIMIT) rel = (rel - CHI2_LIMIT) / want;
     else rel = 0.0;
@@ -1170,6 +1176,12 @@ module tb_hvf_fit;
     dm_target = -1;
     wait_idle();
 
+    // arrivals far off their line, so the DM chi-square saturates
+    dm_noise = 400.0;
+    for (int k = 0; k < 6; k++) add_job($urandom_range(HVF_SB_MAX, 4), 0);
+    dm_noise = 1.0;
+    wait_idle();
+
     // spectral fit too few or singular, DM fit not
     force_bank = 1;
     for (int k = 0; k < 6; k++) begin
@@ -1195,10 +1207,10 @@ module tb_hvf_fit;
     end
     if (dm_fitted < 20 || dm_singulars < 5 || dm_nearest < 20 || dm_alone == 0 ||
         dm_det_below == 0 || dm_det_above == 0 || dm_used_seen[0] == 0 || dm_used_seen[1] == 0 ||
-        dm_used_seen[2] == 0 || dm_used_seen[3] == 0 || arrival_subbands == 0 ||
+        dm_used_seen[2] == 0 || dm_used_seen[3] == 0 || arrival_subbands == 0 || dm_chi2_held == 0 ||
         dm_words_checked == 0) begin
       fail($sformatf(
-           "too few DM cases: %0d fitted, %0d singular, %0d nearest, %0d alone, threshold %0d/%0d, used 0/1/2/all %0d/%0d/%0d/%0d, %0d ARRIVAL, %0d tau words",
+           "too few DM cases: %0d fitted, %0d singular, %0d nearest, %0d alone, threshold %0d/%0d, used 0/1/2/all %0d/%0d/%0d/%0d, %0d ARRIVAL, %0d tau words, %0d saturated",
            dm_fitted,
            dm_singulars,
            dm_nearest,
@@ -1210,7 +1222,8 @@ module tb_hvf_fit;
            dm_used_seen[2],
            dm_used_seen[3],
            arrival_subbands,
-           dm_words_checked
+           dm_words_checked,
+           dm_chi2_held
            ));
     end
     if (vectors_by_mode[0] == 0 || vectors_by_mode[1] == 0 || p_high_checked == 0) begin
