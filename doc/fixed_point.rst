@@ -114,6 +114,38 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - 32-bit unsigned, 8 fraction bits, saturating
      - 2^-9
      - below the 0.01 tolerance
+   * - arrival weight alignment
+     - each arrival weight shifted once to the largest arrival exponent among the subbands of the DM fit, 32 bits
+     - at most 2^-31 of the largest arrival weight
+     - as for the spectral weight
+   * - delay constant and arrival
+     - ``r - m_r``, 25 bits with 20 fraction bits, and ``tau - m_tau``, 33 bits with 16 fraction bits
+     - none
+     - exact
+   * - DM residual
+     - ``dt - a - b dr`` with 24 fraction bits, b truncated to them, held to 2^11 rows
+     - 2^-24 row
+     - the arrivals of the DM fit lie within W / 2 rows of the window centre by the ARRIVAL rule
+   * - DM moments
+     - ``dr^2`` exact with 40 fraction bits, ``dr`` times the residual truncated to 32 and the squared residual to 36, products with the weight exact, 104-bit accumulators
+     - 2^-32 of a term of order one per subband
+     - as for the spectral moments
+   * - DM line of the residual pass
+     - a with 24 fraction bits, b with 28 in 48 bits
+     - chi-square changes only in second order with the coefficients
+     - the residual and moment truncations move the DM chi-square by at most 0.01 for arrival weights up to 2^17 over 64 subbands with residuals within three of their errors
+   * - DM offset and arrival offset
+     - 32-bit signed, 16 fraction bits, rounded to nearest, saturating
+     - 2^-17
+     - 2% of their errors is above 2^-17 for errors above 0.0004
+   * - their errors
+     - square root as exp2 of half the log2 of the variance, 16 fraction bits
+     - 2^-16 relative from the cores, plus 2^-17 absolute
+     - as for the index error
+   * - DM chi-square
+     - 24-bit unsigned, 8 fraction bits, saturating at 65,535.996
+     - 2^-9
+     - below the 0.01 tolerance
 
 Delay interpolation
 -------------------

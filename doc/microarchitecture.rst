@@ -537,6 +537,90 @@ hvf_fit
 
 Takes ``log_sb_*``, ``cfg_bank_param``, ``cfg_bank_ref`` and ``cfg_vector_en``. Gives the result stream ``fit_res_valid``/``_ready`` with ``fit_res_job``, ``fit_res_index``, ``fit_res_err``, ``fit_res_curv``, ``fit_res_amp``, ``fit_res_chi2`` (``HVF_RES_W`` each), ``fit_res_count`` (7 bits), ``fit_res_flags``, ``fit_res_drop`` and ``fit_res_vec`` (a vector follows), the DM fit's ``fit_res_dm``, ``fit_res_dm_err``, ``fit_res_arr``, ``fit_res_arr_err`` (``HVF_RES_W`` each, the record's formats), ``fit_res_dm_chi2`` (``HVF_DMCHI_W``), ``fit_res_dm_count`` (7 bits) and ``fit_res_dm_singular``, and the vector stream ``fit_vec_valid``/``_ready`` with ``fit_vec_data`` (64 bits, the ``HVF_VEC_SB_WORDS`` words of each subband of the vector record) and ``fit_vec_last``. The subband store keeps F, Q, P, T, tau and the arrival error of every subband for the vector. The fit has its own instances of the log2 and exp2 cores for the square root, so it never waits on hvf_log.
 
+Each job is read from the subband store in three passes. The means pass forms the weighted sums of x and y, the moments pass the moments about the rounded means, and the residual pass the weighted squares of the residuals about the fitted curve. After each pass a solve runs a short program on a pipelined floating-point multiplier and adder and a restoring divider, and converts its results to fixed point for the next pass or for the record. The spectral fit reads the subbands whose flags are 0 apart from ARRIVAL.
+
+In linear mode the DM fit is fed in the same three passes by its own accumulators (``hvf_fit_dm_moments``) and has its own solve (``hvf_fit_dm_solve``), built from new instances of the same floating-point units, divider and square root. It reads the subbands with no flag at all, with the arrival weight aligned once to the largest arrival exponent among them. The delay constant of subband j is taken from slice ``b * HVF_SB_MAX + j`` of ``cfg_bank_ref`` for the job's bank b, in the cycle of the store read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - DM sums
+     - DM solve
+   * - means
+     - ``w``, ``w r``, ``w tau``
+     - means of r and tau, rounded to 20 and 16 fractional bits
+   * - moments
+     - ``w``, ``w dr``, ``w dr^2``, ``w dt``, ``w dr dt`` with ``dr`` and ``dt`` taken about the rounded means
+     - determinant checks, slope b, centred intercept, both variances, arrival offset ``W / 2 + a``
+   * - residual
+     - ``w (dt - a_c - b dr)^2``
+     - DM chi-square
+
+Both solves start together when a pass has drained, and the next pass starts when both have finished. A fit that has too few subbands at the start of the job, or whose determinant check fails, drops out, and the passes continue while the other fit still runs. A job in which neither fit has enough subbands goes to its result without a pass. The spectral results do not depend on the DM fit, and for subbands without ARRIVAL they are bit for bit those of the fit before the DM fit was added.
+
+The DM solve issues both square roots as soon as its divider returns and finishes the slope, the intercept and the arrival offset while they are in flight. It takes 110 cycles after the moments pass, against 118 for the spectral solve of the power law and 210 for the running power law, and both solves take 50 cycles after the means pass and 14 after the residual pass. A job in which both fits run therefore takes exactly the cycles it took before. A job whose spectral fit has too few subbands while its DM fit has two or more now runs the three passes (about 240 cycles with four subbands), where it used to end at once.
+
+The cycles per job below are measured by ``tb_hvf_fit`` on 20 back-to-back jobs in linear mode (seed 1). The mixed four-subband stream has the flags of the random test, and the clean one has every subband in both fits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - job
+     - before the DM fit
+     - with the DM fit
+   * - default
+     - 16 subbands
+     - 327
+     - 327
+   * - default
+     - 4 subbands, mixed
+     - 283
+     - 283
+   * - default
+     - 4 subbands, clean
+     - 296
+     - 296
+   * - narrow
+     - 32 subbands
+     - 394
+     - 394
+   * - narrow
+     - 4 subbands, mixed
+     - 269
+     - 281
+   * - narrow
+     - 4 subbands, clean
+     - 296
+     - 296
+   * - wide
+     - 8 subbands
+     - 313
+     - 313
+   * - wide
+     - 4 subbands, mixed
+     - 233
+     - 246
+   * - wide
+     - 4 subbands, clean
+     - 301
+     - 301
+   * - 64 subbands
+     - 64 subbands
+     - 466
+     - 466
+   * - 64 subbands
+     - 4 subbands, mixed
+     - 291
+     - 291
+   * - 64 subbands
+     - 4 subbands, clean
+     - 281
+     - 281
+
+The rise in the mixed streams of the narrow and wide builds is one job in twenty whose running power law had only two usable subbands, and which now runs its DM fit.
+
 hvf_out
 -------
 
