@@ -572,7 +572,7 @@ The DM fit is DM_SINGULAR, and nothing is divided, when fewer than 2 subbands ar
 
 In nearest mode there is no DM fit. The DM fields and the DM subband count are 0 and DM_SINGULAR is clear. A window in nearest mode starts at the channel's rounded delay, so a subband's arrival carries the fluence-weighted mean of its channels' rounding residuals, which grows with the delay constant and would bias the DM offset by up to the rounding of the delays (at DM code 1 with every delay below half a row, the offset would read 1 too large). The per-subband arrivals are still reported in nearest mode, with that bias.
 
-Against a float64 weighted fit of the same subbands, with tau and ``w_tau`` computed from the exact T, F, Q, P, N and W, the DM offset and the arrival offset are within 2% of their float64 errors, both errors within 2% (or half a unit of their last place, whichever is larger), and the DM chi-square within 2% plus 0.01.
+Against a float64 weighted fit of the same subbands, with tau and ``w_tau`` computed from the exact T, F, Q, P, N and W, the DM offset and the arrival offset are within 2% of their float64 errors, both errors within 2%, each of the four or within half a unit of its last place, whichever is larger, and the DM chi-square within 2% plus 0.01 while every arrival weight is below 2^17.
 
 What the arrival and the DM offset measure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
