@@ -23,6 +23,8 @@ class Session:
         self.injected_index = {}
         self.captures = {}
         self.figures_expected = []
+        self.ranges = {}
+        self.injected_dms = {}
         # port timing a case decides its outcomes from, for the comparison
         self.timing = {}
         self.notes = []
@@ -271,6 +273,15 @@ class Session:
         """Report the measured index against the injected one, as a figure only."""
         self.injected_index[tag] = index
 
+    def injected_dm(self, tag, burst, tables):
+        """Report the DM fit and the arrivals of a result against what was injected."""
+        truth = burst.truth(tables)
+        self.injected_dms[tag] = truth
+        return truth
+
+    def target_range(self, name, low, high):
+        self.ranges[name] = (low, high)
+
     def capture(self, tag, label, norm, exact=None):
         """Report F of every subband of a vector over norm, as the figures of label,
         and hold F to exact where it is given."""
@@ -316,6 +327,8 @@ class Session:
             "targets": self.targets,
             "injections": {str(k): v for k, v in self.injections.items()},
             "injected_index": {str(k): v for k, v in self.injected_index.items()},
+            "injected_dm": {str(k): v for k, v in self.injected_dms.items()},
+            "ranges": self.ranges,
             "captures": {str(k): v for k, v in self.captures.items()},
             "packets": len(self.packets_sent),
             "dram_check": dram_check,

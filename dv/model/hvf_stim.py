@@ -139,7 +139,8 @@ class Burst:
     """A pulse per channel.  The row placement puts a flat pulse of on rows
     at whole-row delays.  The box and gauss placements put the pulse at the
     channel's exact arrival and integrate it over each row: a box of on rows,
-    or a Gaussian of the given FWHM centred on the middle of those on rows."""
+    or a Gaussian of the given FWHM centred on the middle of those on rows.
+    Here on is the pulse's own width, which may be less than the window's."""
 
     def __init__(self, beam, seq, dm, window_code, amplitude, delays, on, placement="row",
                  arrivals=None, fwhm=None):
@@ -153,6 +154,35 @@ class Burst:
         self.placement = placement
         self.arrivals = arrivals
         self.fwhm = fwhm
+        # true DM minus the candidate's DM code, and the start at zero delay
+        self.dm_offset = 0.0
+        self.lead = 0.0
+
+    def centres(self):
+        """Middle of the pulse in every channel, in rows after the burst's sequence."""
+        return self.arrivals + 0.5 * self.on
+
+    def truth(self, tables):
+        """The injected DM offset, the arrival after s at zero delay constant,
+        and the fluence-weighted tau of every subband against its windows."""
+        on = tables.windows[self.window_code][0]
+        if tables.delay_mode == m.DELAY_LINEAR:
+            shift = m.CONST_FRAC - m.DFRAC
+            d8 = (self.dm * tables.delay + (1 << (shift - 1))) >> shift
+            starts = np.minimum(d8, m.largest_delay8(self.dm, tables.c_max)) / 256.0
+        else:
+            starts = tables.delays(self.dm)[0].astype(np.float64)
+        offsets = self.centres() - starts - 0.5 * on
+        weights = np.abs(np.asarray(self.amplitude, dtype=np.float64))
+        weights = np.broadcast_to(weights, offsets.shape).reshape(-1, tables.sb_channels)
+        offsets = offsets.reshape(-1, tables.sb_channels)
+        tau = (weights * offsets).sum(axis=1) / weights.sum(axis=1)
+        return {
+            "mode": int(tables.delay_mode),
+            "offset": float(self.dm_offset),
+            "arrival": float(self.lead + 0.5 * self.on),
+            "tau": [float(v) for v in tau],
+        }
 
     def fluence(self):
         """Signal of every channel summed over all rows, in sample units."""
@@ -171,6 +201,36 @@ class Burst:
         centre = start + 0.5 * self.on
         share = ndtr((lag + 1.0 - centre) / sigma) - ndtr((lag - centre) / sigma)
         return self.fluence() * share
+
+
+def offset_limit(tables, window, width, clearance=1.0):
+    """Largest DM offset, in DM codes, that keeps a pulse of this width centred
+    in its window at least clearance rows from either edge in every channel.
+    Nearest mode gives up half a row to the rounding of the delays."""
+    on = window[0]
+    rounding = 0.5 if tables.delay_mode == m.DELAY_NEAREST else 2.0 ** -9
+    slack = 0.5 * (on - width) - clearance - rounding
+    largest = int(tables.delay.max()) / float(1 << m.CONST_FRAC)
+    if slack <= 0 or largest <= 0:
+        return 0.0
+    return slack / largest
+
+
+def offset_burst(tables, beam, seq, dm, wcode, amplitude, width, offset=0.0, placement="box",
+                 fwhm=None, lead=None):
+    """A burst at DM dm + offset, centred in the window of entry wcode at the
+    candidate's DM code unless lead (rows from the delay to the pulse start)
+    places it elsewhere, for example on an edge."""
+    on = tables.windows[wcode][0]
+    if lead is None:
+        lead = 0.5 * (on - width)
+    delays, _ = tables.delays(dm)
+    arrivals = (dm + offset) * tables.delay / float(1 << m.CONST_FRAC) + lead
+    burst = Burst(beam, seq, dm, wcode, amplitude, delays, width, placement=placement,
+                  arrivals=arrivals, fwhm=fwhm)
+    burst.dm_offset = offset
+    burst.lead = lead
+    return burst
 
 
 class Sky:
@@ -204,15 +264,16 @@ def power_law(tables, level, index, curvature=0.0):
     return 2.0 ** (level + index * x + curvature * x * x)
 
 
-def snr_level(tables, window, sigma, index, curvature, snr, subband_channels):
-    """Level giving at least the wanted S/N in the weakest subband."""
+def snr_level(tables, window, sigma, index, curvature, snr, subband_channels, width=None):
+    """Level giving at least the wanted S/N in the weakest subband, for a
+    pulse of width rows (the window's on when not given)."""
     x = np.log2(tables.freq / tables.f_ref)
     shape = 2.0 ** (index * x + curvature * x * x)
     per_sb = shape.reshape(-1, subband_channels).sum(axis=1)
     on, pre, post, _ = window
     big_n = pre + post
     noise = sigma * math.sqrt(on * subband_channels * (1 + on / big_n))
-    need = snr * noise / (on * per_sb.min())
+    need = snr * noise / ((on if width is None else width) * per_sb.min())
     return math.log2(need)
 
 
