@@ -21,7 +21,14 @@ CHI_REL = 0.02
 CHI_TOL = 0.01
 RES_LSB = 2.0 ** -m.RES_FRAC
 CHI_WEIGHT_LIMIT = 2.0 ** 20
-RESULT_WORDS = 5
+RESULT_WORDS = m.RESULT_WORDS
+DM_REL = 0.02
+TAU_REL = 2.0 ** -18
+TAU_ABS = 2.0 ** -16
+ERR_TAU_REL = 2.0 ** -12
+ERR_TAU_ABS = 2.0 ** -16
+# spectral-fit outcome of a subband: left out, with ARRIVAL only, or in both fits
+LEFT_OUT, SPECTRAL, BOTH = 0, 1, 2
 DROP_WORDS = 2
 # the edges around a bound at which the beam-start case offers candidates
 SPREAD = 20
@@ -52,6 +59,7 @@ class SubbandView:
         self.f = int(exp["f"])
         self.q = int(exp["q"])
         self.p = int(exp.get("p", 0))
+        self.t = int(exp.get("t", 0))
         self.n = exp["n"]
         self.x = exp["x"]
         self.flags = exp["flags"]
@@ -78,6 +86,100 @@ def fit_of(subbands, included, alt):
         y.append(yy)
         w.append(ww)
     return m.wls_fit(x, y, w, alt["mode"], alt["det_thresh"])
+
+
+def window_of(alt):
+    return m.Window(on=alt["on"], pre=alt["n_off"], post=0)
+
+
+def dm_of(subbands, classes, alt):
+    """Float64 DM fit over the subbands whose outcome is BOTH."""
+    flags = [0 if c == BOTH else m.FLAG_GAP for c in classes]
+    return m.dm_fit_subbands(subbands, window_of(alt), alt.get("ref_delay", []),
+                             alt.get("delay_mode", m.DELAY_NEAREST), alt["det_thresh"], flags)
+
+
+def outcome_class(flags):
+    if flags & ~m.FLAG_ARRIVAL:
+        return LEFT_OUT
+    return SPECTRAL if flags & m.FLAG_ARRIVAL else BOTH
+
+
+def check_arrival(got, sb, flags, alt, accuracy=None):
+    """tau and err_tau of one vector subband against float64 from the exact
+    T, F, Q, P, N and W; zero where the subband is not measured or W = 1."""
+    tau, _, err = m.arrival(sb, window_of(alt), flags)
+    if err == 0.0:
+        if got["tau_raw"] or got["err_raw"]:
+            return ["tau %.6f err_tau %.6f, expected 0 for a subband without an arrival"
+                    % (got["tau"], got["err_tau"])]
+        return []
+    tau = saturate(tau, m.TAU_FRAC)
+    err = saturate(err, m.RES_FRAC, False)
+    problems = []
+    tau_bound = TAU_REL * abs(tau) + TAU_ABS
+    err_bound = ERR_TAU_REL * err + ERR_TAU_ABS
+    if abs(got["tau"] - tau) > tau_bound:
+        problems.append("tau %.7f, T / 2F %.7f" % (got["tau"], tau))
+    if abs(got["err_tau"] - err) > err_bound:
+        problems.append("err_tau %.7f, float64 %.7f" % (got["err_tau"], err))
+    if accuracy is not None:
+        accuracy.append((abs(got["tau"] - tau) / tau_bound, abs(got["err_tau"] - err) / err,
+                         alt.get("delay_mode", m.DELAY_NEAREST)))
+    return problems
+
+
+def check_dm(res, w1, dm, alt):
+    """Empty list when the DM words agree with the float64 DM fit."""
+    problems = []
+    bit = w1["dm_singular"]
+    if alt.get("delay_mode", m.DELAY_NEAREST) != m.DELAY_LINEAR:
+        if bit or res["dm_count"] or any(res["dm_raw"]):
+            problems.append("DM fields, count or DM_SINGULAR set in nearest mode")
+        return problems
+    if res["dm_count"] != dm.count:
+        problems.append("DM count %d, expected %d" % (res["dm_count"], dm.count))
+    if dm.singular and not dm.singular_free and not bit:
+        problems.append("DM_SINGULAR expected (det %.3g)" % dm.det)
+    if not dm.singular and not dm.singular_free and bit:
+        problems.append("DM_SINGULAR not expected (det %.3g)" % dm.det)
+    if bit:
+        if any(res["dm_raw"]):
+            problems.append("DM_SINGULAR result with non-zero DM fields")
+        return problems
+    half = 0.5 * RES_LSB
+    checks = [
+        ("DM offset", res["dm_offset"], saturate(dm.offset, m.RES_FRAC), DM_REL * dm.error, 0.0,
+         half),
+        ("DM offset error", res["dm_error"], saturate(dm.error, m.RES_FRAC, False), 0.0, DM_REL,
+         half),
+        ("arrival offset", res["arrival"], saturate(dm.arrival, m.RES_FRAC),
+         DM_REL * dm.arrival_error, 0.0, half),
+        ("arrival offset error", res["arrival_error"],
+         saturate(dm.arrival_error, m.RES_FRAC, False), 0.0, DM_REL, half),
+        ("DM chi-square", res["dm_chi2"], min(dm.chi2, ((1 << m.DMCHI_BITS) - 1) / 2.0 ** m.CHI_FRAC),
+         CHI_TOL, CHI_REL, 0.0),
+    ]
+    for name, got, ref, abs_tol, rel_tol, floor in checks:
+        if not close(got, ref, abs_tol, rel_tol, floor):
+            problems.append("%s %.6f, float64 DM fit %.6f" % (name, got, ref))
+    return problems
+
+
+def dm_figures(res, dm):
+    """Differences of one DM result, each over the bound it is held to."""
+    return {
+        "offset": (res["dm_offset"] - dm.offset) / dm.error,
+        "arrival": (res["arrival"] - dm.arrival) / dm.arrival_error,
+        "error_rel": (res["dm_error"] - dm.error) / dm.error,
+        "arrival_error_rel": (res["arrival_error"] - dm.arrival_error) / dm.arrival_error,
+        "chi2": abs(res["dm_chi2"] - dm.chi2) / (CHI_TOL + CHI_REL * dm.chi2),
+        "float64_offset": dm.offset,
+        "float64_error": dm.error,
+        "block_offset": res["dm_offset"],
+        "block_error": res["dm_error"],
+        "block_arrival": res["arrival"],
+    }
 
 
 def close(got, ref, abs_tol, rel_tol, floor=0.0):
@@ -124,8 +226,11 @@ def check_fit(res, fit, mode):
     return problems
 
 
-def match_result(words, vector, alt, accuracy):
-    """Return a list of problems; empty when the record matches this alternative."""
+def match_result(words, vector, alt, accuracy, arrivals=None):
+    """Return a list of problems; empty when the record matches this alternative.
+
+    accuracy collects the spectral fit's differences, and arrivals, when
+    given, a dict with the lists "tau" and "dm" of the arrival figures."""
     problems = []
     if words[0] != alt["w0"]:
         return ["word 0 %016x, expected %016x" % (words[0], alt["w0"])]
@@ -142,9 +247,8 @@ def match_result(words, vector, alt, accuracy):
                                                                  alt.get("delay_mode", 0)))
     res = m.unpack_result(words)
     res["flags"] = w1["flags"]
-    if res["reserved"]:
-        problems.append("reserved bits of word 4 set")
     subbands = [SubbandView(s) for s in alt["subbands"]]
+    tau_figures = []
 
     if alt["vector"] is True and vector is None:
         problems.append("fluence vector missing")
@@ -171,19 +275,23 @@ def match_result(words, vector, alt, accuracy):
                 problems.append("subband %d flags %02x, expected %02x (free %02x)"
                                 % (j, got["flags"], sb.flags, sb.free))
             others = got["flags"] & ~m.FLAG_NEG
-            clean = got["flags"] == 0
             if bool(got["flags"] & m.FLAG_NEG) != (others == 0 and sb.neg):
                 problems.append("subband %d flags %02x: NEG is for F <= 0 or Q = 0 without another "
                                 "flag" % (j, got["flags"]))
-            if not sb.values_free or others == 0:
-                exp = (sb.f, sb.q, sb.p, sb.n, sb.x)
+            if not sb.values_free or not others & ~m.FLAG_ARRIVAL:
+                exp = (sb.f, sb.q, sb.p, sb.t, sb.n, sb.x)
                 if sb.flags & (m.FLAG_MASKED | m.FLAG_GAP):
-                    exp = (0, 0, 0, 0, 0)
-                seen = (got["f"], got["q"], got["p"], got["n"], got["x"])
+                    exp = (0, 0, 0, 0, 0, 0)
+                seen = (got["f"], got["q"], got["p"], got["t"], got["n"], got["x"])
                 if seen != exp:
-                    problems.append("subband %d F %d Q %d P %d n %d x %d, expected F %d Q %d P %d "
-                                    "n %d x %d" % ((j,) + seen + exp))
-            choices.append([clean])
+                    problems.append("subband %d F %d Q %d P %d T %d n %d x %d, expected F %d Q %d "
+                                    "P %d T %d n %d x %d" % ((j,) + seen + exp))
+                else:
+                    problems += ["subband %d: %s" % (j, p) for p in
+                                 check_arrival(got, sb, got["flags"], alt, tau_figures)]
+            elif got["tau_raw"] or got["err_raw"]:
+                problems.append("subband %d flags %02x with an arrival" % (j, got["flags"]))
+            choices.append([outcome_class(got["flags"])])
         flag_union = 0
         for j in range(len(subbands)):
             flag_union |= vector_subband(vector, j)["flags"]
@@ -195,10 +303,11 @@ def match_result(words, vector, alt, accuracy):
         choices = []
         for sb in subbands:
             opts = []
-            if (sb.flags & ~sb.free) == 0 and not sb.neg:
-                opts.append(True)
-            if sb.flags != 0 or sb.free & (m.FLAG_GAP | m.FLAG_RACE | m.FLAG_RDERR):
-                opts.append(False)
+            if (sb.flags & ~sb.free & ~m.FLAG_ARRIVAL) == 0 and not sb.neg:
+                # a free ARRIVAL is decided by the values once the subband stays clean
+                opts.append(SPECTRAL if (sb.flags | sb.free) & m.FLAG_ARRIVAL else BOTH)
+            if sb.flags & ~m.FLAG_ARRIVAL or sb.free & (m.FLAG_GAP | m.FLAG_RACE | m.FLAG_RDERR):
+                opts.append(LEFT_OUT)
             choices.append(opts)
 
     need = 0
@@ -217,18 +326,24 @@ def match_result(words, vector, alt, accuracy):
     if len(combos) > 4096:
         return ["too many open subband outcomes to check"]
     for combo in combos:
-        count = sum(combo)
+        count = sum(1 for c in combo if c != LEFT_OUT)
         if count != w1["count"]:
             best = best or ["subband count %d, expected %d" % (w1["count"], count)]
             continue
-        fit = fit_of(subbands, combo, alt)
+        fit = fit_of(subbands, [c != LEFT_OUT for c in combo], alt)
         if fit is None:
             continue
         issues = check_fit(res, fit, alt["mode"])
+        dm = dm_of(subbands, combo, alt)
+        issues += check_dm(res, w1, dm, alt)
         if not issues:
             if not fit.singular:
                 accuracy.append((res["index"] - fit.index, res["error"], fit.error,
                                  alt.get("delay_mode", m.DELAY_NEAREST)))
+            if arrivals is not None:
+                arrivals["tau"].extend(tau_figures)
+                if not dm.singular and not w1["dm_singular"] and dm.count:
+                    arrivals["dm"].append(dm_figures(res, dm))
             return problems
         best = issues
     return problems + (best or ["no subband outcome fits"])
@@ -259,7 +374,7 @@ def describe(alt):
     return "result epoch %d" % alt["epoch"]
 
 
-def check_records(outdir, expect, report, accuracy, matched=None):
+def check_records(outdir, expect, report, accuracy, matched=None, arrivals=None):
     lines = read_lines(os.path.join(outdir, "records.txt"), report)
     accepted = read_lines(os.path.join(outdir, "accepted.txt"), report)
     records = expect["records"]
@@ -318,7 +433,10 @@ def check_records(outdir, expect, report, accuracy, matched=None):
             if kind == m.REC_DROP and alt["kind"] == "drop":
                 problems = match_drop(words, alt)
             elif kind == m.REC_RESULT and alt["kind"] == "result":
-                problems = match_result(words, vector, alt, accuracy)
+                before = len(arrivals["dm"]) if arrivals is not None else 0
+                problems = match_result(words, vector, alt, accuracy, arrivals)
+                if not problems and arrivals is not None and len(arrivals["dm"]) > before:
+                    arrivals["by_tag"][tag] = arrivals["dm"][-1]
             else:
                 problems = ["a %s was expected" % describe(alt)]
             if not problems:
@@ -468,7 +586,59 @@ def index_offsets(expect, matched, figures):
         figure(figures, "index_offset_%s_count" % mode, len(values))
 
 
-def check_figures(outdir, expect, report, accuracy, figures, matched=None):
+def worst(values):
+    return max(abs(v) for v in values) if values else 0.0
+
+
+def arrival_figures(arrivals, figures):
+    """Worst arrival and DM differences, each over its own bound (1 is the bound)."""
+    if arrivals["tau"]:
+        figure(figures, "tau_worst_of_bound", worst([a[0] for a in arrivals["tau"]]))
+        figure(figures, "err_tau_worst_rel", worst([a[1] for a in arrivals["tau"]]))
+        figure(figures, "arrivals_checked", len(arrivals["tau"]))
+    if arrivals["dm"]:
+        dm = arrivals["dm"]
+        figure(figures, "dm_offset_worst_of_error", worst([d["offset"] for d in dm]))
+        figure(figures, "arrival_offset_worst_of_error", worst([d["arrival"] for d in dm]))
+        figure(figures, "dm_error_worst_rel", worst([d["error_rel"] for d in dm]))
+        figure(figures, "arrival_error_worst_rel", worst([d["arrival_error_rel"] for d in dm]))
+        figure(figures, "dm_chi2_worst_of_bound", worst([d["chi2"] for d in dm]))
+        figure(figures, "dm_fits_checked", len(dm))
+
+
+def injected_dm_figures(expect, arrivals, matched, figures):
+    """DM pulls against the injected offsets in linear mode, and the arrival
+    bias of nearest mode against the true arrivals."""
+    injected = expect.get("injected_dm", {})
+    pulls = []
+    block_pulls = []
+    bias = []
+    for key, truth in sorted(injected.items()):
+        tag = int(key)
+        if truth["mode"] == m.DELAY_LINEAR and tag in arrivals["by_tag"]:
+            d = arrivals["by_tag"][tag]
+            pulls.append((d["float64_offset"] - truth["offset"]) / d["float64_error"])
+            if d["block_error"] > 0:
+                block_pulls.append((d["block_offset"] - truth["offset"]) / d["block_error"])
+        if truth["mode"] == m.DELAY_NEAREST and tag in matched and matched[tag][1] is not None:
+            vector = matched[tag][1]
+            for j, true_tau in enumerate(truth["tau"]):
+                got = vector_subband(vector, j)
+                if got["err_raw"]:
+                    bias.append(got["tau"] - true_tau)
+    if pulls:
+        figure(figures, "dm_pull_rms", math.sqrt(sum(p * p for p in pulls) / len(pulls)))
+        figure(figures, "dm_pull_mean", sum(pulls) / len(pulls))
+        figure(figures, "dm_pull_count", len(pulls))
+    if block_pulls:
+        figure(figures, "dm_pull_rms_block",
+               math.sqrt(sum(p * p for p in block_pulls) / len(block_pulls)))
+    if bias:
+        figure(figures, "arrival_bias_nearest", sum(bias) / len(bias))
+        figure(figures, "arrival_bias_nearest_count", len(bias))
+
+
+def check_figures(outdir, expect, report, accuracy, figures, matched=None, arrivals=None):
     for fields in read_lines(os.path.join(outdir, "figures.txt"), report, required=False):
         figures[fields[0]] = float(fields[1])
     if accuracy:
@@ -488,6 +658,15 @@ def check_figures(outdir, expect, report, accuracy, figures, matched=None):
     if matched is not None:
         check_captures(expect, report, matched, figures)
         index_offsets(expect, matched, figures)
+    if arrivals is not None:
+        arrival_figures(arrivals, figures)
+        if matched is not None:
+            injected_dm_figures(expect, arrivals, matched, figures)
+    for name, (low, high) in expect.get("ranges", {}).items():
+        if name not in figures:
+            report.error("figure %s was not measured" % name)
+        elif not low <= figures[name] <= high:
+            report.error("figure %s is %g, outside %g to %g" % (name, figures[name], low, high))
     for name, (op, value) in expect["targets"].items():
         if name not in figures:
             report.error("figure %s was not measured" % name)
@@ -715,13 +894,14 @@ def main():
         report.error("the testbench did not reach the end of its script")
     accuracy = []
     matched = {}
-    check_records(outdir, expect, report, accuracy, matched)
+    arrivals = {"tau": [], "dm": [], "by_tag": {}}
+    check_records(outdir, expect, report, accuracy, matched, arrivals)
     check_apb(outdir, expect, report)
     figures = {}
     check_dram(outdir, expect, report, figures)
     check_beam_start(outdir, expect, report, matched, figures)
     check_rowbuf(outdir, expect, report, matched, figures)
-    check_figures(outdir, expect, report, accuracy, figures, matched)
+    check_figures(outdir, expect, report, accuracy, figures, matched, arrivals)
     if report.errors:
         print("Error: %d mismatches" % report.errors)
         sys.exit(1)
