@@ -7,10 +7,11 @@ import numpy as np
 
 import hvf_model as m
 from hvf_session import ScenarioError
-from hvf_stim import Sky
+from hvf_stim import Sky, offset_burst, offset_limit, power_law, snr_level
 from scenarios import SIGMA, START, fill, inject, tables_for
 
 WINDOW_CODE = 7
+DM_WINDOW_CODE = 8
 MARGIN = 16
 # candidates released at once stay below the 64 queue entries
 BATCH = 48
@@ -44,8 +45,11 @@ def subband_snr(bank, cand, rows):
 def accuracy_survey(s, p):
     """Bursts over the index range in both fit modes and both delay modes, each
     kept only when every subband of the written data reaches the S/N floor.
-    Every burst is a box of the window's width at each channel's exact
-    arrival, so rows straddle its edges in both delay modes."""
+    Every burst is a box at each channel's exact arrival. Nearest mode uses
+    a window as wide as the box at the candidate's DM, so rows straddle its
+    edges. Linear mode uses a wider window, with the box centred in it at a
+    true DM that differs from the candidate's by a random offset, so the DM
+    fit has a known answer."""
     count = p.get("count", 2000)
     beams = p.get("beams", 8)
     subbands = p.get("subbands", 16)
@@ -57,6 +61,13 @@ def accuracy_survey(s, p):
     depth = p.get("depth", 256)
     delay_modes = p.get("delay_modes", [m.DELAY_NEAREST, m.DELAY_LINEAR])
     placement = p.get("placement", "box")
+    dm_window = p.get("dm_window", (8, 4, 4, 1))
+    dm_width = p.get("dm_width", 2)
+    # two rows of clearance keep ARRIVAL, whose margin is one row past the box, out of reach
+    dm_clearance = p.get("dm_clearance", 2.0)
+    pull_range = p.get("dm_pull_range", (0.8, 1.25))
+    # bursts per phase when they are not shared equally
+    phase_counts = p.get("phase_counts")
 
     phases = []
     for mode in delay_modes:
@@ -67,15 +78,14 @@ def accuracy_survey(s, p):
     for t in phases:
         t.gain = t0.gain.copy()
         t.set_window(WINDOW_CODE, 2, 4, 4, 1)
-    on, pre, post, guard = t0.windows[WINDOW_CODE]
+        t.set_window(DM_WINDOW_CODE, *dm_window, width=dm_width)
     # a pulse at its exact arrival reaches one row past its whole-row delay
     largest = max(m.largest_delay(dm_max, t0.c_max, mode) for mode in delay_modes) + 1
-    # neighbours on one beam keep their on-pulses out of each other's off-pulse rows
-    spacing = on + guard + max(pre, post) + largest
-    lead = pre + guard + 2
 
     sky = Sky(t0.channels, s.seed, sigma=SIGMA)
     rng = np.random.default_rng(s.seed)
+    # offsets come from a stream of their own, so the nearest-mode bursts stay as they were
+    offsets = np.random.default_rng(s.seed + 1)
     s.memory(20, 80, 1, 1, 0, 0, 0)
     s.bring_up(t0, depth, margin=MARGIN, vector=True)
 
@@ -85,27 +95,55 @@ def accuracy_survey(s, p):
     lowest = math.inf
     rejected = 0
     injected = {}
+    limits = []
     for phase, t in enumerate(phases):
         if phase:
             s.load_bank(phase % 2, t)
             s.switch()
             s.wait(64)
         bank = model_bank(s, t)
-        wanted = (count * (phase + 1)) // len(phases) - (count * phase) // len(phases)
+        linear = t.delay_mode == m.DELAY_LINEAR
+        wcode = DM_WINDOW_CODE if linear else WINDOW_CODE
+        on, pre, post, guard = t.windows[wcode]
+        # neighbours on one beam keep their on-pulses out of each other's off-pulse rows
+        spacing = on + guard + max(pre, post) + largest
+        lead = pre + guard + 2
+        # every burst of a fill must still be in the ring, MARGIN rows clear of its oldest row
+        chunk = min(per_beam_max, (depth - MARGIN - lead - largest) // spacing)
+        limit = offset_limit(t, t.windows[wcode], dm_width, dm_clearance) if linear else 0.0
+        if linear:
+            limits.append(limit)
+        if phase_counts:
+            wanted = phase_counts[phase]
+        else:
+            wanted = (count * (phase + 1)) // len(phases) - (count * phase) // len(phases)
         while wanted:
             # a quarter more bursts than needed, for those below the floor
-            per_beam = min(per_beam_max, math.ceil(1.25 * wanted / beams))
+            per_beam = min(chunk, math.ceil(1.25 * wanted / beams))
             cands = []
+            bursts = {}
             for k in range(per_beam):
                 for beam in range(beams):
                     index = float(rng.uniform(-10.0, 10.0))
                     curvature = float(rng.uniform(-20.0, 20.0)) if t.fit_mode else 0.0
                     snr = float(rng.uniform(snr_low, snr_high))
                     dm = int(rng.integers(0, dm_max + 1))
-                    cands.append(inject(s, sky, t, beam, start + lead + spacing * k, dm,
-                                        WINDOW_CODE, index=index, curvature=curvature, snr=snr,
-                                        placement=placement))
+                    seq = start + lead + spacing * k
+                    if linear:
+                        offset = float(offsets.uniform(-limit, limit))
+                        level = snr_level(t, t.windows[wcode], SIGMA, index, curvature, snr,
+                                          t.sb_channels, width=dm_width)
+                        burst = offset_burst(t, beam, seq, dm, wcode,
+                                             power_law(t, level, index, curvature), dm_width,
+                                             offset, placement=placement)
+                        sky.add_burst(burst)
+                        cands.append(s.candidate(beam, seq, dm, wcode, snr=int(snr * 10)))
+                    else:
+                        cands.append(inject(s, sky, t, beam, seq, dm, wcode, index=index,
+                                            curvature=curvature, snr=snr, placement=placement))
+                        burst = sky.bursts[-1]
                     injected[cands[-1].tag] = index
+                    bursts[cands[-1].tag] = burst
             rows = lead + spacing * per_beam + largest
             packets = s.rows(sky, range(beams), start, rows)
             s.packets(packets)
@@ -125,6 +163,7 @@ def accuracy_survey(s, p):
                 lowest = min(lowest, snr)
                 kept.append(cand)
                 s.injected_only(cand.tag, injected[cand.tag])
+                s.injected_dm(cand.tag, bursts[cand.tag], t)
             for i in range(0, len(kept), BATCH):
                 s.candidates(kept[i:i + BATCH])
                 s.wait_records()
@@ -136,6 +175,9 @@ def accuracy_survey(s, p):
     s.wait_ingest()
     s.figure("snr_lowest", lowest)
     s.figure("bursts_rejected", rejected)
+    if limits:
+        s.figure("dm_offset_limit", min(limits))
+        s.target_range("dm_pull_rms", *pull_range)
 
 
 SURVEY_SCENARIOS = {
