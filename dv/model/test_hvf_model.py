@@ -2,12 +2,16 @@
 independent NumPy routines."""
 
 import math
+import os
+import subprocess
 import sys
+import tempfile
 
 import numpy as np
 import scipy.optimize
 
 import hvf_model as m
+import hvf_stim
 from hvf_stim import Burst
 
 failures = 0
@@ -520,6 +524,70 @@ def test_dm_singular():
           "DM fit of two subbands, the ARRIVAL one left out: %g %g" % (lin.offset, lin.arrival))
     check(m.fit_subbands([a, b, c], window, 0, 1).count == 3,
           "the spectral fit keeps the ARRIVAL subband")
+
+
+def test_offset_bursts():
+    build = m.Build("hvf")
+    for mode in (m.DELAY_NEAREST, m.DELAY_LINEAR):
+        tables = hvf_stim.Tables(build, 16, 256, seed=5, dm_unit=0.25, delay_mode=mode)
+        tables.set_window(8, 8, 4, 4, 1, width=2)
+        window = tables.windows[8]
+        limit = hvf_stim.offset_limit(tables, window, 2, clearance=1.0)
+        largest = int(tables.delay.max()) / 2.0 ** 20
+        rounding = 0.5 if mode == m.DELAY_NEAREST else 2.0 ** -9
+        check(abs(limit * largest - (3.0 - 1.0 - rounding)) < 1e-12, "offset limit, mode %d" % mode)
+        for dm in (0, 3):
+            for offset in (-limit, 0.0, limit):
+                burst = hvf_stim.offset_burst(tables, 0, 1000, dm, 8, np.ones(4096), 2, offset)
+                truth = burst.truth(tables)
+                if mode == m.DELAY_LINEAR:
+                    shift = m.CONST_FRAC - m.DFRAC
+                    starts = ((dm * tables.delay + (1 << (shift - 1))) >> shift) / 256.0
+                else:
+                    starts = tables.delays(dm)[0].astype(float)
+                begin = burst.arrivals - starts
+                check(begin.min() >= 1.0 - 1e-9 and (begin + 2).max() <= 7.0 + 1e-9,
+                      "pulse a row clear of the window, mode %d, DM %d, offset %.3f"
+                      % (mode, dm, offset))
+                # an equal amplitude in every channel: tau is the mean offset of the subband
+                want = (begin + 1.0 - 4.0).reshape(16, 256).mean(axis=1)
+                check(np.allclose(truth["tau"], want, atol=1e-12) and truth["offset"] == offset
+                      and truth["arrival"] == 4.0, "true arrivals, mode %d" % mode)
+    tables = hvf_stim.Tables(build, 16, 256, delay_mode=m.DELAY_LINEAR)
+    tables.set_window(8, 8, 4, 4, 1, width=2)
+    tables.set_window(9, 6, 4, 4, 1, edge=100)
+    check(tables.edge(8) == 512 and tables.edge(9) == 100 and tables.edge(0) == 256,
+          "EDGE: half the boxcar plus a row in linear mode, or as set")
+    refs = tables.ref_delays()
+    check(refs[3] == int(np.floor(tables.delay[768:1024].mean() + 0.5)), "REF_DELAY is the mean")
+    writes = dict(tables.apb_writes(1))
+    check(writes[m.BANK_BASE[1] + m.TBL_EDGE + 32] == 512
+          and writes[m.BANK_BASE[1] + m.TBL_REF_DELAY + 12] == refs[3]
+          and m.BANK_BASE[1] + m.TBL_REF_DELAY + 64 not in writes, "EDGE and REF_DELAY loaded")
+
+
+def test_matcher_catches_faults():
+    """The record matcher passes an ideal block and fails each planted fault."""
+    top = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top")
+    sys.path.insert(0, top)
+    import hvf_ideal
+    from hvf_session import Session
+    from scenarios import SCENARIOS
+
+    params = {"count": 8, "phase_counts": [2, 2, 2, 2], "beams": 4, "dm_pull_range": [0.0, 1e9]}
+    with tempfile.TemporaryDirectory() as outdir:
+        session = Session(outdir, "hvf", 7)
+        SCENARIOS["accuracy-survey"](session, params)
+        session.finish()
+        for fault in (None,) + hvf_ideal.FAULTS:
+            hvf_ideal.write_outputs(outdir, fault)
+            run = subprocess.run([sys.executable, os.path.join(top, "compare.py"), outdir],
+                                 capture_output=True, text=True)
+            passed = run.returncode == 0 and "TEST PASSED" in run.stdout
+            if fault is None:
+                check(passed, "the ideal block fails the matcher: %s" % run.stdout[-400:])
+            else:
+                check(not passed, "the matcher misses the planted fault %s" % fault)
 
 
 def test_delay_mode_register():
