@@ -119,7 +119,9 @@ runs the long ones, named in ``TOP_LONG_TESTS`` of ``dv/top/top.mk``, each
 with a time limit of one hour (``TOP_LONG_TIMEOUT``). ``TOP_SIM=verilator``
 runs a test in Verilator instead of the simulator. ``make top-refmodel``
 checks the reference model itself against worked cases and against NumPy
-and SciPy fits.
+and SciPy fits, and the record matcher against an ideal float64 block, which
+must pass, and the same block with each of eight arrival and DM faults
+planted, which must fail.
 
 Assertions that a unit is idle in reset skip the first clock edge of a
 run, because a reset that is low from time zero clears the flops only at
@@ -201,38 +203,92 @@ Accuracy
 ~~~~~~~~
 
 An accuracy case injects bursts with an index drawn uniformly from -10 to
-+10, a DM code from 0 to 4 and window entry 7 (on 2, pre 4, post 4,
-guard 1). The first half is fitted as a power law from bank 0, and the
-second half as a running power law from bank 1, with a curvature drawn
-from -20 to +20. The survey cases run these two phases once for each delay
-mode in their parameter ``delay_modes``, nearest mode first, and share the
-bursts equally among the phases. ``accuracy`` and ``accuracy-survey``
-therefore run four phases (nearest power law, nearest running power law,
-linear power law, linear running power law), and ``accuracy-linear`` runs
-the two linear ones. The survey cases place every burst as a box of the
-window's width at each channel's exact arrival, so rows straddle its edges
-in both modes. The other cases place it on whole rows at the nearest-mode
-delays. Each burst is scaled so that its weakest subband has a
-nominal S/N drawn from 5 to 20 against the mean noise level. Every result
-is compared with a float64 fit of the subbands as described in the
-specification, and the largest index difference and relative index error
-difference are reported as ``index_worst`` and ``error_worst_rel``. A
-case that runs both delay modes also reports them per mode
-(``index_worst_nearest``, ``error_worst_rel_linear`` and so on). The survey
-cases report the fitted index minus the injected index per mode as
-``index_offset_<mode>_mean``, ``index_offset_<mode>_rms`` and
-``index_offset_<mode>_count``, leaving out SINGULAR results. These offsets
-have no target.
++10 and a DM code from 0 to 4. The first half is fitted as a power law
+from bank 0, and the second half as a running power law from bank 1, with
+a curvature drawn from -20 to +20. The survey cases run these two phases
+once for each delay mode in their parameter ``delay_modes``, nearest mode
+first, and share the bursts equally among the phases unless
+``phase_counts`` gives the number of each. ``accuracy`` and
+``accuracy-survey`` therefore run four phases (nearest power law, nearest
+running power law, linear power law, linear running power law), and
+``accuracy-linear`` runs the two linear ones. Each burst is scaled so that
+its weakest subband has a nominal S/N drawn from 5 to 20 against the mean
+noise level.
 
-The survey cases enable fluence vectors, so the F, Q, P, n and x of every
-subband must equal the model exactly. They also hold every subband to an
-S/N of at least 5 in the data as written. The model integrates each burst
-from the generated rows and takes the S/N of a subband as F divided by the
-square root of its variance 2U / (N - 1), with U as defined in the
-Masking section of the interface specification. A burst whose weakest
-subband measures below 5 stays in the data, but no candidate is sent for
-it. The lowest S/N of a measured subband is reported as ``snr_lowest`` and
-the number of bursts left out as ``bursts_rejected``.
+The survey cases place every burst as a box at each channel's exact
+arrival. In nearest mode the box fills window entry 7 (on 2, pre 4,
+post 4, guard 1) at the candidate's DM code, so rows straddle the edges of
+the window. In linear mode the box is 2 rows wide in window entry 8 (on 8,
+pre 4, post 4, guard 1, EDGE 2 rows), and the burst's true DM differs from
+the candidate's DM code by an offset drawn uniformly from a range that
+keeps the box at least 2 rows clear of its window's edges in every channel.
+At zero offset the box is centred in the window. The half-width of that
+range is reported as ``dm_offset_limit`` (0.505 DM code at the survey
+configuration). The other accuracy cases place bursts on whole rows at the
+nearest-mode delays in window entry 7, without an offset.
+
+Every result is compared with a float64 fit of the subbands as described
+in the specification, and in linear mode also with a float64 DM fit of the
+arrivals computed from the exact T, F, Q, P, N and W. The figures below
+are reported, and one is held to a range. The pull of the DM offset shows
+whether the arrival errors describe the scatter of the arrivals, so the
+float64 pull must lie from 0.8 to 1.25. The block's pull, from its own
+offset and error, is reported beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - content
+   * - ``index_worst``, ``error_worst_rel``
+     - largest index difference and relative index error difference from
+       the float64 fit, also per delay mode in a case that runs both
+       (``index_worst_nearest``, ``error_worst_rel_linear`` and so on)
+   * - ``index_offset_<mode>_mean``, ``_rms``, ``_count``
+     - fitted index minus injected index per delay mode, without SINGULAR
+       results
+   * - ``tau_worst_of_bound``, ``err_tau_worst_rel``
+     - largest difference of tau from ``T / (2F)`` as a fraction of its
+       tolerance, and largest relative difference of ``err_tau`` from
+       float64, over every measured subband of every vector
+   * - ``dm_offset_worst_of_error``, ``arrival_offset_worst_of_error``
+     - largest difference of the DM offset and the arrival offset from the
+       float64 DM fit, in units of their float64 errors
+   * - ``dm_error_worst_rel``, ``arrival_error_worst_rel``,
+       ``dm_chi2_worst_of_bound``
+     - largest relative differences of the two errors, and the largest
+       difference of the DM chi-square as a fraction of its tolerance
+   * - ``dm_pull_rms``, ``dm_pull_mean``, ``dm_pull_count``
+     - float64 DM offset minus injected offset over the float64 DM offset
+       error, over the linear-mode results without DM_SINGULAR
+       (``dm_pull_rms`` from 0.8 to 1.25)
+   * - ``dm_pull_rms_block``
+     - the same with the block's DM offset and error
+   * - ``arrival_bias_nearest``
+     - mean over the measured subbands of nearest-mode results of the
+       block's tau minus the true arrival, which is the fluence-weighted
+       offset of the box's middle from the middle of each channel's window
+
+The survey cases enable fluence vectors, so the F, Q, P, T, n, x and flags
+of every subband must equal the model exactly, and tau and ``err_tau``
+must lie within their tolerances of ``T / (2F)`` and float64. They also
+hold every subband to an S/N of at least 5 in the data as written. The
+model integrates each burst from the generated rows and takes the S/N of a
+subband as F divided by the square root of its variance 2U / (N - 1), with
+U as defined in the Masking section of the interface specification. A
+burst whose weakest subband measures below 5 stays in the data, but no
+candidate is sent for it. The lowest S/N of a measured subband is reported
+as ``snr_lowest`` and the number of bursts left out as
+``bursts_rejected``.
+
+The DM pull depends only on the exact sums, which the block must
+reproduce, so the model alone gives its value. An ideal float64 block
+(``dv/model/hvf_ideal.py``) answering the generated cases gives
+``dm_pull_rms`` 0.922 over the 200 linear-mode bursts of
+``accuracy-survey`` and 0.978 over the 2,000 of ``accuracy-linear``. In
+nearest mode the model's arrival bias is -0.006 rows on
+``accuracy-survey``, where the box fills the window and every measured
+subband with a non-zero T is flagged ARRIVAL.
 
 .. list-table::
    :header-rows: 1
@@ -264,7 +320,7 @@ the number of bursts left out as ``bursts_rejected``.
    * - ``accuracy-survey``
      - ``make test``
      - 16 x 256
-     - 100
+     - 250 (25, 25, 100, 100 by phase)
      - 8
      - measured, 5 or more
      - yes
