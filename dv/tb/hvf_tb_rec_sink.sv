@@ -11,7 +11,7 @@ module hvf_tb_rec_sink (
   localparam logic [3:0] TYPE_RESULT = 4'd1;
   localparam logic [3:0] TYPE_DROP = 4'd2;
   localparam logic [3:0] TYPE_VECTOR = 4'd3;
-  localparam int RESULT_WORDS = 5;
+  localparam int RESULT_WORDS = 7;
   localparam int DROP_WORDS = 2;
 
   int            stall = 0;
