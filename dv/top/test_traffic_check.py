@@ -4,6 +4,7 @@ A small run is made by an ideal block written here from the specification
 and must pass. Each fault is then planted on its own in a copy of the logs,
 and the scoreboard must report it."""
 
+import copy
 import os
 import shutil
 import subprocess
@@ -14,8 +15,10 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
+sys.path.insert(0, HERE)
 
 import hvf_model as m  # noqa: E402
+import traffic_arrival as ta  # noqa: E402
 
 CHANNELS = 128
 SUBBANDS = 4
@@ -44,6 +47,16 @@ WIDE_CHANNELS = 256
 WIDE_SB_CHANNELS = 64
 WORD_MASK = (1 << 64) - 1
 DELAY_MODE_BIT = 1 << 22
+DM_SINGULAR_BIT = 1 << 21
+# edge margin of window entry 0 in rows with 8 fractional bits, nearest and linear
+EDGE = {m.DELAY_NEAREST: 0x180, m.DELAY_LINEAR: 0x140}
+
+
+def spectral_view(sb):
+    """A subband as the spectral fit sees it, for which ARRIVAL is no flag."""
+    view = copy.copy(sb)
+    view.flags &= ~ta.FLAG_ARRIVAL
+    return view
 
 
 def beat_hex(data):
@@ -74,6 +87,7 @@ class Emulator:
         self.held = None
         self.job_lines = {}
         self.unclipped = {}
+        self.dm_fits = {}
 
     def count(self, index, n=1):
         self.counters[index] = self.counters.get(index, 0) + n
@@ -117,6 +131,11 @@ class Emulator:
             self.write(base + offset, value)
         self.write(base + m.TBL_WINDOW, WINDOW.on | (WINDOW.pre << 16))
         self.write(base + m.TBL_WINDOW + 4, WINDOW.post | (WINDOW.guard << 16))
+        refs = ta.mean_constants(bank.delay, subbands, sb_channels)
+        for addr, data in ta.table_writes(base, [EDGE[delay_mode]], refs):
+            self.write(addr, data)
+            found = ta.decode(bank.build, addr - base)
+            ta.write(bank, found[0], found[1], data)
         bank.channels, bank.subbands, bank.sb_channels = channels, subbands, sb_channels
         bank.c_max, bank.mask_mult, bank.det_thresh = c_max, 16 * 256, det_thresh
         bank.delay_mode = delay_mode
@@ -274,6 +293,8 @@ class Emulator:
             if any((cand.beam, r) in self.invalid for r in rows):
                 sb = m.SubbandResult()
                 sb.flags = m.FLAG_GAP
+                sb.t = 0
+                sb.arrival = ta.Arrival()
                 subbands.append(sb)
                 continue
             addrs = [self.layout.address(cand.beam, j, (r - self.gen_start) % DEPTH) for r in rows]
@@ -315,12 +336,18 @@ class Emulator:
             if race:
                 sb.flags |= m.FLAG_RACE
             sb.settle_neg()
+            self.arrival(sb, cand, delays, j)
             subbands.append(sb)
         self.files["dram"] += lines
         self.reads_of[cand.tag] = (first_read, self.reads)
         self.last_issue = t - 1
         self.last_return = r_time
-        fit = m.fit_subbands(subbands, WINDOW, bank.fit_mode, bank.det_thresh)
+        fit = m.fit_subbands([spectral_view(sb) for sb in subbands], WINDOW, bank.fit_mode,
+                             bank.det_thresh)
+        dm_fit = ta.job_dm_fit([(sb.flags, sb.f, sb.q, sb.p, sb.t) for sb in subbands], bank,
+                               WINDOW)
+        self.dm_fits[cand.tag] = dm_fit
+        dm_low, word5, word6, dm_singular = ta.pack_dm(dm_fit, mode)
         flags = 0
         for sb in subbands:
             flags |= sb.flags
@@ -337,18 +364,33 @@ class Emulator:
             amplitude = m.fixed_signed(fit.amplitude, 16) & 0xFFFFFFFF
             chi2 = m.fixed_unsigned(fit.chi2, 8)
             words = [(index << 32) | error, amplitude, chi2 << 32]
+        words[2] |= dm_low
+        words += [word5, word6]
         head = [m.record_word0(m.REC_RESULT, epoch, cand.wcode, cand.tag, cand.seq),
-                m.record_word1(cand.dm, cand.beam, 0, flags, fit.count, cand.snr, mode)]
+                m.record_word1(cand.dm, cand.beam, 0, flags, fit.count, cand.snr, mode)
+                | (DM_SINGULAR_BIT if dm_singular else 0)]
         vector = [m.record_word0(m.REC_VECTOR, epoch, cand.wcode, cand.tag, cand.seq)]
         for sb in subbands:
-            vector += [sb.f & WORD_MASK, sb.q & WORD_MASK,
-                       ((sb.q >> 64) << 48) | (sb.flags << 40) | (sb.n << 16) | (sb.x & 0xFFFF),
-                       sb.p & WORD_MASK, sb.p >> 64]
+            vector += ta.pack_subband(sb.f, sb.q, sb.p, sb.t, sb.n, sb.x, sb.flags,
+                                      sb.arrival.tau, sb.arrival.error)
         end = self.emit(head + words, max(r_time + 40, record_after))
         self.count(m.CNT_RESULT)
         self.count(m.CNT_ADMIT)
         self.count(m.CNT_DISPATCH)
         return self.emit(vector, end)
+
+    def arrival(self, sb, cand, delays, j):
+        """T, ARRIVAL, tau and err_tau of a read subband."""
+        bank = self.bank
+        fractions = m.channel_fractions(bank, cand.dm)
+        sums = ta.subband_sums(bank, cand.beam, cand, WINDOW, delays, fractions, j,
+                               lambda r, beam=cand.beam: self.rows[(beam, r)])
+        sb.t = sums.t
+        mode = m.delay_mode_of(bank)
+        edge = ta.edges_of(bank)[cand.wcode]
+        if ta.arrival_flag(sb.f, sb.q, sb.t, sb.flags, WINDOW.on, mode, edge):
+            sb.flags |= ta.FLAG_ARRIVAL
+        sb.arrival = ta.arrival(sb.f, sb.q, sb.p, sb.t, sb.flags, WINDOW)
 
     def plan(self, cand):
         first, last, big_d = m.row_range(cand, WINDOW, self.bank.c_max,
@@ -584,7 +626,7 @@ def rewrite_word(lines, index, change):
 def clean_subband(lines, tag):
     vector = record_lines(lines, tag, m.REC_VECTOR)[0]
     for j in range(SUBBANDS):
-        flags = (int(lines[vector[3 + m.VEC_SB_WORDS * j]].split()[2], 16) >> 40) & 0xFF
+        flags = (int(lines[vector[3 + ta.VEC_SB_WORDS * j]].split()[2], 16) >> 40) & 0xFF
         if flags == 0:
             return vector, j
     raise AssertionError("no clean subband for tag %d" % tag)
@@ -592,14 +634,14 @@ def clean_subband(lines, tag):
 
 def fault_fluence(lines):
     vector, j = clean_subband(lines, 1)
-    return rewrite_word(lines, vector[1 + m.VEC_SB_WORDS * j], lambda w: w + 1)
+    return rewrite_word(lines, vector[1 + ta.VEC_SB_WORDS * j], lambda w: w + 1)
 
 
 def fault_race_cleared(lines):
     vector = record_lines(lines, 6, m.REC_VECTOR)[0]
     result = record_lines(lines, 6, m.REC_RESULT)[0]
     for j in range(SUBBANDS):
-        index = vector[3 + m.VEC_SB_WORDS * j]
+        index = vector[3 + ta.VEC_SB_WORDS * j]
         if (int(lines[index].split()[2], 16) >> 40) & m.FLAG_RACE:
             rewrite_word(lines, index, lambda w: w & ~(m.FLAG_RACE << 40))
             return rewrite_word(lines, result[1], lambda w: w & ~(m.FLAG_RACE << 30))
@@ -608,7 +650,7 @@ def fault_race_cleared(lines):
 
 def fault_p_word(lines):
     vector, j = clean_subband(lines, 11)
-    return rewrite_word(lines, vector[4 + m.VEC_SB_WORDS * j], lambda w: w ^ 1)
+    return rewrite_word(lines, vector[4 + ta.VEC_SB_WORDS * j], lambda w: w ^ 1)
 
 
 def subband_flags(lines, index):
@@ -618,8 +660,8 @@ def subband_flags(lines, index):
 def fault_table_cleared(lines):
     vector = record_lines(lines, 7, m.REC_VECTOR)[0]
     result = record_lines(lines, 7, m.REC_RESULT)[0]
-    flagged = [vector[3 + m.VEC_SB_WORDS * j] for j in range(SUBBANDS)
-               if subband_flags(lines, vector[3 + m.VEC_SB_WORDS * j]) & m.FLAG_TABLE]
+    flagged = [vector[3 + ta.VEC_SB_WORDS * j] for j in range(SUBBANDS)
+               if subband_flags(lines, vector[3 + ta.VEC_SB_WORDS * j]) & m.FLAG_TABLE]
     assert len(flagged) == 1, "tag 7 should have one subband flagged TABLE"
     rewrite_word(lines, flagged[0], lambda w: w & ~(m.FLAG_TABLE << 40))
     return rewrite_word(lines, result[1], lambda w: w & ~(m.FLAG_TABLE << 30))
@@ -629,7 +671,7 @@ def fault_table_on_race(lines):
     # a subband that carries RACE and a clipped channel must still show TABLE
     vector = record_lines(lines, 6, m.REC_VECTOR)[0]
     for j in range(SUBBANDS):
-        index = vector[3 + m.VEC_SB_WORDS * j]
+        index = vector[3 + ta.VEC_SB_WORDS * j]
         flags = subband_flags(lines, index)
         if flags & m.FLAG_RACE and flags & m.FLAG_TABLE:
             return rewrite_word(lines, index, lambda w: w & ~(m.FLAG_TABLE << 40))
@@ -642,7 +684,7 @@ def unclipped_fluence(run):
 
     def change(lines):
         vector = record_lines(lines, 7, m.REC_VECTOR)[0]
-        index = vector[1 + m.VEC_SB_WORDS * j]
+        index = vector[1 + ta.VEC_SB_WORDS * j]
         assert int(lines[index].split()[2], 16) != f & WORD_MASK, "clipping leaves F unchanged"
         return rewrite_word(lines, index, lambda w: f & WORD_MASK)
     return change
@@ -871,6 +913,120 @@ def issue_before_ready(run):
     return change
 
 
+# arrival and DM fit
+
+def subband_word(lines, tag, j, k):
+    """Line index of word k of subband j in the vector of a tag."""
+    vector = record_lines(lines, tag, m.REC_VECTOR)[0]
+    return vector[1 + ta.VEC_SB_WORDS * j + k]
+
+
+def subband_with(lines, tag, test):
+    vector = record_lines(lines, tag, m.REC_VECTOR)[0]
+    for j in range(SUBBANDS):
+        if test(subband_flags(lines, vector[3 + ta.VEC_SB_WORDS * j])):
+            return j
+    raise AssertionError("tag %d has no such subband" % tag)
+
+
+def word_of(lines, index):
+    return int(lines[index].split()[2], 16)
+
+
+def fault_moment(lines):
+    j = subband_with(lines, 11, lambda flags: flags == 0)
+    return rewrite_word(lines, subband_word(lines, 11, j, 5), lambda w: (w + 1) & WORD_MASK)
+
+
+def set_arrival(tag, test, on):
+    """ARRIVAL set or cleared on a subband and in its result's flags."""
+    def change(lines):
+        j = subband_with(lines, tag, test)
+        index = subband_word(lines, tag, j, 2)
+        result = record_lines(lines, tag, m.REC_RESULT)[0]
+        bit = ta.FLAG_ARRIVAL
+        rewrite_word(lines, index, lambda w: w | bit << 40 if on else w & ~(bit << 40))
+        return rewrite_word(lines, result[1], lambda w: w | bit << 30 if on else w & ~(bit << 30))
+    return change
+
+
+def tau_step(tag, test, tau=0, error=0):
+    """tau and err_tau of a subband moved by whole LSBs."""
+    def change(lines):
+        j = subband_with(lines, tag, test)
+        return rewrite_word(lines, subband_word(lines, tag, j, 6),
+                            lambda w: (((w >> 32) + tau) & 0xFFFFFFFF) << 32
+                            | ((w & 0xFFFFFFFF) + error))
+    return change
+
+
+def dm_share(tag, word, share, error_word=None):
+    """A DM field moved by a share of its error (or of its own value when error_word is None)."""
+    def change(lines):
+        result = record_lines(lines, tag, m.REC_RESULT)[0]
+        value = word_of(lines, result[word])
+        if error_word == "chi2":
+            chi2 = value & 0xFFFFFF
+            step = int(share * chi2) + 1
+            return rewrite_word(lines, result[word], lambda w: w + step)
+        if error_word is None:
+            step = int(share * (value & 0xFFFFFFFF)) + 1
+            return rewrite_word(lines, result[word], lambda w: w + step)
+        step = int(share * (value & 0xFFFFFFFF)) + 1
+        return rewrite_word(lines, result[word], lambda w: (w + (step << 32)) & WORD_MASK)
+    return change
+
+
+def result_word(tag, word, change_word):
+    def change(lines):
+        result = record_lines(lines, tag, m.REC_RESULT)[0]
+        return rewrite_word(lines, result[word], change_word)
+    return change
+
+
+def drop_dm_singular(lines):
+    drop = record_lines(lines, 5)[0]
+    return rewrite_word(lines, drop[1], lambda w: w | DM_SINGULAR_BIT)
+
+
+def arrival_faults(run):
+    fit = run.dm_fits[11]
+    assert not fit.singular and fit.count >= 2, "tag 11 should have a DM fit"
+    assert run.dm_fits[12].singular, "tag 12 should be DM_SINGULAR"
+    clean = lambda flags: flags == 0  # noqa: E731
+    cut = lambda flags: flags == ta.FLAG_ARRIVAL  # noqa: E731
+    return [
+        ("T of a clean subband one high", "rec_log.txt", fault_moment),
+        ("ARRIVAL cleared on a cut subband", "rec_log.txt", set_arrival(12, cut, False)),
+        ("ARRIVAL set on a centred subband", "rec_log.txt", set_arrival(11, clean, True)),
+        ("ARRIVAL set on a RACE subband", "rec_log.txt",
+         set_arrival(6, lambda flags: flags & m.FLAG_RACE, True)),
+        ("tau three LSBs high", "rec_log.txt", tau_step(11, clean, tau=3)),
+        ("err_tau three LSBs high", "rec_log.txt", tau_step(11, clean, error=3)),
+        ("tau on a NEG subband", "rec_log.txt",
+         tau_step(13, lambda flags: flags == m.FLAG_NEG, tau=1)),
+        ("ARRIVAL subband left out of the spectral count", "rec_log.txt",
+         result_word(12, 1, lambda w: w - (1 << 23))),
+        ("DM offset off by 3% of its error", "rec_log.txt", dm_share(11, 5, 0.03, "error")),
+        ("arrival offset off by 3% of its error", "rec_log.txt", dm_share(11, 6, 0.03, "error")),
+        ("DM offset error 3% high", "rec_log.txt", dm_share(11, 5, 0.03)),
+        ("arrival offset error 3% high", "rec_log.txt", dm_share(11, 6, 0.03)),
+        ("DM chi-square 3% high", "rec_log.txt", dm_share(11, 4, 0.03, "chi2")),
+        ("DM count one high", "rec_log.txt", result_word(11, 4, lambda w: w + (1 << 24))),
+        ("DM_SINGULAR set on a DM fit", "rec_log.txt",
+         result_word(11, 1, lambda w: w | DM_SINGULAR_BIT)),
+        ("DM_SINGULAR cleared on a singular DM fit", "rec_log.txt",
+         result_word(12, 1, lambda w: w & ~DM_SINGULAR_BIT)),
+        ("DM offset in a DM_SINGULAR result", "rec_log.txt",
+         result_word(12, 5, lambda w: w | 1 << 40)),
+        ("DM offset in a nearest-mode result", "rec_log.txt",
+         result_word(1, 5, lambda w: w | 1 << 40)),
+        ("DM_SINGULAR in a nearest-mode result", "rec_log.txt",
+         result_word(1, 1, lambda w: w | DM_SINGULAR_BIT)),
+        ("DM_SINGULAR in a drop", "rec_log.txt", drop_dm_singular),
+    ]
+
+
 def fault_after_reset(lines):
     # the drop of tag 5 is delivered after the reset instead of before it
     drop = record_lines(lines, 5)[0]
@@ -921,7 +1077,7 @@ def faults(run):
          counter_at(run.read_long, m.CNT_INVALID_RANGE, -1)),
         ("reads of a job dropped from the queue", "dram_log.txt", read_twice(run)),
         ("row refused before a bump with a place free", "dram_log.txt", held_row_freed(run)),
-    ]
+    ] + arrival_faults(run)
 
 
 # faults whose report must name what was planted, not a side effect
@@ -932,7 +1088,24 @@ REPORTS = {"overlapping jobs' bursts interleaved": "not the next burst of any jo
            "TABLE cleared on a clipped subband": "TABLE clear",
            "TABLE cleared on a clipped RACE subband": "TABLE clear",
            "gap range counted before its row's tlast": "COUNTER[1]",
-           "long packet's range counted only from its tlast": "COUNTER[1]"}
+           "long packet's range counted only from its tlast": "COUNTER[1]",
+           "T of a clean subband one high": "T",
+           "ARRIVAL cleared on a cut subband": "flags 00",
+           "ARRIVAL set on a RACE subband": "ARRIVAL on a subband that is not measured",
+           "tau three LSBs high": "tau",
+           "err_tau three LSBs high": "err_tau",
+           "tau on a NEG subband": "expected 0 and 0",
+           "DM offset off by 3% of its error": "DM offset ",
+           "arrival offset off by 3% of its error": "arrival offset ",
+           "DM offset error 3% high": "DM offset error",
+           "arrival offset error 3% high": "arrival offset error",
+           "DM chi-square 3% high": "DM chi-square",
+           "DM count one high": "DM subband count",
+           "DM_SINGULAR set on a DM fit": "DM_SINGULAR 1, expected 0",
+           "DM_SINGULAR cleared on a singular DM fit": "DM_SINGULAR 0, expected 1",
+           "DM offset in a DM_SINGULAR result": "DM_SINGULAR result with DM fields",
+           "DM offset in a nearest-mode result": "nearest-mode result with DM fields",
+           "DM_SINGULAR in a nearest-mode result": "nearest-mode result with DM fields"}
 
 
 def scoreboard(case_dir):
@@ -957,7 +1130,9 @@ def main():
             print("\n".join("    " + line for line in text.splitlines()[:30]))
         legal = [("32 read bursts outstanding at the end", "dram_log.txt",
                   extra_reads(32, run.abandoned_reads)),
-                 ("vector of the last result cut by the reset", "rec_log.txt", vector_cut)]
+                 ("vector of the last result cut by the reset", "rec_log.txt", vector_cut),
+                 ("DM offset off by 1% of its error", "rec_log.txt",
+                  dm_share(11, 5, 0.01, "error"))]
         checks = faults(run) + legal
         for name, path, change in checks:
             case = os.path.join(work, name.replace(" ", "_"))

@@ -15,6 +15,7 @@ sys.path.insert(0, HERE)
 
 import hvf_model as m  # noqa: E402
 import compare  # noqa: E402
+import traffic_arrival as ta  # noqa: E402
 from traffic_config import Config, STATUS_DRAINING, STATUS_BUMP_BUSY  # noqa: E402
 from traffic_logs import Logs, LogError  # noqa: E402
 from traffic_order import ReadOrder  # noqa: E402
@@ -31,7 +32,8 @@ HOLD_MIN = 35
 # when it came this many cycles before the read completed
 READ_SAMPLE = 5
 MODE_FIGURES = ("records_checked", "result_records", "subbands_exact", "clipped_jobs",
-                "clipped_subbands", "clipped_exact")
+                "clipped_subbands", "clipped_exact", "arrivals_checked", "arrival_flags",
+                "dm_fields_checked", "dm_fits", "dm_singular")
 INTAKE_REASONS = (m.DROP_DISABLED, m.DROP_BAD_PARAM, m.DROP_BAD_DM, m.DROP_TOO_LONG,
                   m.DROP_GENERATION, m.DROP_EXPIRED, m.DROP_FUTURE)
 CHECKED_COUNTERS = (m.CNT_ROW_OK, m.CNT_INVALID_RANGE, m.CNT_SHORT, m.CNT_LONG, m.CNT_NOBUF,
@@ -136,6 +138,7 @@ class Scoreboard:
         self.exact = 0
         self.epochs_matched = 0
         self.accuracy = []
+        self.dm_accuracy = []
         self.by_mode = {}
 
     def run(self):
@@ -299,7 +302,7 @@ class Scoreboard:
         name = m.REASON_NAMES.get(reason, str(reason))
         self.figures["drop_records_" + name] = self.figures.get("drop_records_" + name, 0) + 1
         if len(record.words) != 2 or w1["flags"] or w1["count"] or w1["reserved"] or w1[
-                "delay_mode"]:
+                "delay_mode"] or (record.words[1] >> ta.DM_SINGULAR_BIT) & 1:
             self.report.error("%s: drop record %s has flags, a count, a delay mode or extra words"
                               % (job.stimulus(), " ".join("%016x" % w for w in record.words)))
         if reason in job.intake:
@@ -389,7 +392,8 @@ class Scoreboard:
             possibly = bisect.bisect_right(starts, cycle) > bisect.bisect_left(ends, cycle - 1)
             what = "%s of bank %d at %05x, cycle %d" % ("write" if access.write else "read",
                                                        access.bank, access.addr, cycle)
-            decoded = config.banks[access.bank].decode(access.addr - m.BANK_BASE[access.bank])
+            offset = access.addr - m.BANK_BASE[access.bank]
+            decoded = config.banks[access.bank].decode(offset) or ta.decode(self.build, offset)
             if not access.err and (active or surely):
                 self.report.error("%s accepted while the bank is %s; expected pslverr"
                                   % (what, "active" if active else "referenced by a queued job"))
@@ -552,8 +556,8 @@ class Scoreboard:
         end = job.record.cycle
         vector = job.record.vector
         if vector is not None:
-            for j in range((len(vector) - 1) // m.VEC_SB_WORDS):
-                flags = compare.vector_subband(vector, j)["flags"]
+            for j in range(ta.subband_count(vector)):
+                flags = ta.vector_subband(vector, j)["flags"]
                 if flags & m.FLAG_RACE:
                     add(m.CNT_RACE, job.cycle, end)
                 if flags & m.FLAG_GAP:
@@ -571,7 +575,8 @@ class Scoreboard:
         for figure, key, what in (
                 ("result_records", "min_results", "result records"),
                 ("generation_drops_dispatched", "min_generation_drops",
-                 "GENERATION drops of jobs that had issued reads")):
+                 "GENERATION drops of jobs that had issued reads"),
+                ("dm_fits_linear", "min_dm_fits", "linear-mode DM fits checked")):
             least = self.params.get(key, 0)
             if self.figures[figure] < least:
                 self.report.error("%d %s, the case asks for at least %d"
@@ -599,6 +604,8 @@ class Scoreboard:
         if self.accuracy:
             figures["index_worst"] = max(abs(a) for a, _ in self.accuracy)
             figures["error_worst_rel"] = max(e for _, e in self.accuracy)
+        if self.dm_accuracy:
+            figures["dm_offset_worst_share"] = max(self.dm_accuracy)
         lines = []
         for name in sorted(figures):
             value = figures[name]

@@ -3,6 +3,7 @@
 import bisect
 
 import hvf_model as m
+import traffic_arrival as ta
 
 STATUS_ACTIVE_VALID = 1 << 0
 STATUS_ACTIVE_BANK = 1 << 1
@@ -135,7 +136,14 @@ class Config:
                 self.accesses.append(Access(cycle, bank_index, True, addr, data, strobe, err))
                 if not err:
                     bank = self.banks[bank_index]
-                    decoded = bank.decode(addr - m.BANK_BASE[bank_index])
+                    offset = addr - m.BANK_BASE[bank_index]
+                    decoded = bank.decode(offset)
+                    arrival = ta.decode(self.build, offset)
+                    if arrival is not None:
+                        ta.write(bank, arrival[0], arrival[1], data)
+                        bank.written = True
+                        if decoded is None:
+                            continue
                     if decoded is None:
                         self.notes.append("write to undefined bank address %05x at cycle %d "
                                           "completed without pslverr" % (addr, cycle))

@@ -13,6 +13,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
 import hvf_model as m  # noqa: E402
+import traffic_arrival as ta  # noqa: E402
 from hvf_stim import Burst, Packet, Sky, Tables, power_law, snr_level  # noqa: E402
 
 SIGMA = 4.0
@@ -91,6 +92,10 @@ DEFAULTS = {
     # fewest subbands with a clipped delay, nearest and linear, that must be compared exactly
     "clip_share": 0.5,
     "min_clipped": [0, 0],
+    # share of the table files whose REF_DELAY entries are moved off the subband's mean, and
+    # the fewest linear-mode DM fits that must be checked
+    "ref_off_share": 0.3,
+    "min_dm_fits": 0,
 }
 
 
@@ -106,6 +111,7 @@ class Plan:
         # layout changes of a seed
         self.mode_rng = np.random.default_rng([self.seed, 1])
         self.clip_rng = np.random.default_rng([self.seed, 2])
+        self.arrival_rng = np.random.default_rng([self.seed, 3])
         self.channels = self.p["channels"]
         if self.channels > self.build.channels:
             raise SystemExit("channels %d exceed the build" % self.channels)
@@ -153,6 +159,8 @@ class Plan:
         return index + len(self.tables) * ((mode ^ self.first_mode) + 2 * clip)
 
     def table_files(self):
+        if hasattr(self, "files"):
+            return self.files
         out = []
         count = len(self.tables)
         for position in range(4 * count):
@@ -160,8 +168,36 @@ class Plan:
             t.delay_mode = (position // count) % 2 ^ self.first_mode
             if position >= 2 * count:
                 t.c_max = int(int(t.delay.max()) * self.clip_shares[position - 2 * count])
+            self.arrival_tables(t)
             out.append(t)
+        self.files = out
         return out
+
+    def arrival_tables(self, t):
+        """EDGE of every window entry and REF_DELAY of every subband of one table file."""
+        rng = self.arrival_rng
+        extra = 1 if t.delay_mode == m.DELAY_LINEAR else 0
+        edges = []
+        for on, _, _, _ in t.windows:
+            # about half the pulse plus the linear row, and now and then no margin at all
+            top = 256 * (on / 2.0 + extra)
+            edges.append(0 if rng.random() < 0.1 else int(rng.uniform(0.5, 1.0) * top))
+        t.arrival_edge = edges
+        refs = ta.mean_constants(t.delay, t.subbands, t.sb_channels)
+        if rng.random() < self.p["ref_off_share"]:
+            width = t.sb_channels
+            for j in range(t.subbands):
+                part = t.delay[j * width:(j + 1) * width]
+                spread = int(part.max()) - int(part.min())
+                refs[j] = int(np.clip(refs[j] + int(rng.integers(-spread, spread + 1)) // 2, 0,
+                                      (1 << 24) - 1))
+        t.arrival_ref = refs
+
+    def bank_writes(self, t):
+        """The bank load of a table file, offsets within the bank."""
+        base = m.BANK_BASE[0]
+        ours = [w for w in t.apb_writes(0) if ta.decode(self.build, w[0] - base) is None]
+        return ours + ta.table_writes(base, t.arrival_edge, t.arrival_ref)
 
     # spectra
     def spectra(self):
@@ -404,7 +440,7 @@ class Plan:
         weights /= weights.sum()
         floods = sorted(int(x) for x in rng.integers(self.span // 10, self.span * 9 // 10, p["floods"]))
         count, before, after = p["bump_jobs"]
-        load = LOAD_CYCLES_PER_WORD * len(self.tables[0].apb_writes(0))
+        load = LOAD_CYCLES_PER_WORD * len(self.bank_writes(self.table_files()[0]))
         clusters = list(self.layout_bumps) if count else []
         lines = []
         t = int(rng.integers(0, 200))
@@ -562,7 +598,7 @@ class Plan:
             with open(os.path.join(outdir, "table_%d.txt" % i), "w") as f:
                 base = m.BANK_BASE[0]
                 f.write("".join("%05x %08x\n" % (addr - base, data & 0xFFFFFFFF)
-                                for addr, data in t.apb_writes(0)))
+                                for addr, data in self.bank_writes(t)))
         with open(os.path.join(outdir, "setup.txt"), "w") as f:
             f.write("".join("%05x %08x\n" % item for item in self.setup))
         with open(os.path.join(outdir, "settings.txt"), "w") as f:
@@ -577,7 +613,8 @@ class Plan:
             "packets": len(self.packets),
             "candidates": len(self.cands),
             "tables": [{"subbands": t.subbands, "sb_channels": t.sb_channels,
-                        "fit_mode": t.fit_mode, "delay_mode": t.delay_mode, "c_max": t.c_max}
+                        "fit_mode": t.fit_mode, "delay_mode": t.delay_mode, "c_max": t.c_max,
+                        "edge": t.arrival_edge, "ref_delay": t.arrival_ref}
                        for t in self.table_files()],
             "quiet_beams": {str(b): list(r) for b, r in self.quiet.items()},
             "restarts": [list(k) for k in self.restarts],

@@ -5,7 +5,7 @@ import itertools
 from collections import Counter
 
 import hvf_model as m
-import compare
+import traffic_arrival as ta
 from traffic_ring import BUMP_ISSUE, SETTLE
 
 
@@ -55,8 +55,8 @@ def tokens(job):
     if vector is None:
         return itertools.repeat(False)
     out = []
-    for j in range((len(vector) - 1) // m.VEC_SB_WORDS):
-        got = compare.vector_subband(vector, j)
+    for j in range(ta.subband_count(vector)):
+        got = ta.vector_subband(vector, j)
         out.append(bool(got["flags"] & m.FLAG_GAP) and not got["flags"] & m.FLAG_MASKED
                    and (got["f"], got["q"], got["p"], got["n"], got["x"]) == (0, 0, 0, 0, 0))
     return out

@@ -4,6 +4,7 @@ import itertools
 
 import hvf_model as m
 import compare
+import traffic_arrival as ta
 from traffic_ring import SETTLE, beat_bytes
 
 READ_FLAGS = m.FLAG_GAP | m.FLAG_RACE | m.FLAG_RDERR
@@ -38,10 +39,10 @@ class ResultCheck:
         cand = job.cand
         tables = job.tables
         record = self.record
-        if len(record.words) != compare.RESULT_WORDS:
+        if len(record.words) != ta.RESULT_WORDS:
             self.fail("result of %d words" % len(record.words))
             return
-        if self.w1["reason"] or self.w1["reserved"]:
+        if self.w1["reason"] or (record.words[1] >> 16) & 0x1F:
             self.fail("result with a drop reason or reserved bits (%016x)" % record.words[1])
         self.mode = m.delay_mode_of(tables)
         if self.w1["delay_mode"] != self.mode:
@@ -91,7 +92,7 @@ class ResultCheck:
             self.fail("fluence vector present, VECTOR_EN clear from intake to record")
             return
         if record.vector is not None:
-            if len(record.vector) != m.vector_words(len(subbands)):
+            if len(record.vector) != ta.vector_words(len(subbands)):
                 self.fail("vector of %d words for %d subbands" % (len(record.vector),
                                                                   len(subbands)))
                 return
@@ -128,8 +129,9 @@ class ResultCheck:
                 if sb.clipped:
                     sb.model.flags |= m.FLAG_TABLE
                 sb.model.settle_neg()
+                self.arrival_sums(sb)
             if record.vector is not None:
-                got = compare.vector_subband(record.vector, sb.index)
+                got = ta.vector_subband(record.vector, sb.index)
                 self.check_vector_subband(sb, got)
                 results.append(got)
         self.check_fit(results, clipped)
@@ -143,6 +145,27 @@ class ResultCheck:
         values = self.config.ctrl.span(self.job.cycle, record.cycle)
         bits = {bool(v & m.CTRL_VECTOR_EN) for v in values}
         return bits.pop() if len(bits) == 1 else None
+
+    def arrival_sums(self, sb):
+        """T, ARRIVAL and the float64 arrival of a read subband; F, Q, P and n are summed a
+        second time beside T and must agree with the reference model."""
+        model = sb.model
+        tables = self.job.tables
+        cand = self.job.cand
+        if not hasattr(self, "fractions"):
+            self.fractions = m.channel_fractions(tables, cand.dm)
+        sums = ta.subband_sums(tables, cand.beam, cand, self.window, self.delays, self.fractions,
+                               sb.index, self.row_samples)
+        if (sums.f, sums.q, sums.p, sums.n) != (model.f, model.q, model.p, model.n):
+            self.fail("subband %d: the arrival sums give F %d Q %d P %d n %d, the reference "
+                      "model F %d Q %d P %d n %d" % (sb.index, sums.f, sums.q, sums.p, sums.n,
+                                                     model.f, model.q, model.p, model.n))
+        model.t = sums.t
+        edge = ta.edges_of(tables)[cand.wcode]
+        if ta.arrival_flag(model.f, model.q, model.t, model.flags, self.window.on, self.mode,
+                           edge):
+            model.flags |= ta.FLAG_ARRIVAL
+        sb.arrival = ta.arrival(model.f, model.q, model.p, model.t, model.flags, self.window)
 
     def row_samples(self, seq):
         row = self.generation.rows.get(seq)
@@ -255,22 +278,58 @@ class ResultCheck:
             return
         if read:
             if flags & m.FLAG_GAP and not sb.bursts:
-                if not empty or flags & m.FLAG_MASKED:
-                    self.fail("subband %d: token with F %d Q %d P %d n %d x %d flags %02x"
-                              % (sb.index, got["f"], got["q"], got["p"], got["n"], got["x"],
-                                 flags))
+                if not empty or flags & m.FLAG_MASKED or got["t"]:
+                    self.fail("subband %d: token with F %d Q %d P %d T %d n %d x %d flags %02x"
+                              % (sb.index, got["f"], got["q"], got["p"], got["t"], got["n"],
+                                 got["x"], flags))
+            self.check_unmeasured(sb, got)
             return
         model = sb.model
-        want = (model.f, model.q, model.p, model.n, model.x, model.flags)
-        seen = (got["f"], got["q"], got["p"], got["n"], got["x"], flags)
+        want = (model.f, model.q, model.p, model.t, model.n, model.x, model.flags)
+        seen = (got["f"], got["q"], got["p"], got["t"], got["n"], got["x"], flags)
         if seen != want:
-            self.fail("subband %d F %d Q %d P %d n %d x %d flags %02x, reference model F %d Q %d "
-                      "P %d n %d x %d flags %02x" % ((sb.index,) + seen + want))
+            self.fail("subband %d F %d Q %d P %d T %d n %d x %d flags %02x, reference model F %d "
+                      "Q %d P %d T %d n %d x %d flags %02x" % ((sb.index,) + seen + want))
             return
+        problems = ta.check_arrival(got, sb.arrival)
+        if problems:
+            self.fail("subband %d: %s" % (sb.index, "; ".join(problems)))
+            return
+        self.board.tally("arrivals_checked", self.mode)
+        if flags & ta.FLAG_ARRIVAL:
+            self.board.tally("arrival_flags", self.mode)
         self.board.exact += 1
         self.board.tally("subbands_exact", self.mode)
         if sb.clipped:
             self.board.tally("clipped_exact", self.mode)
+
+    def check_unmeasured(self, sb, got):
+        """A subband with a read flag is not measured: no ARRIVAL, tau or err_tau."""
+        if got["flags"] & ta.FLAG_ARRIVAL:
+            self.fail("subband %d flags %02x: ARRIVAL on a subband that is not measured"
+                      % (sb.index, got["flags"]))
+        elif got["tau_raw"] or got["err_tau_raw"]:
+            self.fail("subband %d flags %02x: tau %.6f err_tau %.6f on a subband that is not "
+                      "measured" % (sb.index, got["flags"], got["tau"], got["err_tau"]))
+
+    def check_dm(self, rows, quiet=False):
+        """DM fields of the result against a float64 DM fit of (flags, F, Q, P, T) per subband."""
+        res = ta.unpack_result(self.record.words)
+        fit = None
+        if self.mode == m.DELAY_LINEAR:
+            fit = ta.job_dm_fit(rows, self.job.tables, self.window)
+        problems = ta.check_dm(res, fit, self.mode)
+        if problems and not quiet:
+            self.fail("DM fit: " + "; ".join(problems))
+        if not problems and not quiet:
+            self.board.tally("dm_fields_checked", self.mode)
+            if fit is not None and not res["dm_singular"]:
+                self.board.tally("dm_fits", self.mode)
+                share = abs(res["dm_offset"] - fit.offset) / fit.offset_error
+                self.board.dm_accuracy.append(share)
+            elif fit is not None:
+                self.board.tally("dm_singular", self.mode)
+        return problems
 
     # fit
 
@@ -278,8 +337,6 @@ class ResultCheck:
         record = self.record
         res = m.unpack_result(record.words)
         res["flags"] = self.w1["flags"]
-        if res["reserved"]:
-            self.fail("reserved bits of word 4 set")
         tables = self.job.tables
         alt = {"on": self.window.on, "n_off": self.window.n_off, "mode": tables.fit_mode,
                "det_thresh": tables.det_thresh}
@@ -289,13 +346,14 @@ class ResultCheck:
                 union |= got["flags"]
             if (res["flags"] & ~m.FLAG_SINGULAR) != union:
                 self.fail("result flags %02x, OR of subband flags %02x" % (res["flags"], union))
-            used = [got["flags"] == 0 for got in results]
+            used = [not got["flags"] & ~ta.FLAG_ARRIVAL for got in results]
             if sum(used) != self.w1["count"]:
-                self.fail("subband count %d, %d subbands without a flag" % (self.w1["count"],
-                                                                             sum(used)))
+                self.fail("subband count %d, %d subbands without a flag other than ARRIVAL"
+                          % (self.w1["count"], sum(used)))
                 return
             views = [View(g["f"], g["q"], g["n"], g["x"], g["p"]) for g in results]
             self.judge(res, views, used, alt)
+            self.check_dm([(g["flags"], g["f"], g["q"], g["p"], g["t"]) for g in results])
             return
 
         # without a vector, each subband that may carry a read flag is tried both ways
@@ -316,11 +374,14 @@ class ResultCheck:
                 choices.append([False])
                 views.append(None)
                 continue
-            need |= model.flags & ~m.FLAG_TABLE
+            # a read flag would take ARRIVAL away with the measurement
+            need |= model.flags & ~(m.FLAG_TABLE | (ta.FLAG_ARRIVAL if sb.allow else 0))
             allow |= model.flags
             views.append(View(model.f, model.q, model.n, model.x, model.p))
-            options = [] if model.flags else [True]
-            if sb.allow or model.flags:
+            views[-1].dm_row = (model.flags, model.f, model.q, model.p, model.t)
+            usable = not model.flags & ~ta.FLAG_ARRIVAL
+            options = [True] if usable else []
+            if sb.allow or not usable:
                 options.append(False)
             choices.append(options)
         flags = res["flags"]
@@ -339,7 +400,11 @@ class ResultCheck:
                                         % (self.w1["count"], sum(combo))]
                 continue
             issues = self.judge(res, views, combo, alt, quiet=True)
+            rows = [view.dm_row if inc else (m.FLAG_GAP, 0, 0, 0, 0)
+                    for view, inc in zip(views, combo)]
+            issues = issues or ["DM fit: " + p for p in self.check_dm(rows, quiet=True)]
             if not issues:
+                self.check_dm(rows)
                 return
             problems = issues
         self.fail("; ".join(problems or ["no subband outcome fits"]))
@@ -371,8 +436,6 @@ class View:
 
 
 def flag_names(flags):
-    names = ["GAP", "RACE", "RDERR", "MASKED", "NEG", "TABLE", "SINGULAR"]
-    out = [name for bit, name in enumerate(names) if flags >> bit & 1]
     if flags & m.FLAG_RACE and flags & m.FLAG_GAP:
         return "RACE or GAP"
-    return " ".join(out) if out else "none"
+    return ta.flag_names(flags)
