@@ -688,3 +688,8 @@ SCENARIOS.update(SURVEY_SCENARIOS)
 from scenarios_timing import TIMING_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(TIMING_SCENARIOS)
+
+# per-subband arrival and the DM fit
+from scenarios_arrival import ARRIVAL_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(ARRIVAL_SCENARIOS)

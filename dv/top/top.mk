@@ -32,7 +32,10 @@ TOP_TESTS := $(filter-out $(TOP_LONG_TESTS) $(TOP_TRAFFIC_ALL),$(TOP_ALL_TESTS))
 top_files = printf "%s\n" "-f rtl/$(1).f" $(TOP_CHECKER_FILES) "-f $(TOP_TB_LIST)" >$(2)
 
 top_generate = $(PYTHON) dv/top/gen.py $(call top_case,$(1)) $(2)
-top_compare = $(PYTHON) dv/top/compare.py $(2)
+# a case may also write properties of its own (arrival_checks.json), checked first so
+# that their figures reach the comparison's targets
+top_compare = $(PYTHON) dv/top/scenarios_arrival.py $(2); own=$$$$?; \
+  $(PYTHON) dv/top/compare.py $(2) && [ $$$$own = 0 ]
 
 top_sim_run = $(call top_files,$(call top_build,$(1)),$(2)/files.f) && \
   $(call sim_command,$(2)/files.f,tb_hvf_top,hvf_top) $$(cat $(2)/plusargs.txt)
