@@ -156,10 +156,11 @@ class ResultCheck:
             self.fractions = m.channel_fractions(tables, cand.dm)
         sums = ta.subband_sums(tables, cand.beam, cand, self.window, self.delays, self.fractions,
                                sb.index, self.row_samples)
-        if (sums.f, sums.q, sums.p, sums.n) != (model.f, model.q, model.p, model.n):
-            self.fail("subband %d: the arrival sums give F %d Q %d P %d n %d, the reference "
-                      "model F %d Q %d P %d n %d" % (sb.index, sums.f, sums.q, sums.p, sums.n,
-                                                     model.f, model.q, model.p, model.n))
+        ours = (sums.f, sums.q, sums.p, sums.t, sums.n)
+        theirs = (model.f, model.q, model.p, getattr(model, "t", sums.t), model.n)
+        if ours != theirs:
+            self.fail("subband %d: the arrival sums give F %d Q %d P %d T %d n %d, the "
+                      "reference model F %d Q %d P %d T %d n %d" % ((sb.index,) + ours + theirs))
         model.t = sums.t
         edge = ta.edges_of(tables)[cand.wcode]
         if ta.arrival_flag(model.f, model.q, model.t, model.flags, self.window.on, self.mode,
