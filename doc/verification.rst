@@ -346,6 +346,82 @@ case reports the captured fluence per pulse and mode as
 ``captured_gauss_linear_mean``), the Gaussian as a share of its whole
 fluence and the box in rows of its amplitude. These figures have no target.
 
+Arrival cases
+-------------
+
+The cases below run in ``make test`` and hold the arrival and the DM fit to
+the model. Each also writes the property it is about to
+``arrival_checks.json``, and ``dv/top/scenarios_arrival.py`` checks that
+property on the records the testbench saw before ``compare.py`` runs, so a
+case fails on its own property even where block and model agree. Every case
+runs on the default build with vectors enabled. Except in ``arrival-single``,
+the same bursts are read first through a nearest-mode bank and then, after
+a switch to a bank that differs only in ``DELAY_MODE``, through a
+linear-mode bank. Where the edge margin E is not named it is a quarter
+row. A subband is measured when the vector shows F > 0, Q > 0 and none of
+GAP, RACE, RDERR, MASKED and TABLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - content
+     - own checks
+   * - ``arrival-w1``
+     - four bursts filling a window of W = 1 (N = 2), DM codes 0 to 12, E = 0
+     - every measured subband ARRIVAL, tau and ``err_tau`` 0, at least 32
+       measured subbands; linear mode DM_SINGULAR with DM count 0 and zero
+       DM fields; nearest mode every DM field, the count and DM_SINGULAR 0
+   * - ``arrival-w2``
+     - four bursts filling a window of W = 2, E = 0
+     - linear mode every measured subband ARRIVAL and DM_SINGULAR with
+       count 0; nearest mode no subband ARRIVAL, so that the linear-mode
+       flags come from the W <= 2 rule alone
+   * - ``arrival-cut``
+     - a box pulse 4 rows wide in a window of 16 rows, E of 2 rows plus one
+       row in linear mode, moved by a DM offset of +5 and -5 codes at DM
+       code 12 so that the window cuts it in the subbands of largest delay
+     - ARRIVAL on every subband whose predicted centroid lies 0.75 row or
+       more beyond the threshold ``W / 2 - E``, none on those 0.75 row or
+       more inside it, the subband count equal to the subbands without a
+       flag other than ARRIVAL, and in linear mode a DM fit whose count is
+       the subbands without a flag and excludes every cut subband
+   * - ``arrival-single``
+     - a linear bank whose static mask leaves one subband, a linear bank
+       whose REF_DELAY entries are all equal, and the masked bank in nearest
+       mode
+     - DM_SINGULAR with count 1 and zeros; DM_SINGULAR from the determinant
+       with every unflagged subband counted; no DM field and DM_SINGULAR
+       clear in nearest mode
+   * - ``arrival-dm-low``
+     - the 16-row window with a centred 4-row pulse at DM codes 0 and 1
+     - no ARRIVAL; in linear mode a DM fit with the DM offset within 5
+       errors plus 0.002 of 0, and the arrival offset within as much of
+       8 rows, the middle of the pulse
+   * - ``arrival-dm-sweep``
+     - 16 bursts at DM code 10 whose true DM differs from the code by -1.5
+       to +1.5, noise of about one input step and an S/N of about 600 per
+       subband
+     - no ARRIVAL; in linear mode every recovered offset within 5 errors
+       plus 0.002 of the injected one, and a slope of recovered against
+       injected offset within 0.02 of 1, which a staircase of the row
+       rounding would break
+
+The pulses of the last three cases are boxes at each channel's arrival at
+the true DM, 4 rows wide and centred in the window at the table's delay.
+These cases report the arrival bias, tau minus the centroid of the pulse in
+a window placed exactly at the table's delay, over every measured subband
+as ``arrival_bias_MODE_LABEL_mean`` and ``_max`` (largest magnitude), with
+LABEL ``dm0``, ``dm1`` or ``sweep``. In nearest mode this is the mean
+rounding residual of the subband's delays, and in linear mode it should be
+near 0. ``arrival-dm-sweep`` reports ``dm_sweep_linear_residual_rms`` and
+``_max`` (recovered minus injected offset), ``dm_sweep_linear_pull_rms``
+(the residuals over the block's errors), ``dm_sweep_linear_error_mean`` and
+``dm_sweep_linear_slope``, and prints each injected and recovered offset.
+With the model's records in place of the block's, the sweep gives a
+residual rms of 0.0026 DM codes against a mean error of 0.0033, a slope of
+1.001, and a nearest-mode arrival bias of 0.12 row at most.
+
 Port timing cases
 -----------------
 
@@ -508,7 +584,15 @@ mode, which bumps no generation. Half of the bank loads (parameter
 ``clip_share``, drawn from a third stream) declare ``C_MAX`` as 0.5 to 0.85
 of the largest delay constant instead of that constant. A job at a large
 enough DM then has channels whose delays are clipped to D and flagged TABLE,
-in either delay mode. The memory has a latency of 120 to 200
+in either delay mode. Every table set also loads EDGE and REF_DELAY, from a
+fourth random stream. The pulses of the traffic fill their windows, so the
+host's edge margin of half the boxcar plus one row in linear mode would flag
+every measured subband ARRIVAL. One entry in ten takes that margin, one in
+ten takes 0, and the rest take a margin from 0 to a quarter of the window
+plus half a row in linear mode. REF_DELAY is the rounded mean of the
+subband's delay constants, and in 30% of the table sets (``ref_off_share``)
+each entry is moved off the mean by up to half the spread of the subband's
+constants. The memory has a latency of 120 to 200
 cycles with 5% of bursts up to 420, reorders between IDs, interleaves beats,
 and stalls every channel at random (as gaps in valid on R and B, whose ready
 the block holds high). It answers 2 in 1,000 read bursts and 1 in 1,000
@@ -760,6 +844,25 @@ accepted only when, by the record, ``issued`` had passed the burst's oldest
 row by more than ``RING_DEPTH``, ``oldest valid`` had passed it or the
 generation had ended. The fit is compared with a float64 fit of the block's
 own fluences within the tolerances of the Fit section of the specification.
+The arrival is checked with a second implementation of the specification
+in ``dv/top/traffic_arrival.py``, which also sums F, Q, P and n beside T and
+must agree with the reference model on all five. On a subband compared
+exactly, T and ARRIVAL are part of that comparison, and tau and ``err_tau``
+must lie within the bounds of the Arrival section of the specification
+around their float64 values from the exact sums. They must be 0 for W = 1
+and on a subband that is not measured, and a subband with GAP, RACE or
+RDERR must carry neither ARRIVAL, tau nor ``err_tau``. A token must have T
+0. The spectral fit uses the subbands whose only flag is ARRIVAL. In linear
+mode the DM fields are compared with a float64 weighted fit of the
+vector's arrivals over the subbands without a flag (DM count and
+DM_SINGULAR exactly, the offsets within 2% of their errors, the errors
+within 2% or half a unit of the last place, the DM chi-square within 2%
+plus 0.01), and a determinant within 0.1% of ``DET_THRESH`` may go either
+way. In nearest mode every DM field, the DM count and DM_SINGULAR must be
+0. Without a vector, the DM fit is tried with every combination of read
+flags that the subbands may carry, as the spectral fit is, and ARRIVAL in
+the result flags is required only from subbands that cannot carry a read
+flag.
 Drop reasons are checked against the admission order at intake and, for
 queue drops, against the pointers, ``MARGIN``, ``TIMEOUT`` and the possible
 queue occupancy up to the record. The intake checks are made with the
@@ -767,7 +870,8 @@ pointers of the edge at which the candidate was accepted and of the edge
 before. A candidate accepted at the edge of a switch latches the bank that
 was active before it, and the block may check it against the ring as it
 was before the bump, admit it and drop it with GENERATION after the hold. Bit 22 of word 1 must show the delay mode
-of the job's bank in a result and must be 0 in a drop.
+of the job's bank in a result, and bits 22 and 21 (DM_SINGULAR) must be 0 in
+a drop.
 
 A switch must complete within 2,000 cycles of the last record of the old
 epoch. A job's bank reference is taken to retire with the last word of its
@@ -800,8 +904,8 @@ move of ``oldest valid`` it causes is only possible.
 
 A result must carry its vector when ``VECTOR_EN`` was set from intake to
 record. The one exception is the last result before a reset, whose vector the
-reset may cut or come ahead of. A vector has 1 + 5 x subbands words, and the
-reserved bits of every subband must be 0.
+reset may cut or come ahead of. A result has 7 words, a vector 1 + 7 x
+subbands words, and the reserved bits of every subband must be 0.
 
 The interrupt line may fall only within 4 cycles of a write of IRQ_STATUS
 or IRQ_ENABLE, and may rise only when an enabled cause was seen since that
@@ -813,8 +917,9 @@ from the last beat of its burst.
 
 A case can ask for a least number of result records (``min_results``), of
 GENERATION drops of jobs that had issued reads (``min_generation_drops``)
-and of subbands with a clipped delay compared exactly, in nearest and in
-linear mode (``min_clipped``), and fails below any of them.
+of subbands with a clipped delay compared exactly, in nearest and in
+linear mode (``min_clipped``), and of linear-mode DM fits checked
+(``min_dm_fits``), and fails below any of them.
 
 The scoreboard prints one ``Error:`` line per fault (the first 50) and the
 figures below, which it also appends to ``figures.txt``.
@@ -853,6 +958,12 @@ figures below, which it also appends to ``figures.txt``.
      - read bursts taken by a job in dispatch order
    * - ``index_worst``, ``error_worst_rel``
      - largest index difference and relative index-error difference against the float64 fit
+   * - ``arrivals_checked_MODE``, ``arrival_flags_MODE``
+     - subbands whose tau and ``err_tau`` were checked, and how many of them carried ARRIVAL
+   * - ``dm_fields_checked_MODE``, ``dm_fits_MODE``, ``dm_singular_MODE``
+     - results whose DM fields were checked, and of these the DM fits and the DM_SINGULAR results
+   * - ``dm_offset_worst_share``
+     - largest DM offset difference against the float64 fit, over its float64 error
 
 ``make top-traffic-scoreboard`` runs ``dv/top/test_traffic_check.py``, which
 builds a small run of its own that must pass and then plants one fault at a
@@ -869,10 +980,14 @@ result. The sequence beat of a row refused for lack of row-buffer space
 comes 10 cycles before that change, so the row belongs to the old
 generation and the first row of the new one is written to its slot of the
 new layout. The scoreboard must report each fault below, and must accept
-32 read bursts outstanding and the vector of the last result cut by the
-reset. The faults marked with an asterisk must be reported by the check
-they target (a burst that is not the next burst of any job, a TABLE flag,
-a counter read or a lost row), not through a later effect.
+32 read bursts outstanding, the vector of the last result cut by the reset
+and a DM offset moved by 1% of its error. The clean run has a
+linear-mode DM fit of three subbands, DM_SINGULAR results in linear mode
+and a subband whose only flag is ARRIVAL. The faults marked with an
+asterisk must be reported by the check they target (a burst that is not
+the next burst of any job, a TABLE or ARRIVAL flag, a counter read or a
+lost row), not through a later effect, and each arrival fault must be
+reported by the field it changed.
 
 .. list-table::
    :header-rows: 1
@@ -934,6 +1049,24 @@ a counter read or a lost row), not through a later effect.
      - APB
    * - an interrupt pulse with no cause
      - interrupt
+   * - T of a clean subband one high
+     - records
+   * - ARRIVAL cleared on a subband whose centroid is near the window edge,
+       set on a centred subband, and set on a RACE subband (*)
+     - records
+   * - tau or ``err_tau`` of a clean subband three units of the last place high,
+       and tau on a NEG subband
+     - records
+   * - the subband count lowered by the ARRIVAL subband it includes
+     - records
+   * - the DM offset or the arrival offset moved by 3% of its error, either error
+       or the DM chi-square 3% high
+     - records
+   * - the DM count one high, DM_SINGULAR set on a DM fit and cleared on a
+       singular one, and a DM offset in a DM_SINGULAR result
+     - records
+   * - a DM offset or DM_SINGULAR in a nearest-mode result, and DM_SINGULAR in a drop
+     - records
 
 Ring pointer unit timing
 ------------------------

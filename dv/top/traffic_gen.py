@@ -179,9 +179,16 @@ class Plan:
         extra = 1 if t.delay_mode == m.DELAY_LINEAR else 0
         edges = []
         for on, _, _, _ in t.windows:
-            # about half the pulse plus the linear row, and now and then no margin at all
-            top = 256 * (on / 2.0 + extra)
-            edges.append(0 if rng.random() < 0.1 else int(rng.uniform(0.5, 1.0) * top))
+            # the pulses fill their windows, so the host's margin of half the boxcar plus the
+            # linear row would flag every measured subband; it is drawn now and then, and
+            # otherwise a quarter of that or less, which leaves most centroids unflagged
+            draw = rng.random()
+            if draw < 0.1:
+                edges.append(0)
+            elif draw < 0.2:
+                edges.append(int(256 * (on / 2.0 + extra)))
+            else:
+                edges.append(int(rng.uniform(0.0, 256 * (on / 4.0 + extra / 2.0))))
         t.arrival_edge = edges
         refs = ta.mean_constants(t.delay, t.subbands, t.sb_channels)
         if rng.random() < self.p["ref_off_share"]:
