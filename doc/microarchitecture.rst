@@ -316,7 +316,7 @@ The address, direction, write data and strobes are decoded in the setup phase in
 
    * - access
      - ``pready`` high in access cycle
-   * - refused, own register, forwarded write, bank parameter or window entry, mask table write
+   * - refused, own register, forwarded write, bank parameter, window entry, edge margin or REF_DELAY entry, mask table write
      - 2
    * - delay or log-frequency table, mask table read, gain table write
      - 3
@@ -541,3 +541,5 @@ hvf_out
 -------
 
 Takes the drop stream from hvf_cand, the result and vector streams from hvf_fit, every unit's ``*_evt`` and the forwarded register access. Gives ``m_axis_rec_*``, ``out_ref_release``/``out_ref_bank``, ``out_ob_rdata`` and ``irq``.
+
+The ``HVF_RES_WORDS`` words of a result are formed from the ``fit_res_*`` fields when the result is granted. The words of a vector are passed on as ``fit_vec_data`` gives them and are not counted, so ``fit_vec_last`` alone ends the vector record.
