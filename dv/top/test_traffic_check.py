@@ -989,6 +989,36 @@ def drop_dm_singular(lines):
     return rewrite_word(lines, drop[1], lambda w: w | DM_SINGULAR_BIT)
 
 
+def vectors_off(lines):
+    """VECTOR_EN clear in every CTRL write."""
+    out = []
+    for line in lines:
+        fields = line.split()
+        if fields[0] == "W" and int(fields[2], 16) == m.REG_CTRL:
+            fields[3] = "%08x" % (int(fields[3], 16) & ~m.CTRL_VECTOR_EN)
+        out.append(" ".join(fields))
+    return out
+
+
+def no_vectors(lines):
+    gone = set()
+    current = []
+    for i, line in enumerate(lines):
+        current.append(i)
+        if line.split()[3] == "1":
+            if m.unpack_word0(int(lines[current[0]].split()[2], 16))["type"] == m.REC_VECTOR:
+                gone.update(current)
+            current = []
+    return [line for i, line in enumerate(lines) if i not in gone]
+
+
+def without_vectors(change):
+    """A fault planted in a run whose results carry no vector."""
+    def edit_records(lines):
+        return no_vectors(change(lines))
+    return ("apb_log.txt", "rec_log.txt"), (vectors_off, edit_records)
+
+
 def arrival_faults(run):
     fit = run.dm_fits[11]
     assert not fit.singular and fit.count >= 2, "tag 11 should have a DM fit"
@@ -1024,6 +1054,14 @@ def arrival_faults(run):
         ("DM_SINGULAR in a nearest-mode result", "rec_log.txt",
          result_word(1, 1, lambda w: w | DM_SINGULAR_BIT)),
         ("DM_SINGULAR in a drop", "rec_log.txt", drop_dm_singular),
+        ("DM offset off by 3% of its error without vectors",)
+        + without_vectors(dm_share(11, 5, 0.03, "error")),
+        ("DM count one high without vectors",)
+        + without_vectors(result_word(11, 4, lambda w: w + (1 << 24))),
+        ("ARRIVAL cleared in the result flags without vectors",)
+        + without_vectors(result_word(12, 1, lambda w: w & ~(ta.FLAG_ARRIVAL << 30))),
+        ("ARRIVAL set in the result flags without vectors",)
+        + without_vectors(result_word(11, 1, lambda w: w | ta.FLAG_ARRIVAL << 30)),
     ]
 
 
@@ -1132,12 +1170,17 @@ def main():
                   extra_reads(32, run.abandoned_reads)),
                  ("vector of the last result cut by the reset", "rec_log.txt", vector_cut),
                  ("DM offset off by 1% of its error", "rec_log.txt",
-                  dm_share(11, 5, 0.01, "error"))]
+                  dm_share(11, 5, 0.01, "error")),
+                 ("no vectors", ("apb_log.txt", "rec_log.txt"), (vectors_off, no_vectors))]
         checks = faults(run) + legal
         for name, path, change in checks:
             case = os.path.join(work, name.replace(" ", "_"))
             shutil.copytree(base, case)
-            edit(os.path.join(case, path), change)
+            if isinstance(path, tuple):
+                for one_path, one_change in zip(path, change):
+                    edit(os.path.join(case, one_path), one_change)
+            else:
+                edit(os.path.join(case, path), change)
             code, text = scoreboard(case)
             caught = code != 0 and "Error:" in text
             want = name not in [legal_name for legal_name, _, _ in legal]
