@@ -980,8 +980,9 @@ result. The sequence beat of a row refused for lack of row-buffer space
 comes 10 cycles before that change, so the row belongs to the old
 generation and the first row of the new one is written to its slot of the
 new layout. The scoreboard must report each fault below, and must accept
-32 read bursts outstanding, the vector of the last result cut by the reset
-and a DM offset moved by 1% of its error. The clean run has a
+32 read bursts outstanding, the vector of the last result cut by the
+reset, a DM offset moved by 1% of its error, and the whole run with
+``VECTOR_EN`` clear in every CTRL write and no vector records. The clean run has a
 linear-mode DM fit of three subbands, DM_SINGULAR results in linear mode
 and a subband whose only flag is ARRIVAL. The faults marked with an
 asterisk must be reported by the check they target (a burst that is not
@@ -1067,6 +1068,9 @@ reported by the field it changed.
      - records
    * - a DM offset or DM_SINGULAR in a nearest-mode result, and DM_SINGULAR in a drop
      - records
+   * - in the run without vectors, the DM offset moved by 3% of its error, the
+       DM count one high, and ARRIVAL cleared or set in the result flags
+     - APB and records
 
 Ring pointer unit timing
 ------------------------
