@@ -132,6 +132,11 @@ def bank_pair(s, wcode_edges, seed_offset=0, **kw):
     return out
 
 
+def pulse_edges(mode):
+    """Half the 4-row pulse, plus a row in linear mode, on the wide entry."""
+    return {WIDE_CODE: 256 * (PULSE_WIDTH // 2) + (256 if mode == m.DELAY_LINEAR else 0)}
+
+
 # cases
 
 def window_one(s, p):
@@ -200,8 +205,7 @@ def window_cut(s, p):
     them, and in linear mode the DM fit leaving them out."""
     from hvf_stim import Sky
     from scenarios import START, fill
-    edges = lambda mode: {WIDE_CODE: 256 * (PULSE_WIDTH // 2) + (256 if mode else 0)}  # noqa: E731
-    nearest, linear = bank_pair(s, edges)
+    nearest, linear = bank_pair(s, pulse_edges)
     sky = Sky(nearest.channels, s.seed, sigma=BRIGHT_SIGMA)
     checks = Checks(s)
     s.memory(20, 60, 1, 1, 0, 0, 0)
@@ -289,8 +293,7 @@ def dm_low(s, p):
     its per-subband arrival bias."""
     from hvf_stim import Sky
     from scenarios import START, fill
-    edges = lambda mode: {WIDE_CODE: 256 * (PULSE_WIDTH // 2) + (256 if mode else 0)}  # noqa: E731
-    nearest, linear = bank_pair(s, edges)
+    nearest, linear = bank_pair(s, pulse_edges)
     sky = Sky(nearest.channels, s.seed, sigma=BRIGHT_SIGMA)
     checks = Checks(s)
     s.memory(20, 60, 1, 1, 0, 0, 0)
@@ -331,8 +334,7 @@ def dm_sweep(s, p):
     against injected offset in linear mode, and the per-subband arrival bias of nearest mode."""
     from hvf_stim import Sky
     from scenarios import START, fill
-    edges = lambda mode: {WIDE_CODE: 256 * (PULSE_WIDTH // 2) + (256 if mode else 0)}  # noqa: E731
-    nearest, linear = bank_pair(s, edges)
+    nearest, linear = bank_pair(s, pulse_edges)
     sky = Sky(nearest.channels, s.seed, sigma=BRIGHT_SIGMA)
     checks = Checks(s)
     s.memory(20, 60, 1, 1, 0, 0, 0)
