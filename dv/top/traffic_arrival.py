@@ -231,7 +231,9 @@ def check_arrival(got, want):
             problems.append("tau %.6f err_tau %.6f, expected 0 and 0" % (got["tau"],
                                                                         got["err_tau"]))
         return problems
-    ref = saturate(want.tau, TAU_FRAC)
+    # tau saturates symmetrically, at 2^31 - 1 units either way
+    limit = (2.0 ** 31 - 1) / 2.0 ** TAU_FRAC
+    ref = max(-limit, min(limit, want.tau))
     if abs(got["tau"] - ref) > TAU_REL * abs(ref) + TAU_ABS:
         problems.append("tau %.6f, float64 %.6f" % (got["tau"], ref))
     ref = saturate(want.error, TAU_FRAC, False)
