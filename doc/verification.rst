@@ -1113,6 +1113,9 @@ Each check below was added or tightened to close a gap that a real fault could p
    * - range timing, queue drops and a row refused before a bump in the scoreboard
      - scoreboard: a long packet's range timed from ``tlast``, a gap's from its sequence beat, the earlier attribution of bursts to a queue drop, and the data check of written rows removed
      - the planted cases of ``top-traffic-scoreboard`` passed with each earlier rule and fail with the new one, and the clean run failed without the data check
+   * - own checks of the arrival cases
+     - records written from the model's expectation, with ARRIVAL cleared on every subband or set on every subband, DM_SINGULAR cleared, the DM count set to 16, the subband count one low, and the DM offsets rounded to a quarter code as a staircase would
+     - the unchanged records passed every case, and each change failed the case it targets (``arrival-w1``, ``arrival-w2``, ``arrival-cut``, ``arrival-single``, ``arrival-dm-sweep``, ``arrival-dm-low``) with 5 to 18 errors
    * - outstanding write bursts of ``test-tb_hvf_ingest``
      - RTL: the write burst queue set back to 64 entries, one short now that a response leaves it a cycle after it arrives
      - ``a_no_push_full`` of the queue fired, then ``a_b_expected`` and ``a_row_known``
