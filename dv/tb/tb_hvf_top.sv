@@ -74,8 +74,13 @@ module tb_hvf_top;
             cand.era_accepted
         );
     end
-    // a trailing fluence vector or extra record shows up within these cycles
+    // a trailing fluence vector or extra record starts within these cycles
     repeat (200) @(posedge clk);
+    start = cycle;
+    while (sink.words.size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) $fatal(1, "a record still open after %0d cycles", limit);
+    end
   endtask
 
   // held reads
