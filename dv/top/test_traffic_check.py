@@ -51,8 +51,10 @@ def beat_hex(data):
 
 
 class Emulator:
-    def __init__(self, out):
+    def __init__(self, out, refused_new=False):
         self.out = out
+        # the row refused just before the bump falls in the new generation
+        self.refused_new = refused_new
         self.rng = np.random.default_rng(7)
         self.files = {name: [] for name in ("spec", "spec_log", "cand", "cand_log", "apb",
                                             "rec", "dram", "irq", "reset", "start")}
@@ -525,6 +527,11 @@ class Emulator:
         self.layout = m.Layout(RING_BASE, BEAM_STRIDE, DEPTH, WIDE_CHANNELS,
                                WIDE_CHANNELS // WIDE_SB_CHANNELS, WIDE_SB_CHANNELS)
         self.beam_start = {0: SECOND_SEQ + 33, 1: SECOND_SEQ + 32}
+
+        # or at the refused row, whose slot 0 is then never written and whose range is counted
+        if self.refused_new:
+            self.beam_start[0] = SECOND_SEQ + 32
+            self.count(m.CNT_INVALID_RANGE)
         self.packet(1, SECOND_SEQ + 32, {})
         for i in (33, 34):
             for beam in (0, 1):
@@ -955,6 +962,17 @@ def main():
             failures += 1
             print("Error: the clean run fails the scoreboard:")
             print("\n".join("    " + line for line in text.splitlines()[:30]))
+
+        # the same run with the refused row in the new generation
+        other = os.path.join(work, "refused_new")
+        Emulator(other, refused_new=True).run()
+        code, text = scoreboard(other)
+        if code or "TEST PASSED" not in text:
+            failures += 1
+            print("Error: the run with a refused row in the new generation fails the scoreboard:")
+            print("\n".join("    " + line for line in text.splitlines()[:30]))
+        else:
+            print("%-40s %s" % ("refused row in the new generation", "passed as it should"))
         legal = [("32 read bursts outstanding at the end", "dram_log.txt",
                   extra_reads(32, run.abandoned_reads)),
                  ("vector of the last result cut by the reset", "rec_log.txt", vector_cut)]

@@ -22,6 +22,8 @@ RANGE_LATE = 70
 BUMP_ISSUE = 4
 # packets this close to a bump may fall on either side of it; their writes decide
 BUMP_NEAR = 16
+# later packets of a beam searched for the first written row after an unwritten one
+FOLLOWERS = 4
 NEVER = float("inf")
 ROW_BUFFER = 4
 # a row's place is surely free for a sequence beat at edge n once its last W beat is accepted by
@@ -261,6 +263,13 @@ class Ring:
             t_seq = first + 1
             packets.append((t_seq, index, first, last, packet, nbeats))
         packets.sort(key=lambda p: p[0])
+        by_beam = {}
+        for _, _, _, last, packet, _ in packets:
+            by_beam.setdefault(packet.data[0] & 0x3F, []).append((packet, last))
+        self.followers = {}
+        for arrivals in by_beam.values():
+            for k, (packet, _) in enumerate(arrivals):
+                self.followers[packet.index] = arrivals[k + 1:k + 1 + FOLLOWERS]
         bumps = list(self.config.bumps)
         self.aw_index = {}
         self.w_index = {}
@@ -306,10 +315,15 @@ class Ring:
         slot = m.seq_diff(packet.data[1], start) % bump.layout.depth
         new = self.first_write(bump.layout, beam_index, slot, t_last)
 
-        # a row refused or recorded invalid just before the bump is never written, and its slot
-        # of the new layout then holds the next row of the beam, the first of the new generation
-        if new != NEVER and not self.carries(packet, bump.layout.address(beam_index, 0, slot),
-                                             new):
+        # a row refused or recorded invalid just before the bump is never written, so the next
+        # written row of the beam shows where the new generation starts
+        other = new != NEVER and not self.carries(
+            packet, bump.layout.address(beam_index, 0, slot), new)
+        if old == NEVER and (other or new == NEVER) and beam.started:
+            side = self.follower_as(packet, beam_index, start, bump)
+            if side is not None or not other:
+                return side
+        if other:
             return "old"
 
         # a later row of the beam can be written at the other address, so the earlier write
@@ -317,6 +331,25 @@ class Ring:
         if old == new:
             return None
         return "old" if old < new else "new"
+
+    def follower_as(self, packet, beam_index, start, bump):
+        """Generation of an unwritten row near a bump, from the slot of a later row of its beam:
+        the new generation starts at the row itself, or after it when the row is old."""
+        seq = packet.data[1]
+        depth = bump.layout.depth
+        if not 0 <= m.seq_diff(seq, start) < depth:
+            return None
+        for later, t_last in self.followers.get(packet.index, []):
+            if len(later.data) < 2:
+                continue
+            starts = {"new": start, "old": m.seq_add(seq, 1)}
+            for side, gen_start in starts.items():
+                slot = m.seq_diff(later.data[1], gen_start) % depth
+                address = bump.layout.address(beam_index, 0, slot)
+                valid = self.first_write(bump.layout, beam_index, slot, t_last)
+                if valid != NEVER and self.carries(later, address, valid):
+                    return side
+        return None
 
     def carries(self, packet, address, valid):
         """Whether the burst presented at cycle valid to address holds the packet's first beat."""
