@@ -512,6 +512,7 @@ class Emulator:
 
         # the bump follows the refused row's sequence beat by 10 cycles
         bump = self.refused_beat + 10
+        self.bump_cycle = bump
         end = self.job(c7, 1, job_start, record_after=bump + 40)
         self.t = bump + 1
         self.write(m.REG_SWITCH, 1)
@@ -685,6 +686,27 @@ def read_twice(run):
                 fields[2] = str(int(fields[2]) - shift)
             copies.append(" ".join(fields))
         return sort_dram(dram + copies)
+    return change
+
+
+def reads_before_bump(run):
+    """The reads of tag 7 are issued later, so they return 40 cycles before the bump that drops
+    the queued job on the same rows."""
+    lines = set(run.job_lines[7])
+    returns = [int(line.split()[1]) for line in lines if line.startswith("R ")]
+    shift = run.bump_cycle - 40 - max(returns)
+
+    def change(dram):
+        out = []
+        for line in dram:
+            if line in lines:
+                fields = line.split()
+                fields[1] = str(int(fields[1]) + shift)
+                if fields[0] == "AR":
+                    fields[2] = str(int(fields[2]) + shift)
+                line = " ".join(fields)
+            out.append(line)
+        return sort_dram(out)
     return change
 
 
@@ -975,7 +997,9 @@ def main():
             print("%-40s %s" % ("refused row in the new generation", "passed as it should"))
         legal = [("32 read bursts outstanding at the end", "dram_log.txt",
                   extra_reads(32, run.abandoned_reads)),
-                 ("vector of the last result cut by the reset", "rec_log.txt", vector_cut)]
+                 ("vector of the last result cut by the reset", "rec_log.txt", vector_cut),
+                 ("reads returning 40 cycles before a bump that drops a queued job on their rows",
+                  "dram_log.txt", reads_before_bump(run))]
         checks = faults(run) + legal
         for name, path, change in checks:
             case = os.path.join(work, name.replace(" ", "_"))

@@ -8,6 +8,10 @@ import hvf_model as m
 import compare
 from traffic_ring import BUMP_ISSUE, SETTLE
 
+# a generation check at a burst's return is made at its last beat, or later behind the returns
+# of earlier bursts; a change this many cycles after that return may still be seen, as at issue
+RETURN_LATE = BUMP_ISSUE
+
 
 def job_plan(job):
     """Per subband, the (address, beats) of every read burst of the job, or None."""
@@ -174,11 +178,13 @@ class ReadOrder:
 
         It was dropped by a check at or after the change of its generation: the return check
         of a burst, which can wait for every burst issued before it, or an issue check that
-        stopped its reads, after which the next burst on AR is presented."""
+        stopped its reads, after which the next burst on AR is presented. A job whose bursts had
+        all returned before the change had made its last check, so it was dropped in the queue
+        and read nothing."""
         generation = max(job.generations, key=lambda g: g.start_cycle)
         change = generation.end_cycle
         last = max(self.position[id(b)] for c in claimed for b in c)
-        if self.release[last] + SETTLE >= change:
+        if self.release[last] + RETURN_LATE >= change:
             return True
         stopped = sum(len(c) for c in claimed) < sum(len(p) for p in plan)
         return stopped and (last + 1 == len(self.reads)
