@@ -703,8 +703,11 @@ counter 4 when four were surely held. Between these bounds either counter
 is accepted.
 
 A packet whose sequence beat falls within 16 cycles of a generation bump is
-placed in the generation whose slot address it was written to first. A beam
-may count as started for admission from the sequence beat of its first
+placed in the generation whose slot address it was written to first. A row
+that is never written (refused or recorded invalid) is placed by the next
+written row of its beam, which lies in slot 0 of the new layout when the row
+is old and one slot further on when the new generation starts at the row.
+A beam may count as started for admission from the sequence beat of its first
 packet on, and must count as started for a candidate accepted 66 cycles or
 more after that packet's ``tlast`` (``STARTED_LATE``). This is the bound of
 the interface specification with the 64 cycles by which waiting rows and
@@ -724,10 +727,14 @@ waited in the queue never read, and its drop can leave ahead of the result
 of a job that read the same rows. A GENERATION drop therefore keeps the
 bursts it would take only when a generation check after the change of its
 generation can have dropped it: the return of one of those bursts, or of a
-burst issued before them, no more than 80 cycles before the change, or an
+burst issued before them, no more than 4 cycles before the change, or an
 issue check that stopped its reads, which requires bursts of its span left
 unissued and the next burst on AR presented no earlier than 4 cycles before
-the change. Otherwise it takes no burst, and the bursts stay with the job
+the change. A job whose bursts had all returned earlier made its last
+generation check before the change, so its drop came from the queue. The
+specification places the return check at the last beat and gives no latency
+for it, so the scoreboard allows the 4 cycles that it states for the issue
+check. Otherwise it takes no burst, and the bursts stay with the job
 that read them. A burst the job did not issue, because the
 subband or the burst was not read or the job was dropped, is skipped, and
 the missing beats then call for GAP or a GENERATION drop. A burst that is
@@ -868,9 +875,12 @@ layout change after those reads, with its record ahead of the other job's
 result. The sequence beat of a row refused for lack of row-buffer space
 comes 10 cycles before that change, so the row belongs to the old
 generation and the first row of the new one is written to its slot of the
-new layout. The scoreboard must report each fault below, and must accept
-32 read bursts outstanding and the vector of the last result cut by the
-reset. The faults marked with an asterisk must be reported by the check
+new layout. A second run is the same block with that row in the new
+generation, so slot 0 of the new layout is never written and the range of
+the row is counted. The scoreboard must pass both runs, must report each
+fault below, and must accept 32 read bursts outstanding, the vector of the
+last result cut by the reset, and the reads of the job ahead of the queued
+one moved to return 40 cycles before the layout change. The faults marked with an asterisk must be reported by the check
 they target (a burst that is not the next burst of any job, a TABLE flag,
 a counter read or a lost row), not through a later effect.
 
