@@ -10,6 +10,7 @@ from scenarios import SIGMA, START, fill, inject, tables_for
 # candidates are offered at every edge within SPREAD of a bound, STEP apart on one beam
 SPREAD = 20
 STEP = 4
+DROP_BUFFER = 8
 
 
 def row(sky, beam, seq, **kw):
@@ -169,7 +170,53 @@ def probe_beats(s, beam, seq):
     return beats
 
 
+def intake_stall(s, p):
+    """A full queue, a stalled record port and a full drop record buffer while
+    candidates keep arriving back to back, with a layout bump and its hold in
+    the same window."""
+    t0 = tables_for(s, subbands=16, sb_channels=32)
+    t1 = tables_for(s, subbands=8, sb_channels=64, seed_offset=3)
+    sky = Sky(t0.channels, s.seed, sigma=SIGMA)
+    depth = 128
+    beams = range(4)
+    s.memory(20, 40, 1, 1, 0, 0, 0)
+    s.bring_up(t0, depth, vector=False)
+    fill(s, sky, beams, START, 40)
+    s.wait_ingest()
+    s.load_bank(1, t1)
+
+    # 64 entries waiting for rows fill the queue
+    waiting = [s.candidate(i % 4, START + 60 + 4 * (i // 4), 0, 4, snr=100 + i)
+               for i in range(64)]
+    s.candidates(waiting)
+    s.wait_cands()
+
+    # refused candidates fill the drop record buffer behind the stalled port (beam 40 fails
+    # BAD_PARAM, beam 10 never started fails GENERATION)
+    s.sink(100)
+    s.candidates([s.candidate(40 if i % 2 else 10, START + 20, 0, 4, snr=50)
+                  for i in range(DROP_BUFFER)])
+    s.wait_cands()
+    s.wait(p.get("lead", 100))
+
+    # the bump drops every queued entry while the buffer is full and candidates keep coming
+    if not s.switch():
+        raise ScenarioError("switch to bank 1 refused")
+    s.candidates([s.candidate(40 if i % 2 else 10, START + 30, 0, 4, snr=60)
+                  for i in range(p.get("flood", 24))])
+    s.wait(p.get("stall", 400))
+
+    # the port takes records slowly, so the buffer fills again after each one
+    s.sink(p.get("drain", 90))
+    s.wait(p.get("slow", 3000))
+    s.sink(0)
+    s.wait_records()
+    s.counters([m.CNT_CAND_IN, m.CNT_DROP, m.CNT_DROP_REASON0 + m.DROP_GENERATION,
+                m.CNT_DROP_REASON0 + m.DROP_BAD_PARAM, m.CNT_GEN_BUMP])
+
+
 TIMING_SCENARIOS = {
     "beam-start": beam_start,
     "rowbuf-place": rowbuf_place,
+    "intake-stall": intake_stall,
 }
