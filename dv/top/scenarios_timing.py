@@ -3,7 +3,7 @@ timing.  The model allows every outcome the timing may select, and the
 comparison decides which one was legal from the edges in edges.txt."""
 
 import hvf_model as m
-from hvf_block import ScenarioError
+from hvf_block import ScenarioError, drop_variant
 from hvf_stim import Packet, Sky
 from scenarios import SIGMA, START, fill, inject, tables_for
 
@@ -215,8 +215,61 @@ def intake_stall(s, p):
                 m.CNT_DROP_REASON0 + m.DROP_BAD_PARAM, m.CNT_GEN_BUMP])
 
 
+def intake_backlog(s, p):
+    """Candidates back to back, each evicting the lowest entry of a full queue,
+    while dispatch claims entries that become ready meanwhile. Admission waits
+    through every claim, so the intake pipeline backs up to its first stage."""
+    t = tables_for(s, subbands=16, sb_channels=32)
+    sky = Sky(t.channels, s.seed, sigma=SIGMA)
+    depth = 128
+    ready = p.get("ready", 16)
+    heads = p.get("heads", 1200)
+    s.memory(20, 40, 1, 1, 0, 0, 0)
+    s.bring_up(t, depth, vector=False)
+    fill(s, sky, range(4), START, 41)
+    s.wait_ingest()
+
+    # the highest entries wait for two rows of beam 0, the lowest for rows far ahead
+    fillers = [s.candidate(0, START + 38, 0, 4, snr=60000 + i) for i in range(ready)]
+    waiters = [s.candidate(1 + i % 3, START + 100, 0, 4, snr=100 + i)
+               for i in range(m.QUEUE_ENTRIES - ready)]
+    s.candidates(fillers + waiters)
+    s.wait_cands()
+
+    # every head evicts the lowest entry unless a dispatch has just left room, and the ready
+    # entries are all dispatched within the flood (about 2,500 of its 4,800 cycles), so the
+    # lowest heads - ready entries are evicted whatever the timing. The model's own rule
+    # refuses to predict a full queue that holds ready entries, so it is set aside here.
+    block = s.block
+    block.queue_decision = lambda job, admitted, certain: None
+    flood = [s.candidate(1 + i % 3, START + 100 + i % 8, 0, 4, snr=1000 + i)
+             for i in range(heads)]
+    s.candidates(flood)
+    s.packets([Packet(0, START + 41 + i, sky.row(0, START + 41 + i)) for i in range(2)])
+    s.wait_cands()
+    del block.queue_decision
+    order = sorted([j for j in block.queue if not j.done and j.cand.snr < 60000],
+                   key=lambda j: j.cand.snr)
+    for victim in order[:heads - ready]:
+        victim.evicted = True
+        victim.done = True
+        block.queue.remove(victim)
+        victim.variants = [drop_variant(v, m.DROP_EVICTED) for v in victim.variants]
+        block.count_drop(m.DROP_EVICTED)
+        block.record_drops(victim)
+        block.unresolved.append(victim)
+
+    # the rows of the entries left in the queue
+    fill(s, sky, range(1, 4), START + 41, 70)
+    s.wait_ingest()
+    s.wait_records()
+    s.counters([m.CNT_CAND_IN, m.CNT_ADMIT, m.CNT_DISPATCH, m.CNT_RESULT,
+                m.CNT_DROP_REASON0 + m.DROP_EVICTED])
+
+
 TIMING_SCENARIOS = {
     "beam-start": beam_start,
     "rowbuf-place": rowbuf_place,
     "intake-stall": intake_stall,
+    "intake-backlog": intake_backlog,
 }
