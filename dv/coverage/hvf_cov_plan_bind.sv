@@ -16,6 +16,7 @@ bind hvf_cand_intake hvf_cov_plan_intake #(
     .clk      (clk),
     .rst_n    (rst_n),
     .load     (cand_load[5:3]),
+    .full     (&cand_valid_q && !cand_load[1]),
     .valid_s5 (cand_valid_q[5]),
     .cmax_s2  (cand_cmax_s2),
     .dm_s5    (cand_dm_s5),

@@ -7,6 +7,7 @@ module hvf_cov_plan_intake #(
     input logic               clk,
     input logic               rst_n,
     input logic [        5:3] load,
+    input logic               full,
     input logic               valid_s5,
     input logic [CONST_W-1:0] cmax_s2,
     input logic [   DM_W-1:0] dm_s5,
@@ -39,5 +40,9 @@ module hvf_cov_plan_intake #(
   cover property (@(posedge clk) disable iff (!rst_n)
       valid_s5 && passes_s5 && dm_s5 != '0 && longint'(span_s5) <= limit &&
       longint'(span_s5) - delay_this + delay_next > limit);
+
+  // every intake stage full and none moving
+  c_plan_intake_full :
+  cover property (@(posedge clk) disable iff (!rst_n) full);
 
 endmodule
