@@ -388,6 +388,35 @@ many packets fell in each class (``rowbuf_free``, ``rowbuf_band`` and
 ``rowbuf_held``, each at least 1) and how many in the band were refused
 (``rowbuf_band_refused``).
 
+Intake cases
+------------
+
+``intake-backlog`` fills the queue with 16 entries of the highest S/N, which
+wait for two rows of beam 0, and 48 of the lowest S/N, which wait for rows
+far ahead. It then offers 1,200 candidates back to back, each of higher S/N
+than every one before it, while the two rows arrive. A candidate evicts the
+lowest entry unless a dispatch has just left room, and admission waits while
+an entry is claimed for dispatch. Evictions and intakes both take one cycle
+in four, so every claim leaves the intake further behind, until all seven
+stages of the intake pipeline hold a candidate and stage 1 cannot move
+(``c_plan_intake_full``). The 16 ready entries are dispatched within the
+flood, so exactly the lowest 1,184 entries are evicted whatever the timing.
+The reference model does not predict a full queue that holds ready entries,
+so the scenario applies this rule to the model's queue itself, and every
+record and counter must then match.
+
+``intake-stall`` fills the queue with 64 entries that wait for rows, stalls
+the record port and fills the drop record buffer with eight refused
+candidates. A switch to a bank of another layout then bumps the generation,
+so every queued entry is dropped with GENERATION, while 24 more refused
+candidates are offered back to back through the hold. The port then takes
+records slowly, so the buffer fills again after each one, and at last at
+full rate. Every record must match the model. Because
+``s_axis_cand_tready`` follows the full flag and the hold a cycle late, the
+intake takes one candidate for each record that leaves, and admission
+retires one in the same time, so in this case the intake never backs up
+past its last stage.
+
 Full-traffic tests
 ------------------
 

@@ -122,4 +122,4 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - Two paths from stream ports reach `hvf_cfg` in their acceptance cycle, because the specification takes a candidate's bank reference in the cycle it is accepted and retires a record's reference in the cycle its last word is accepted. They are the smallest margin of the whole-top layout (+86 ps from `m_axis_rec_tready`). The narrow and wide builds were not laid out, and KLayout DRC and LVS of the merged GDS, IR drop and the equivalence and gate-level run of the whole routed top were not run ([doc/layout.rst](doc/layout.rst)).
 - Branch coverage of `hvf_cand` fell from 100% to 94.6% (99.1% over the RTL): since `s_axis_cand_tready` follows the drop buffer's full flag a cycle late, no test in `make coverage` stalls the first four stages of the intake pipeline ([doc/coverage.rst](doc/coverage.rst)).
 - The top-level tests run in Verilator only inside `make coverage` or with `TOP_SIM=verilator`. `make coverage` runs the default build without the random-initial-state test and the long runs. Of the full-traffic seeds it runs the five short seeds of the default build, and the narrow and wide seeds only with `COVERAGE_ALL=1`.
-- The full-traffic scoreboard checks a candidate's admission against the ring pointers of its acceptance edge or the edge before, for every candidate (the exact sampling edge is held by the intake checker's assertions and `top-beam-start`), counts an event in a counter read only from 5 cycles before the read completes, as the specification states, and does not check TABLE on a token subband, which the specification does not settle. A job dropped with GENERATION from the queue can still claim bursts that returned within 80 cycles before its generation changed, and the rule for a row refused just before a bump would report a false error in the legal case where that row falls in the new generation and the new slot 0 is never rewritten. None of these occurred in the runs.
+- The full-traffic scoreboard checks a candidate's admission against the ring pointers of its acceptance edge or the edge before, for every candidate (the exact sampling edge is held by the intake checker's assertions and `top-beam-start`), counts an event in a counter read only from 5 cycles before the read completes, as the specification states, and does not check TABLE on a token subband, which the specification does not settle. A job dropped with GENERATION from the queue can still claim bursts that returned within 4 cycles before its generation changed, because the specification gives no latency for the return check, and a row that is never written near a bump is placed by cycle order when none of the next four packets of its beam is written. None of these occurred in the runs.
