@@ -136,10 +136,10 @@ points were hit in the run.
 Measured figures
 ----------------
 
-The figures below are from the ``make coverage`` step of one run of
-``.ci/run`` on a clean clone, on a loaded build machine, with the RTL whose
-ports are registered. It merged 71 tests: the unit tests, the top-level
-tests and the full-traffic seeds ``traffic-mixed``, ``traffic-reset``,
+The figures below are from one run of ``make coverage`` on a loaded build
+machine, with the RTL whose ports are registered. It merged 73 tests: the
+unit tests, the top-level tests (``intake-backlog`` and ``intake-stall``
+among them) and the full-traffic seeds ``traffic-mixed``, ``traffic-reset``,
 ``traffic-reset-b``, ``traffic-stall`` and ``traffic-bump`` of the default
 build, with the delay mode drawn per bank load. The narrow, wide and
 random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
@@ -156,7 +156,7 @@ random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
      - 430
      - 100.0%
      - 147
-     - 94.6%
+     - 100.0%
    * - ``cfg``
      - 441
      - 99.3%
@@ -211,7 +211,7 @@ random-initial-state tests (``COVERAGE_ALL=1``) were not part of this run.
      - 4082
      - 99.9%
      - 1631
-     - 99.1%
+     - 99.6%
 
 The points that no test reaches are listed below. Each can be reached in
 the hardware and is left in the count.
@@ -222,12 +222,6 @@ the hardware and is left in the count.
    * - Lines
      - Missed
      - Why no test reaches it
-   * - ``rtl/cand/hvf_cand_intake.v`` 201, 204, 207, 210, 237, 273, 320 and
-       364, ``else`` arms
-     - a stall of the first four stages of the intake pipeline
-     - since ``s_axis_cand_tready`` follows the drop buffer's full flag and
-       the hold a cycle late, no test backs the intake up past its fifth
-       stage; these arms were hit before the port was registered
    * - ``rtl/cfg/hvf_cfg_epoch.v`` 219-221
      - the time-out of an armed generation bump
      - ingest must stay silent for the whole arming time after a switch
@@ -288,6 +282,10 @@ credited to a test only when the test reached it.
    * - a gap inside the burst window
      - ``c_plan_gap`` in ``hvf_fetch_setup``
      - the rows of a subband span overlap an invalid range of the ring
+   * - the intake backed up to its first stage
+     - ``c_plan_intake_full`` in ``hvf_cand_intake``
+     - all seven stages of the intake pipeline hold a candidate and stage 1
+       cannot move
 
 A corner case is credited to a test in the table below only when that
 test's own coverage data shows the cover property hit.
@@ -301,36 +299,42 @@ test's own coverage data shows the cover property hit.
      - Tests that hit it
    * - a dispersed track crossing the ring wrap
      - ``c_plan_wrap``
-     - 1612
-     - three traffic seeds and four top-level tests, among them
-       ``top-traffic-mixed``, ``top-accuracy-survey`` and ``top-wrap``
+     - 2072
+     - four traffic seeds and five top-level tests, among them
+       ``top-traffic-mixed``, ``top-linear-wrap`` and ``top-wrap``
    * - DM zero
      - ``c_plan_dm_zero``
-     - 874
-     - 29 tests, among them ``top-traffic-bump``, ``top-basic`` and
+     - 1386
+     - 33 tests, among them ``top-traffic-bump``, ``top-basic`` and
        ``top-backpressure``
    * - maximum DM, largest code admitted
      - ``c_plan_dm_max_admitted``
-     - 66
-     - ``top-dm-large``, ``top-throughput-16x32``, ``top-wrap-dm-edge``
+     - 82
+     - the five traffic seeds, ``top-dm-large``, ``top-linear-dm``,
+       ``top-throughput-16x32`` and ``top-wrap-dm-edge``
    * - maximum DM, code 65,535
      - ``c_plan_dm_code_max``
-     - 120
-     - the four traffic seeds and ``top-dm-large``
+     - 144
+     - the five traffic seeds, ``top-dm-large`` and ``top-linear-dm``
    * - one-beat subbands at back-to-back rows
      - ``c_plan_onebeat_b2b``
-     - 236687
-     - 32 tests, among them ``top-traffic-mixed``, ``top-basic`` and
+     - 285935
+     - 38 tests, among them ``top-traffic-mixed``, ``top-basic`` and
        ``top-bad-input``
    * - a switch request while both banks are referenced
      - ``c_plan_switch_both_refs``
-     - 35
-     - the four traffic seeds, ``top-switch-intake`` and ``top-switch``
+     - 46
+     - the five traffic seeds, ``top-switch-intake`` and ``top-switch``
    * - a gap inside the burst window
      - ``c_plan_gap``
-     - 2808
-     - the four traffic seeds, ``top-bad-input``, ``top-corrupt-seq``,
-       ``top-gap`` and ``top-range-retire``
+     - 5536
+     - the five traffic seeds, ``top-bad-input``, ``top-corrupt-seq``,
+       ``top-gap``, ``top-linear-gap``, ``top-range-retire`` and
+       ``top-rowbuf-place``
+   * - the intake backed up to its first stage
+     - ``c_plan_intake_full``
+     - 2644
+     - ``top-intake-backlog``
 
 The report also lists the cover properties of the checkers in
 ``dv/checkers`` with their counts. They are not part of the test plan and do

@@ -96,7 +96,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | candidates at every edge from 20 before to 20 after each bound of a beam's start: taken before, between and after the bounds | 40, 41 and 42, every outcome within its bound | every outcome within its bound, 41 offsets around each bound | `make top-beam-start` |
 | row-buffer places swept across the band of the specification: packets surely free, in the band and surely held | 8, 15 and 8, every outcome within its bound | at least 1 in each class | `make top-rowbuf-place` |
 | candidate intake interval | 4 cycles | 4 cycles | `make test-tb_hvf_cand` |
-| line and branch coverage of the RTL, default build, with the five short default-build traffic seeds | 99.9% lines, 99.1% branches | 90% | `make coverage` |
+| line and branch coverage of the RTL, default build, with the five short default-build traffic seeds | 99.9% lines, 99.6% branches | 90% | `make coverage` |
 | worst setup slack at the slow corner, whole design before placement | +2.8 ps at 2.353 ns | 0 or more | `make synth` |
 | worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +99 ps WC (hvf_cand), +311 ps BC (hvf_cand) | 0 or more | `make pnr-TOP` for every unit |
 | worst hold slack after routing, every unit, both corners | +3.8 ps (hvf_fetch, BC) | 0 or more | `make pnr-TOP` for every unit |
@@ -120,6 +120,5 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - The 100-burst accuracy run of `make test` (`top-accuracy-survey`) holds 50 bursts in each delay mode. The 2,000-burst runs in linear mode are in `make top-long` only. `top-throughput`, `top-throughput-linear` and `top-accuracy-linear` did not finish on the RTL with registered ports: on a machine loaded by the layouts each needed more than the one-hour limit of `make top-long`, and a second start with a two-hour limit was stopped unfinished. Their figures above are those of the RTL before the dispatch hold at a bump. `top-throughput-full`, `top-accuracy` (second start, 55 minutes), `top-accuracy-8x32` (index within 1.6e-5 and error within 6.8e-5 relative of the float64 fit) and the two long full-traffic seeds passed on this RTL, in Verilator.
 - The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions and the full-traffic scoreboard (`make formal`, [doc/formal.rst](doc/formal.rst)).
 - Two paths from stream ports reach `hvf_cfg` in their acceptance cycle, because the specification takes a candidate's bank reference in the cycle it is accepted and retires a record's reference in the cycle its last word is accepted. They are the smallest margin of the whole-top layout (+86 ps from `m_axis_rec_tready`). The narrow and wide builds were not laid out, and KLayout DRC and LVS of the merged GDS, IR drop and the equivalence and gate-level run of the whole routed top were not run ([doc/layout.rst](doc/layout.rst)).
-- Branch coverage of `hvf_cand` fell from 100% to 94.6% (99.1% over the RTL): since `s_axis_cand_tready` follows the drop buffer's full flag a cycle late, no test in `make coverage` stalls the first four stages of the intake pipeline ([doc/coverage.rst](doc/coverage.rst)).
 - The top-level tests run in Verilator only inside `make coverage` or with `TOP_SIM=verilator`. `make coverage` runs the default build without the random-initial-state test and the long runs. Of the full-traffic seeds it runs the five short seeds of the default build, and the narrow and wide seeds only with `COVERAGE_ALL=1`.
 - The full-traffic scoreboard checks a candidate's admission against the ring pointers of its acceptance edge or the edge before, for every candidate (the exact sampling edge is held by the intake checker's assertions and `top-beam-start`), counts an event in a counter read only from 5 cycles before the read completes, as the specification states, and does not check TABLE on a token subband, which the specification does not settle. A job dropped with GENERATION from the queue can still claim bursts that returned within 4 cycles before its generation changed, because the specification gives no latency for the return check, and a row that is never written near a bump is placed by cycle order when none of the next four packets of its beam is written. None of these occurred in the runs.
