@@ -65,7 +65,8 @@ bind hvf_mask hvf_mask_chk #(
     .p2_read(msk_p2_req & msk_p2_grant),
     .p2_word(msk_p2_word),
     .p2_quarter(msk_p2_quarter),
-    .p2_base(u_pass2.p2_base_q),
+    // the word count has moved past the subband's words when its credit returns
+    .p2_base(u_pass2.p2_word_q - HVF_POOL_W'(u_pass2.p2_words_q)),
     .p2_words(u_pass2.p2_words_q),
     .p2_token(u_pass2.p2_token_q),
     .desc_push(msk_sb_in),

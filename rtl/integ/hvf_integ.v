@@ -56,6 +56,7 @@ module hvf_integ (
   localparam integer LEVER_W = LAG_W - 1;
   localparam integer EDGE_PROD_W = HVF_WEIGHT_W + LEVER_W + 1;
   localparam integer MOM_ADD_W = HVF_SAMPLE_W + HVF_TWT_W;
+  localparam integer MOM_HI_W = HVF_MOM_W - MOM_ADD_W;
 
   input wire clk;
   input wire rst_n;
@@ -465,9 +466,20 @@ module hvf_integ (
       wire [HVF_SQS_W-1:0] int_sqs_s5 = int_old_s5[SQS_LSB+:HVF_SQS_W] + {
         {(HVF_SQS_W - SQ_W) {1'b0}}, int_sq_add_s5[lane*SQ_W+:SQ_W]
       };
+      // moment by carry select: the low part takes the product, the high part only its sign
+      // and the carry, so the loop is no longer than the square sum's
       wire [MOM_ADD_W-1:0] int_xt_s5 = int_mom_add_s5[lane*MOM_ADD_W+:MOM_ADD_W];
-      wire [HVF_MOM_W-1:0] int_mom_s5 = int_old_s5[MOM_LSB+:HVF_MOM_W] + {
-        {(HVF_MOM_W - MOM_ADD_W) {int_xt_s5[MOM_ADD_W-1]}}, int_xt_s5
+      wire int_xt_neg_s5 = int_xt_s5[MOM_ADD_W-1];
+      wire [MOM_ADD_W:0] int_mom_lo_s5 = {1'b0, int_old_s5[MOM_LSB+:MOM_ADD_W]} + {1'b0, int_xt_s5};
+      wire [MOM_HI_W-1:0] int_mom_hi_old_s5 = int_old_s5[MOM_LSB+MOM_ADD_W+:MOM_HI_W];
+      wire [MOM_HI_W-1:0] int_mom_hi_down_s5 = int_mom_hi_old_s5 - 1'b1;
+      wire [MOM_HI_W-1:0] int_mom_hi_up_s5 = int_mom_hi_old_s5 + 1'b1;
+      wire [MOM_HI_W-1:0] int_mom_hi_carry_s5 = int_xt_neg_s5 ? int_mom_hi_old_s5 : int_mom_hi_up_s5;
+      wire [MOM_HI_W-1:0] int_mom_hi_plain_s5 = int_xt_neg_s5 ? int_mom_hi_down_s5 :
+          int_mom_hi_old_s5;
+      wire [HVF_MOM_W-1:0] int_mom_s5 = {
+        int_mom_lo_s5[MOM_ADD_W] ? int_mom_hi_carry_s5 : int_mom_hi_plain_s5,
+        int_mom_lo_s5[MOM_ADD_W-1:0]
       };
       assign int_state_s5[lane*HVF_STATE_W+:HVF_STATE_W] = {
         int_mom_s5, int_sqs_s5, int_ofs_s5, int_ons_s5

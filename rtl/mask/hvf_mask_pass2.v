@@ -109,7 +109,7 @@ module hvf_mask_pass2 (
   reg                       p2_token_q;
   reg  [         ROW_W-1:0] p2_row_q;
   reg  [         ROW_W-1:0] p2_row_last_q;
-  reg  [    HVF_POOL_W-1:0] p2_base_q;
+  reg  [    HVF_POOL_W-1:0] p2_word_q;
   reg  [HVF_SBGRPCNT_W-1:0] p2_words_q;
   reg  [               2:0] p2_phase_q;
   reg  [       HVF_N_W-1:0] p2_n_q;
@@ -146,18 +146,20 @@ module hvf_mask_pass2 (
     if (!p2_run_q && p2_start) begin
       p2_token_q    <= p2_start_token;
       p2_row_last_q <= p2_start_token ? {ROW_W{1'b0}} : {p2_words_less, 2'b11};
-      p2_base_q     <= p2_start_base;
+      p2_word_q     <= p2_start_base;
       p2_words_q    <= p2_start_words;
       p2_phase_q    <= p2_start_phase;
       p2_n_q        <= p2_start_n;
       p2_w_q        <= p2_start_w;
       p2_thr_q      <= p2_start_thr;
+    end else if (p2_issue && (p2_row_q[1:0] == 2'b11)) begin
+      p2_word_q <= p2_word_q + 1'b1;
     end
   end
 
   assign p2_idle         = ~p2_run_q;
   assign p2_pool_req     = p2_run_q & ~p2_token_q;
-  assign p2_pool_word    = p2_base_q + {{(HVF_POOL_W - ROW_W + 2) {1'b0}}, p2_row_q[ROW_W-1:2]};
+  assign p2_pool_word    = p2_word_q;
   assign p2_pool_quarter = p2_row_q[1:0];
   assign p2_side_ren     = p2_pool_req & p2_pool_grant;
   assign p2_side_raddr   = {p2_pool_word, p2_pool_quarter};
