@@ -38,8 +38,9 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # hvf_mask is spread out because at 40% the global router left thousands of
-# gcell edges over capacity and detailed routing ran past 30 minutes
-HVF_UTILIZATION_hvf_mask = 25
+# gcell edges over capacity and detailed routing ran past 30 minutes, and at
+# 25% once its pool words carried the centred moment
+HVF_UTILIZATION_hvf_mask = 18
 
 # per-corner timing and open nets for the layout check
 export POST_FINAL_REPORT_TCL = $(HVF_ROOT)/syn/final_corners.tcl
