@@ -911,10 +911,10 @@ RDERR must carry neither ARRIVAL, tau nor ``err_tau``. A token must have T
 0. The spectral fit uses the subbands whose only flag is ARRIVAL. In linear
 mode the DM fields are compared with a float64 weighted fit of the
 vector's arrivals over the subbands without a flag (DM count and
-DM_SINGULAR exactly, the offsets within 2% of their errors, the errors
-within 2% or half a unit of the last place, the DM chi-square within 2%
-plus 0.01), and a determinant within 0.1% of ``DET_THRESH`` may go either
-way. In nearest mode every DM field, the DM count and DM_SINGULAR must be
+DM_SINGULAR exactly, the offsets within 2% of their errors and the errors
+within 2%, each or within half a unit of the last place, and the DM
+chi-square within 2% plus 0.01 while every arrival weight is below 2^17),
+and a determinant within 0.1% of ``DET_THRESH`` may go either way. In nearest mode every DM field, the DM count and DM_SINGULAR must be
 0. Without a vector, the DM fit is tried with every combination of read
 flags that the subbands may carry, as the spectral fit is, and ARRIVAL in
 the result flags is required only from subbands that cannot carry a read

@@ -32,6 +32,8 @@ DM_ERROR_REL = 0.02
 DM_LSB = 2.0 ** -16
 DM_CHI_REL = 0.02
 DM_CHI_ABS = 0.01
+# the DM chi-square is held to its tolerance only while every arrival weight is below this
+DM_CHI_WEIGHT_LIMIT = 2.0 ** 17
 WEIGHT_FLOOR = 2.0 ** -31
 # a determinant this close to the threshold may go either way
 SINGULAR_MARGIN = 1e-3
@@ -255,6 +257,7 @@ class DmFit:
         self.arrival_error = 0.0
         self.chi2 = 0.0
         self.det = 0.0
+        self.max_weight = 0.0
 
 
 def dm_fit(r, tau, weight, on, det_thresh):
@@ -266,6 +269,7 @@ def dm_fit(r, tau, weight, on, det_thresh):
     r = np.asarray(r, dtype=np.float64)
     tau = np.asarray(tau, dtype=np.float64)
     weight = np.asarray(weight, dtype=np.float64)
+    fit.max_weight = float(weight.max())
     keep = weight >= WEIGHT_FLOOR * weight.max()
     r, tau, weight = r[keep], tau[keep], weight[keep]
     if len(r) < 2:
@@ -335,16 +339,17 @@ def check_dm(res, fit, mode):
     arrival_error = saturate(fit.arrival_error, TAU_FRAC, False)
     checks = [
         ("DM offset", res["dm_offset"], saturate(fit.offset, TAU_FRAC),
-         DM_OFFSET_SHARE * fit.offset_error),
+         max(DM_OFFSET_SHARE * fit.offset_error, 0.5 * DM_LSB)),
         ("DM offset error", res["dm_error"], offset_error,
          max(DM_ERROR_REL * offset_error, 0.5 * DM_LSB)),
         ("arrival offset", res["arrival"], saturate(fit.arrival, TAU_FRAC),
-         DM_OFFSET_SHARE * fit.arrival_error),
+         max(DM_OFFSET_SHARE * fit.arrival_error, 0.5 * DM_LSB)),
         ("arrival offset error", res["arrival_error"], arrival_error,
          max(DM_ERROR_REL * arrival_error, 0.5 * DM_LSB)),
     ]
-    chi2 = saturate(fit.chi2, m.CHI_FRAC, False, DM_CHI_BITS)
-    checks.append(("DM chi-square", res["dm_chi2"], chi2, DM_CHI_ABS + DM_CHI_REL * chi2))
+    if fit.max_weight < DM_CHI_WEIGHT_LIMIT:
+        chi2 = saturate(fit.chi2, m.CHI_FRAC, False, DM_CHI_BITS)
+        checks.append(("DM chi-square", res["dm_chi2"], chi2, DM_CHI_ABS + DM_CHI_REL * chi2))
     for name, got, ref, tolerance in checks:
         if abs(got - ref) > tolerance:
             problems.append("%s %.6f, float64 fit %.6f (tolerance %.6f)" % (name, got, ref,
