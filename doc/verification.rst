@@ -975,7 +975,9 @@ A case can ask for a least number of result records (``min_results``), of
 GENERATION drops of jobs that had issued reads (``min_generation_drops``)
 of subbands with a clipped delay compared exactly, in nearest and in
 linear mode (``min_clipped``), and of linear-mode DM fits checked
-(``min_dm_fits``), and fails below any of them.
+(``min_dm_fits``), and fails below any of them. The short cases ask for
+about half the DM fits their seeds give, except ``traffic-bump``, whose few
+bursts in windows of 3 rows or more give none.
 
 The scoreboard prints one ``Error:`` line per fault (the first 50) and the
 figures below, which it also appends to ``figures.txt``.
