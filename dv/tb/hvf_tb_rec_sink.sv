@@ -21,6 +21,7 @@ module hvf_tb_rec_sink (
   int            words_total = 0;
   logic   [63:0] words                  [$];
   longint        cycle = 0;
+  longint        last_word = 0;
 
   // long stalls and a forced ready, for the random traffic
   int            long_ppm = 0;
@@ -60,6 +61,7 @@ module hvf_tb_rec_sink (
       if (tvalid && tready) begin
         words.push_back(tdata);
         words_total++;
+        last_word = cycle;
         if (tlast) begin
           logic [3:0] kind;
           kind = words[0][63:60];

@@ -74,8 +74,12 @@ module tb_hvf_top;
             cand.era_accepted
         );
     end
-    // a trailing fluence vector or extra record shows up within these cycles
-    repeat (200) @(posedge clk);
+    // a trailing fluence vector or extra record shows up within 200 cycles of the last word,
+    // and a vector of 7 words per subband can take longer than that to pass a stalling sink
+    do begin
+      @(posedge clk);
+      if (cycle - start > limit) $fatal(1, "record stream still busy after %0d cycles", limit);
+    end while (sink.words.size() != 0 || sink.cycle - sink.last_word < 200);
   endtask
 
   // held reads
