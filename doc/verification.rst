@@ -109,8 +109,9 @@ model counts the read beats returned from the job's ring, and the
 testbench waits until no read has moved for 5,000 cycles. The test fails
 unless at least one beat and fewer than all of the job's beats have
 returned, and again if any read moves before the sink is released. In
-``top-gen-wrap-sink`` ten jobs ahead stop the long job after 1,048 of its
-3,224 beats. That number of jobs suits the present buffering of the record
+``top-gen-wrap-sink`` 14 jobs ahead stop the long job after 1,048 of its
+3,224 beats (10 did before results grew to seven words, and now let every
+beat return, while 16 stop the job before its first beat). That number of jobs suits the present buffering of the record
 path. A change of buffering shows as a failure of this condition, and the
 case parameter ``ahead`` must then be set again.
 
