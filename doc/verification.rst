@@ -567,6 +567,13 @@ case seed is also the simulator seed unless ``SEED`` is given.
        24 candidates on readable rows around each change (``bump_jobs``),
        20% of memory bursts in the latency tail up to 600 cycles, and at
        least 65 result records and 9 dispatched GENERATION drops
+   * - ``traffic-bump-b``
+     - default
+     - 256, 8 x 32 and 4 x 64
+     - 64
+     - as ``traffic-bump`` with another seed, which gives a candidate that
+       intake must drop as EXPIRED a few rows after the start of its
+       generation (a known issue)
    * - ``traffic-stall``
      - default
      - 256, 8 x 32 and 4 x 64
