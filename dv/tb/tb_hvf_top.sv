@@ -74,12 +74,13 @@ module tb_hvf_top;
             cand.era_accepted
         );
     end
-    // a trailing fluence vector or extra record shows up within 200 cycles of the last word,
-    // and a vector of 7 words per subband can take longer than that to pass a stalling sink
-    do begin
+    // a trailing fluence vector or extra record starts within these cycles
+    repeat (200) @(posedge clk);
+    start = cycle;
+    while (sink.words.size() != 0) begin
       @(posedge clk);
-      if (cycle - start > limit) $fatal(1, "record stream still busy after %0d cycles", limit);
-    end while (sink.words.size() != 0 || sink.cycle - sink.last_word < 200);
+      if (cycle - start > limit) $fatal(1, "a record still open after %0d cycles", limit);
+    end
   endtask
 
   // held reads

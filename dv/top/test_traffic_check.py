@@ -64,8 +64,10 @@ def beat_hex(data):
 
 
 class Emulator:
-    def __init__(self, out):
+    def __init__(self, out, refused_new=False):
         self.out = out
+        # the row refused just before the bump falls in the new generation
+        self.refused_new = refused_new
         self.rng = np.random.default_rng(7)
         self.files = {name: [] for name in ("spec", "spec_log", "cand", "cand_log", "apb",
                                             "rec", "dram", "irq", "reset", "start")}
@@ -552,6 +554,7 @@ class Emulator:
 
         # the bump follows the refused row's sequence beat by 10 cycles
         bump = self.refused_beat + 10
+        self.bump_cycle = bump
         end = self.job(c7, 1, job_start, record_after=bump + 40)
         self.t = bump + 1
         self.write(m.REG_SWITCH, 1)
@@ -567,6 +570,11 @@ class Emulator:
         self.layout = m.Layout(RING_BASE, BEAM_STRIDE, DEPTH, WIDE_CHANNELS,
                                WIDE_CHANNELS // WIDE_SB_CHANNELS, WIDE_SB_CHANNELS)
         self.beam_start = {0: SECOND_SEQ + 33, 1: SECOND_SEQ + 32}
+
+        # or at the refused row, whose slot 0 is then never written and whose range is counted
+        if self.refused_new:
+            self.beam_start[0] = SECOND_SEQ + 32
+            self.count(m.CNT_INVALID_RANGE)
         self.packet(1, SECOND_SEQ + 32, {})
         for i in (33, 34):
             for beam in (0, 1):
@@ -720,6 +728,27 @@ def read_twice(run):
                 fields[2] = str(int(fields[2]) - shift)
             copies.append(" ".join(fields))
         return sort_dram(dram + copies)
+    return change
+
+
+def reads_before_bump(run):
+    """The reads of tag 7 are issued later, so they return 40 cycles before the bump that drops
+    the queued job on the same rows."""
+    lines = set(run.job_lines[7])
+    returns = [int(line.split()[1]) for line in lines if line.startswith("R ")]
+    shift = run.bump_cycle - 40 - max(returns)
+
+    def change(dram):
+        out = []
+        for line in dram:
+            if line in lines:
+                fields = line.split()
+                fields[1] = str(int(fields[1]) + shift)
+                if fields[0] == "AR":
+                    fields[2] = str(int(fields[2]) + shift)
+                line = " ".join(fields)
+            out.append(line)
+        return sort_dram(out)
     return change
 
 
@@ -1166,12 +1195,25 @@ def main():
             failures += 1
             print("Error: the clean run fails the scoreboard:")
             print("\n".join("    " + line for line in text.splitlines()[:30]))
+
+        # the same run with the refused row in the new generation
+        other = os.path.join(work, "refused_new")
+        Emulator(other, refused_new=True).run()
+        code, text = scoreboard(other)
+        if code or "TEST PASSED" not in text:
+            failures += 1
+            print("Error: the run with a refused row in the new generation fails the scoreboard:")
+            print("\n".join("    " + line for line in text.splitlines()[:30]))
+        else:
+            print("%-40s %s" % ("refused row in the new generation", "passed as it should"))
         legal = [("32 read bursts outstanding at the end", "dram_log.txt",
                   extra_reads(32, run.abandoned_reads)),
                  ("vector of the last result cut by the reset", "rec_log.txt", vector_cut),
                  ("DM offset off by 1% of its error", "rec_log.txt",
                   dm_share(11, 5, 0.01, "error")),
-                 ("no vectors", ("apb_log.txt", "rec_log.txt"), (vectors_off, no_vectors))]
+                 ("no vectors", ("apb_log.txt", "rec_log.txt"), (vectors_off, no_vectors)),
+                 ("reads returning 40 cycles before a bump that drops a queued job on their rows",
+                  "dram_log.txt", reads_before_bump(run))]
         checks = faults(run) + legal
         for name, path, change in checks:
             case = os.path.join(work, name.replace(" ", "_"))
