@@ -109,10 +109,12 @@ model counts the read beats returned from the job's ring, and the
 testbench waits until no read has moved for 5,000 cycles. The test fails
 unless at least one beat and fewer than all of the job's beats have
 returned, and again if any read moves before the sink is released. In
-``top-gen-wrap-sink`` ten jobs ahead stop the long job after 1,048 of its
-3,224 beats. That number of jobs suits the present buffering of the record
-path. A change of buffering shows as a failure of this condition, and the
-case parameter ``ahead`` must then be set again.
+``top-gen-wrap-sink`` 14 jobs ahead stop the long job after 1,048 of its
+3,224 beats. Ten did so before the records grew to seven words, and now let
+every beat return, while 16 stop the job before its first beat. That number
+of jobs suits the present buffering of the record path. A change of
+buffering shows as a failure of this condition, and the case parameter
+``ahead`` must then be set again.
 
 ``make top`` runs the set that ``make test`` includes. ``make top-long``
 runs the long ones, named in ``TOP_LONG_TESTS`` of ``dv/top/top.mk``, each
@@ -474,9 +476,10 @@ near 0. ``arrival-dm-sweep`` reports ``dm_sweep_linear_residual_rms`` and
 ``_max`` (recovered minus injected offset), ``dm_sweep_linear_pull_rms``
 (the residuals over the block's errors), ``dm_sweep_linear_error_mean`` and
 ``dm_sweep_linear_slope``, and prints each injected and recovered offset.
-With the model's records in place of the block's, the sweep gives a
-residual rms of 0.0026 DM codes against a mean error of 0.0033, a slope of
-1.001, and a nearest-mode arrival bias of 0.12 row at most.
+On the block the sweep gives a residual rms of 0.0026 DM codes against a
+mean error of 0.0033 (a pull rms of 0.79), a largest residual of 0.0067, a
+slope of 1.001, and a nearest-mode arrival bias of 0.12 row at most against
+0.022 in linear mode.
 
 Port timing cases
 -----------------
@@ -594,6 +597,13 @@ case seed is also the simulator seed unless ``SEED`` is given.
        24 candidates on readable rows around each change (``bump_jobs``),
        20% of memory bursts in the latency tail up to 600 cycles, and at
        least 65 result records and 9 dispatched GENERATION drops
+   * - ``traffic-bump-b``
+     - default
+     - 256, 8 x 32 and 4 x 64
+     - 64
+     - as ``traffic-bump`` with another seed, which gives a candidate that
+       intake must drop as EXPIRED a few rows after the start of its
+       generation (a known issue)
    * - ``traffic-stall``
      - default
      - 256, 8 x 32 and 4 x 64
@@ -947,14 +957,17 @@ RDERR must carry neither ARRIVAL, tau nor ``err_tau``. A token must have T
 0. The spectral fit uses the subbands whose only flag is ARRIVAL. In linear
 mode the DM fields are compared with a float64 weighted fit of the
 vector's arrivals over the subbands without a flag (DM count and
-DM_SINGULAR exactly, the offsets within 2% of their errors, the errors
-within 2% or half a unit of the last place, the DM chi-square within 2%
-plus 0.01), and a determinant within 0.1% of ``DET_THRESH`` may go either
-way. In nearest mode every DM field, the DM count and DM_SINGULAR must be
-0. Without a vector, the DM fit is tried with every combination of read
+DM_SINGULAR exactly, the offsets within 2% of their errors and the errors
+within 2%, each or within half a unit of the last place, and the DM
+chi-square within 2% plus 0.01 while every arrival weight is below 2^17),
+and a determinant within 0.1% of ``DET_THRESH`` may go either way. In
+nearest mode every DM field, the DM count and DM_SINGULAR must be 0. Without a vector, the DM fit is tried with every combination of read
 flags that the subbands may carry, as the spectral fit is, and ARRIVAL in
 the result flags is required only from subbands that cannot carry a read
-flag.
+flag. On the block, ``top-traffic-mixed`` checks the arrival of 4,333
+subbands (1,542 of them ARRIVAL), the DM fields of 923 results and 51
+linear-mode DM fits, whose DM offsets lie within 0.001 of their errors of
+the float64 fit.
 Drop reasons are checked against the admission order at intake and, for
 queue drops, against the pointers, ``MARGIN``, ``TIMEOUT`` and the possible
 queue occupancy up to the record. The intake checks are made with the
@@ -1011,7 +1024,9 @@ A case can ask for a least number of result records (``min_results``), of
 GENERATION drops of jobs that had issued reads (``min_generation_drops``)
 of subbands with a clipped delay compared exactly, in nearest and in
 linear mode (``min_clipped``), and of linear-mode DM fits checked
-(``min_dm_fits``), and fails below any of them.
+(``min_dm_fits``), and fails below any of them. The short cases ask for
+about half the DM fits their seeds give, except ``traffic-bump``, whose few
+bursts in windows of 3 rows or more give none.
 
 The scoreboard prints one ``Error:`` line per fault (the first 50) and the
 figures below, which it also appends to ``figures.txt``.
