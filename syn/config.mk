@@ -42,5 +42,12 @@ export MACRO_PLACE_HALO = 2 2
 # 25% once its pool words carried the centred moment
 HVF_UTILIZATION_hvf_mask = 18
 
+# hold repair aims above zero where register outputs feed the write pins of
+# the pool macros, whose clock arrives later than that of the registers, and
+# the fast corner left up to 16 ps of hold unmet after routing at zero
+export HOLD_SLACK_MARGIN ?= $(or $(HVF_HOLD_MARGIN_$(DESIGN_NAME)),0)
+HVF_HOLD_MARGIN_hvf_mask = 30
+HVF_HOLD_MARGIN_hvf_top = 30
+
 # per-corner timing and open nets for the layout check
 export POST_FINAL_REPORT_TCL = $(HVF_ROOT)/syn/final_corners.tcl
