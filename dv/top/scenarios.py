@@ -433,14 +433,14 @@ def throughput(s, p):
     t.set_window(6, on, pre, post, guard)
     short = p.get("short", False)
     if short:
-        t.set_window(6, 1, 1, 1, 0)
+        t.set_window(6, p.get("short_on", 1), 1, 1, 0)
     sky = Sky(t.channels, s.seed, sigma=SIGMA)
     depth = p.get("depth", 64)
     margin = 16
     latency = p.get("latency", 200)
     s.memory(latency, latency, 1, 1, 0, 0, 0)
     s.bring_up(t, depth, margin=margin, vector=False)
-    fixed = sum(t.windows[6]) + guard + m.extra_rows(mode) if not short else 3
+    fixed = sum(t.windows[6]) + t.windows[6][3] + m.extra_rows(mode)
     if short:
         dm = 0
     else:
