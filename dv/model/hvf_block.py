@@ -121,6 +121,7 @@ class Block:
         for bank in self.banks:
             bank.written = False
             bank.epoch = 0
+            bank.clear_parameters()
         self.counters = [Counter() for _ in range(m.COUNTERS)]
         self.ring = m.RingState()
         self.timeline = [self.ring.copy()]

@@ -232,6 +232,15 @@ class Bank:
         self.epoch = 0
         self.refs = 0
 
+    def clear_parameters(self):
+        """Reset clears the parameters, window entries, EDGE and REF_DELAY;
+        the channel tables keep their contents."""
+        for name in self.PARAM_BITS:
+            setattr(self, name, 0)
+        self.window = [Window() for _ in range(WINDOW_CODES)]
+        self.edge[:] = 0
+        self.ref_delay[:] = 0
+
     def consistent(self):
         b = self.build
         return (self.subbands * self.sb_channels == self.channels
@@ -996,9 +1005,11 @@ def dm_fit_subbands(subbands, window, ref_delay, delay_mode, det_thresh, flags=N
     return dm_fit(r, tau, w, window.on, det_thresh)
 
 
-def fixed_signed(value, frac, bits=32):
+def fixed_signed(value, frac, bits=32, symmetric=False):
+    """Rounded and saturated; a symmetric field never takes its most negative value."""
     raw = int(round(value * (1 << frac)))
-    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, raw))
+    low = -(1 << (bits - 1)) + int(symmetric)
+    return max(low, min((1 << (bits - 1)) - 1, raw))
 
 
 def fixed_unsigned(value, frac, bits=32):
@@ -1139,7 +1150,8 @@ def pack_vector_subband(sb, tau=0.0, err_tau=0.0):
         p & mask64,
         ((t >> 64) << 48) | (p >> 64),
         t & mask64,
-        ((fixed_signed(tau, TAU_FRAC) & SEQ_MASK) << 32) | fixed_unsigned(err_tau, RES_FRAC),
+        ((fixed_signed(tau, TAU_FRAC, symmetric=True) & SEQ_MASK) << 32)
+        | fixed_unsigned(err_tau, RES_FRAC),
     ]
 
 

@@ -590,6 +590,20 @@ def test_matcher_catches_faults():
                 check(not passed, "the matcher misses the planted fault %s" % fault)
 
 
+def test_reset_clears_parameters():
+    from hvf_block import Block
+    block = Block(m.Build("hvf"))
+    base = m.BANK_BASE[1]
+    for offset, data in ((m.TBL_DELAY + 8, 0x123456), (m.TBL_C_MAX, 77), (m.TBL_WINDOW, 0x40002),
+                         (m.TBL_EDGE + 4, 300), (m.TBL_REF_DELAY + 8, 999)):
+        check(not block.apb_write(base + offset, data), "bank 1 write at 0x%x" % offset)
+    block.reset()
+    reads = [block.apb_read(base + offset)["value"] for offset in
+             (m.TBL_DELAY + 8, m.TBL_C_MAX, m.TBL_WINDOW, m.TBL_EDGE + 4, m.TBL_REF_DELAY + 8)]
+    check(reads == [0x123456, 0, 0, 0, 0],
+          "reset keeps the channel tables and clears the rest: %s" % reads)
+
+
 def test_delay_mode_register():
     bank = m.Bank(m.Build("hvf"))
     check(bank.decode(0xF01C) == ("param", "delay_mode"), "DELAY_MODE at 0xF01C")

@@ -114,7 +114,7 @@ def check_arrival(got, sb, flags, alt, accuracy=None):
             return ["tau %.6f err_tau %.6f, expected 0 for a subband without an arrival"
                     % (got["tau"], got["err_tau"])]
         return []
-    tau = saturate(tau, m.TAU_FRAC)
+    tau = saturate(tau, m.TAU_FRAC, symmetric=True)
     err = saturate(err, m.RES_FRAC, False)
     problems = []
     tau_bound = TAU_REL * abs(tau) + TAU_ABS
@@ -186,10 +186,11 @@ def close(got, ref, abs_tol, rel_tol, floor=0.0):
     return abs(got - ref) <= max(abs_tol + rel_tol * abs(ref), floor)
 
 
-def saturate(value, frac, signed=True):
+def saturate(value, frac, signed=True, symmetric=False):
     scale = 2.0 ** frac
     if signed:
-        return max(-2.0 ** 31 / scale, min((2.0 ** 31 - 1) / scale, value))
+        low = -(2.0 ** 31 - 1) if symmetric else -2.0 ** 31
+        return max(low / scale, min((2.0 ** 31 - 1) / scale, value))
     return max(0.0, min((2.0 ** 32 - 1) / scale, value))
 
 
