@@ -290,7 +290,14 @@ def match_result(words, vector, alt, accuracy, arrivals=None):
                 else:
                     problems += ["subband %d: %s" % (j, p) for p in
                                  check_arrival(got, sb, got["flags"], alt, tau_figures)]
-            elif got["tau_raw"] or got["err_raw"]:
+                    # with the values known, ARRIVAL follows from them and the other flags
+                    want = (not got["flags"] & m.FLAGS_UNMEASURED and m.arrival_rule(
+                        sb.f, sb.q, sb.t, alt["on"], alt.get("edge", 0),
+                        alt.get("delay_mode", m.DELAY_NEAREST)))
+                    if bool(got["flags"] & m.FLAG_ARRIVAL) != want:
+                        problems.append("subband %d flags %02x: ARRIVAL %s" % (
+                            j, got["flags"], "expected" if want else "not expected"))
+            elif got["tau_raw"] or got["err_raw"] or got["flags"] & m.FLAG_ARRIVAL:
                 problems.append("subband %d flags %02x with an arrival" % (j, got["flags"]))
             choices.append([outcome_class(got["flags"])])
         flag_union = 0
