@@ -264,6 +264,9 @@ offset and error, is reported beside it.
        (``dm_pull_rms`` from 0.8 to 1.25)
    * - ``dm_pull_rms_block``
      - the same with the block's DM offset and error
+   * - ``arrival_pull_rms``
+     - float64 arrival offset minus the injected arrival over its float64
+       error, over the same results
    * - ``arrival_bias_nearest``
      - mean over the measured subbands of nearest-mode results of the
        block's tau minus the true arrival, which is the fluence-weighted
@@ -285,7 +288,8 @@ The DM pull depends only on the exact sums, which the block must
 reproduce, so the model alone gives its value. An ideal float64 block
 (``dv/model/hvf_ideal.py``) answering the generated cases gives
 ``dm_pull_rms`` 0.922 over the 200 linear-mode bursts of
-``accuracy-survey`` and 0.978 over the 2,000 of ``accuracy-linear``. In
+``accuracy-survey`` and 0.978 over the 2,000 of ``accuracy-linear``, and
+``arrival_pull_rms`` 0.943 and 0.976. In
 nearest mode the model's arrival bias is -0.006 rows on
 ``accuracy-survey``, where the box fills the window and every measured
 subband with a non-zero T is flagged ARRIVAL.

@@ -179,6 +179,8 @@ def dm_figures(res, dm):
         "block_offset": res["dm_offset"],
         "block_error": res["dm_error"],
         "block_arrival": res["arrival"],
+        "float64_arrival": dm.arrival,
+        "float64_arrival_error": dm.arrival_error,
     }
 
 
@@ -620,12 +622,15 @@ def injected_dm_figures(expect, arrivals, matched, figures):
     injected = expect.get("injected_dm", {})
     pulls = []
     block_pulls = []
+    arrival_pulls = []
     bias = []
     for key, truth in sorted(injected.items()):
         tag = int(key)
         if truth["mode"] == m.DELAY_LINEAR and tag in arrivals["by_tag"]:
             d = arrivals["by_tag"][tag]
             pulls.append((d["float64_offset"] - truth["offset"]) / d["float64_error"])
+            arrival_pulls.append((d["float64_arrival"] - truth["arrival"])
+                                 / d["float64_arrival_error"])
             if d["block_error"] > 0:
                 block_pulls.append((d["block_offset"] - truth["offset"]) / d["block_error"])
         if truth["mode"] == m.DELAY_NEAREST and tag in matched and matched[tag][1] is not None:
@@ -638,6 +643,9 @@ def injected_dm_figures(expect, arrivals, matched, figures):
         figure(figures, "dm_pull_rms", math.sqrt(sum(p * p for p in pulls) / len(pulls)))
         figure(figures, "dm_pull_mean", sum(pulls) / len(pulls))
         figure(figures, "dm_pull_count", len(pulls))
+    if arrival_pulls:
+        figure(figures, "arrival_pull_rms",
+               math.sqrt(sum(p * p for p in arrival_pulls) / len(arrival_pulls)))
     if block_pulls:
         figure(figures, "dm_pull_rms_block",
                math.sqrt(sum(p * p for p in block_pulls) / len(block_pulls)))
