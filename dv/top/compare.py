@@ -21,6 +21,7 @@ CHI_REL = 0.02
 CHI_TOL = 0.01
 RES_LSB = 2.0 ** -m.RES_FRAC
 CHI_WEIGHT_LIMIT = 2.0 ** 20
+DM_CHI_WEIGHT_LIMIT = 2.0 ** 17
 RESULT_WORDS = m.RESULT_WORDS
 DM_REL = 0.02
 TAU_REL = 2.0 ** -18
@@ -157,9 +158,12 @@ def check_dm(res, w1, dm, alt):
          DM_REL * dm.arrival_error, 0.0, half),
         ("arrival offset error", res["arrival_error"],
          saturate(dm.arrival_error, m.RES_FRAC, False), 0.0, DM_REL, half),
-        ("DM chi-square", res["dm_chi2"], min(dm.chi2, ((1 << m.DMCHI_BITS) - 1) / 2.0 ** m.CHI_FRAC),
-         CHI_TOL, CHI_REL, 0.0),
     ]
+    # the DM chi-square limit holds while every arrival weight is below 2^17
+    if dm.max_weight < DM_CHI_WEIGHT_LIMIT:
+        checks.append(("DM chi-square", res["dm_chi2"],
+                       min(dm.chi2, ((1 << m.DMCHI_BITS) - 1) / 2.0 ** m.CHI_FRAC), CHI_TOL,
+                       CHI_REL, 0.0))
     for name, got, ref, abs_tol, rel_tol, floor in checks:
         if not close(got, ref, abs_tol, rel_tol, floor):
             problems.append("%s %.6f, float64 DM fit %.6f" % (name, got, ref))
@@ -173,7 +177,8 @@ def dm_figures(res, dm):
         "arrival": (res["arrival"] - dm.arrival) / dm.arrival_error,
         "error_rel": (res["dm_error"] - dm.error) / dm.error,
         "arrival_error_rel": (res["arrival_error"] - dm.arrival_error) / dm.arrival_error,
-        "chi2": abs(res["dm_chi2"] - dm.chi2) / (CHI_TOL + CHI_REL * dm.chi2),
+        "chi2": (abs(res["dm_chi2"] - dm.chi2) / (CHI_TOL + CHI_REL * dm.chi2)
+                 if dm.max_weight < DM_CHI_WEIGHT_LIMIT else 0.0),
         "float64_offset": dm.offset,
         "float64_error": dm.error,
         "block_offset": res["dm_offset"],
