@@ -247,10 +247,10 @@ offset and error, is reported beside it.
    * - ``index_offset_<mode>_mean``, ``_rms``, ``_count``
      - fitted index minus injected index per delay mode, without SINGULAR
        results
-   * - ``tau_worst_of_bound``, ``err_tau_worst_rel``
-     - largest difference of tau from ``T / (2F)`` as a fraction of its
-       tolerance, and largest relative difference of ``err_tau`` from
-       float64, over every measured subband of every vector
+   * - ``tau_worst_of_bound``, ``err_tau_worst_of_bound``
+     - largest difference of tau from ``T / (2F)`` and of ``err_tau`` from
+       float64, each as a fraction of its tolerance, over every measured
+       subband of every vector
    * - ``dm_offset_worst_of_error``, ``arrival_offset_worst_of_error``
      - largest difference of the DM offset and the arrival offset from the
        float64 DM fit, in units of their float64 errors
@@ -285,14 +285,46 @@ as ``snr_lowest`` and the number of bursts left out as
 ``bursts_rejected``.
 
 The DM pull depends only on the exact sums, which the block must
-reproduce, so the model alone gives its value. An ideal float64 block
-(``dv/model/hvf_ideal.py``) answering the generated cases gives
-``dm_pull_rms`` 0.922 over the 200 linear-mode bursts of
-``accuracy-survey`` and 0.978 over the 2,000 of ``accuracy-linear``, and
-``arrival_pull_rms`` 0.943 and 0.976. In
-nearest mode the model's arrival bias is -0.006 rows on
-``accuracy-survey``, where the box fills the window and every measured
-subband with a non-zero T is flagged ARRIVAL.
+reproduce, so the model alone gives its float64 value before a run.
+``accuracy-survey`` and ``accuracy-linear`` pass on the RTL in the
+simulator with the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``accuracy-survey``
+     - ``accuracy-linear``
+   * - ``index_worst``, ``error_worst_rel``
+     - 1.1e-5, 9.1e-5
+     - 1.3e-5, 1.0e-4
+   * - ``snr_lowest``, ``bursts_rejected``
+     - 5.057, 16
+     - 5.001, 147
+   * - ``tau_worst_of_bound``, ``err_tau_worst_of_bound``
+     - 0.495, 0.455 (4,000 arrivals)
+     - 0.499, 0.433 (32,000 arrivals)
+   * - ``dm_offset_worst_of_error``, ``arrival_offset_worst_of_error``
+     - 6.0e-4, 8.8e-4
+     - 7.8e-4, 1.5e-3
+   * - ``dm_error_worst_rel``, ``arrival_error_worst_rel``
+     - 4.9e-4, 5.3e-4
+     - 6.0e-4, 9.3e-4
+   * - ``dm_chi2_worst_of_bound``
+     - 0.015
+     - 0.023
+   * - ``dm_pull_rms`` and ``dm_pull_rms_block``
+     - 0.922 and 0.922 (200 fits)
+     - 0.978 and 0.978 (2,000 fits)
+   * - ``dm_pull_mean``, ``arrival_pull_rms``
+     - 0.092, 0.943
+     - 0.009, 0.976
+   * - ``arrival_bias_nearest``
+     - -0.006 rows (800 subbands)
+     -
+
+In nearest mode the box of ``accuracy-survey`` fills its window, so every
+measured subband with a non-zero T is flagged ARRIVAL there.
 
 .. list-table::
    :header-rows: 1

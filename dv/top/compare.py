@@ -125,7 +125,7 @@ def check_arrival(got, sb, flags, alt, accuracy=None):
     if abs(got["err_tau"] - err) > err_bound:
         problems.append("err_tau %.7f, float64 %.7f" % (got["err_tau"], err))
     if accuracy is not None:
-        accuracy.append((abs(got["tau"] - tau) / tau_bound, abs(got["err_tau"] - err) / err,
+        accuracy.append((abs(got["tau"] - tau) / tau_bound, abs(got["err_tau"] - err) / err_bound,
                          alt.get("delay_mode", m.DELAY_NEAREST)))
     return problems
 
@@ -609,7 +609,7 @@ def arrival_figures(arrivals, figures):
     """Worst arrival and DM differences, each over its own bound (1 is the bound)."""
     if arrivals["tau"]:
         figure(figures, "tau_worst_of_bound", worst([a[0] for a in arrivals["tau"]]))
-        figure(figures, "err_tau_worst_rel", worst([a[1] for a in arrivals["tau"]]))
+        figure(figures, "err_tau_worst_of_bound", worst([a[1] for a in arrivals["tau"]]))
         figure(figures, "arrivals_checked", len(arrivals["tau"]))
     if arrivals["dm"]:
         dm = arrivals["dm"]
