@@ -285,42 +285,51 @@ as ``snr_lowest`` and the number of bursts left out as
 ``bursts_rejected``.
 
 The DM pull depends only on the exact sums, which the block must
-reproduce, so the model alone gives its float64 value before a run.
-``accuracy-survey`` and ``accuracy-linear`` pass on the RTL in the
-simulator with the figures below.
+reproduce, so the model alone gives its float64 value before a run. The
+three survey cases pass on the RTL in the simulator with the figures below.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - ``accuracy-survey``
+     - ``accuracy``
      - ``accuracy-linear``
    * - ``index_worst``, ``error_worst_rel``
      - 1.1e-5, 9.1e-5
+     - 1.6e-5, 9.2e-5
      - 1.3e-5, 1.0e-4
    * - ``snr_lowest``, ``bursts_rejected``
      - 5.057, 16
+     - 5.009, 174
      - 5.001, 147
    * - ``tau_worst_of_bound``, ``err_tau_worst_of_bound``
      - 0.495, 0.455 (4,000 arrivals)
+     - 0.500, 0.471 (32,000 arrivals)
      - 0.499, 0.433 (32,000 arrivals)
    * - ``dm_offset_worst_of_error``, ``arrival_offset_worst_of_error``
      - 6.0e-4, 8.8e-4
+     - 8.6e-4, 1.1e-3
      - 7.8e-4, 1.5e-3
    * - ``dm_error_worst_rel``, ``arrival_error_worst_rel``
      - 4.9e-4, 5.3e-4
+     - 6.1e-4, 8.4e-4
      - 6.0e-4, 9.3e-4
    * - ``dm_chi2_worst_of_bound``
      - 0.015
+     - 0.021
      - 0.023
    * - ``dm_pull_rms`` and ``dm_pull_rms_block``
      - 0.922 and 0.922 (200 fits)
+     - 1.006 and 1.006 (1,000 fits)
      - 0.978 and 0.978 (2,000 fits)
    * - ``dm_pull_mean``, ``arrival_pull_rms``
      - 0.092, 0.943
+     - 0.026, 1.019
      - 0.009, 0.976
    * - ``arrival_bias_nearest``
      - -0.006 rows (800 subbands)
+     - -0.004 rows (16,000 subbands)
      -
 
 In nearest mode the box of ``accuracy-survey`` fills its window, so every
