@@ -21,6 +21,7 @@ CHI_REL = 0.02
 CHI_TOL = 0.01
 RES_LSB = 2.0 ** -m.RES_FRAC
 CHI_WEIGHT_LIMIT = 2.0 ** 20
+DM_CHI_WEIGHT_LIMIT = 2.0 ** 17
 RESULT_WORDS = m.RESULT_WORDS
 DM_REL = 0.02
 TAU_REL = 2.0 ** -18
@@ -114,7 +115,7 @@ def check_arrival(got, sb, flags, alt, accuracy=None):
             return ["tau %.6f err_tau %.6f, expected 0 for a subband without an arrival"
                     % (got["tau"], got["err_tau"])]
         return []
-    tau = saturate(tau, m.TAU_FRAC)
+    tau = saturate(tau, m.TAU_FRAC, symmetric=True)
     err = saturate(err, m.RES_FRAC, False)
     problems = []
     tau_bound = TAU_REL * abs(tau) + TAU_ABS
@@ -124,7 +125,7 @@ def check_arrival(got, sb, flags, alt, accuracy=None):
     if abs(got["err_tau"] - err) > err_bound:
         problems.append("err_tau %.7f, float64 %.7f" % (got["err_tau"], err))
     if accuracy is not None:
-        accuracy.append((abs(got["tau"] - tau) / tau_bound, abs(got["err_tau"] - err) / err,
+        accuracy.append((abs(got["tau"] - tau) / tau_bound, abs(got["err_tau"] - err) / err_bound,
                          alt.get("delay_mode", m.DELAY_NEAREST)))
     return problems
 
@@ -157,9 +158,12 @@ def check_dm(res, w1, dm, alt):
          DM_REL * dm.arrival_error, 0.0, half),
         ("arrival offset error", res["arrival_error"],
          saturate(dm.arrival_error, m.RES_FRAC, False), 0.0, DM_REL, half),
-        ("DM chi-square", res["dm_chi2"], min(dm.chi2, ((1 << m.DMCHI_BITS) - 1) / 2.0 ** m.CHI_FRAC),
-         CHI_TOL, CHI_REL, 0.0),
     ]
+    # the DM chi-square limit holds while every arrival weight is below 2^17
+    if dm.max_weight < DM_CHI_WEIGHT_LIMIT:
+        checks.append(("DM chi-square", res["dm_chi2"],
+                       min(dm.chi2, ((1 << m.DMCHI_BITS) - 1) / 2.0 ** m.CHI_FRAC), CHI_TOL,
+                       CHI_REL, 0.0))
     for name, got, ref, abs_tol, rel_tol, floor in checks:
         if not close(got, ref, abs_tol, rel_tol, floor):
             problems.append("%s %.6f, float64 DM fit %.6f" % (name, got, ref))
@@ -173,12 +177,15 @@ def dm_figures(res, dm):
         "arrival": (res["arrival"] - dm.arrival) / dm.arrival_error,
         "error_rel": (res["dm_error"] - dm.error) / dm.error,
         "arrival_error_rel": (res["arrival_error"] - dm.arrival_error) / dm.arrival_error,
-        "chi2": abs(res["dm_chi2"] - dm.chi2) / (CHI_TOL + CHI_REL * dm.chi2),
+        "chi2": (abs(res["dm_chi2"] - dm.chi2) / (CHI_TOL + CHI_REL * dm.chi2)
+                 if dm.max_weight < DM_CHI_WEIGHT_LIMIT else 0.0),
         "float64_offset": dm.offset,
         "float64_error": dm.error,
         "block_offset": res["dm_offset"],
         "block_error": res["dm_error"],
         "block_arrival": res["arrival"],
+        "float64_arrival": dm.arrival,
+        "float64_arrival_error": dm.arrival_error,
     }
 
 
@@ -186,10 +193,11 @@ def close(got, ref, abs_tol, rel_tol, floor=0.0):
     return abs(got - ref) <= max(abs_tol + rel_tol * abs(ref), floor)
 
 
-def saturate(value, frac, signed=True):
+def saturate(value, frac, signed=True, symmetric=False):
     scale = 2.0 ** frac
     if signed:
-        return max(-2.0 ** 31 / scale, min((2.0 ** 31 - 1) / scale, value))
+        low = -(2.0 ** 31 - 1) if symmetric else -2.0 ** 31
+        return max(low / scale, min((2.0 ** 31 - 1) / scale, value))
     return max(0.0, min((2.0 ** 32 - 1) / scale, value))
 
 
@@ -289,7 +297,14 @@ def match_result(words, vector, alt, accuracy, arrivals=None):
                 else:
                     problems += ["subband %d: %s" % (j, p) for p in
                                  check_arrival(got, sb, got["flags"], alt, tau_figures)]
-            elif got["tau_raw"] or got["err_raw"]:
+                    # with the values known, ARRIVAL follows from them and the other flags
+                    want = (not got["flags"] & m.FLAGS_UNMEASURED and m.arrival_rule(
+                        sb.f, sb.q, sb.t, alt["on"], alt.get("edge", 0),
+                        alt.get("delay_mode", m.DELAY_NEAREST)))
+                    if bool(got["flags"] & m.FLAG_ARRIVAL) != want:
+                        problems.append("subband %d flags %02x: ARRIVAL %s" % (
+                            j, got["flags"], "expected" if want else "not expected"))
+            elif got["tau_raw"] or got["err_raw"] or got["flags"] & m.FLAG_ARRIVAL:
                 problems.append("subband %d flags %02x with an arrival" % (j, got["flags"]))
             choices.append([outcome_class(got["flags"])])
         flag_union = 0
@@ -594,7 +609,7 @@ def arrival_figures(arrivals, figures):
     """Worst arrival and DM differences, each over its own bound (1 is the bound)."""
     if arrivals["tau"]:
         figure(figures, "tau_worst_of_bound", worst([a[0] for a in arrivals["tau"]]))
-        figure(figures, "err_tau_worst_rel", worst([a[1] for a in arrivals["tau"]]))
+        figure(figures, "err_tau_worst_of_bound", worst([a[1] for a in arrivals["tau"]]))
         figure(figures, "arrivals_checked", len(arrivals["tau"]))
     if arrivals["dm"]:
         dm = arrivals["dm"]
@@ -612,12 +627,15 @@ def injected_dm_figures(expect, arrivals, matched, figures):
     injected = expect.get("injected_dm", {})
     pulls = []
     block_pulls = []
+    arrival_pulls = []
     bias = []
     for key, truth in sorted(injected.items()):
         tag = int(key)
         if truth["mode"] == m.DELAY_LINEAR and tag in arrivals["by_tag"]:
             d = arrivals["by_tag"][tag]
             pulls.append((d["float64_offset"] - truth["offset"]) / d["float64_error"])
+            arrival_pulls.append((d["float64_arrival"] - truth["arrival"])
+                                 / d["float64_arrival_error"])
             if d["block_error"] > 0:
                 block_pulls.append((d["block_offset"] - truth["offset"]) / d["block_error"])
         if truth["mode"] == m.DELAY_NEAREST and tag in matched and matched[tag][1] is not None:
@@ -630,6 +648,9 @@ def injected_dm_figures(expect, arrivals, matched, figures):
         figure(figures, "dm_pull_rms", math.sqrt(sum(p * p for p in pulls) / len(pulls)))
         figure(figures, "dm_pull_mean", sum(pulls) / len(pulls))
         figure(figures, "dm_pull_count", len(pulls))
+    if arrival_pulls:
+        figure(figures, "arrival_pull_rms",
+               math.sqrt(sum(p * p for p in arrival_pulls) / len(arrival_pulls)))
     if block_pulls:
         figure(figures, "dm_pull_rms_block",
                math.sqrt(sum(p * p for p in block_pulls) / len(block_pulls)))
