@@ -577,7 +577,7 @@ Against a float64 weighted fit of the same subbands, with tau and ``w_tau`` comp
 What the arrival and the DM offset measure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-tau is the fluence-weighted centroid of the subband's interpolated on-pulse series, relative to the middle of its window. In linear mode the edge rows of the window carry the weights ``256 - f_k`` and ``f_k``, so the centroid is exact only for signal inside ``[d_k + 1 - phi, d_k + on - phi)`` rows after s, which is ``on - 1`` rows, with ``phi`` the fraction of the delay. In nearest mode the whole window counts. A pulse partly outside this region pulls the centroid toward the middle, which the edge margin E catches for a pulse cut by at least E rows. The host sets E to about half the boxcar width, plus one row in linear mode.
+tau is the fluence-weighted centroid of the subband's interpolated on-pulse series, relative to the middle of its window. In linear mode the edge rows of the window carry the weights ``256 - f_k`` and ``f_k``, so the centroid is exact only for signal inside ``[d_k + 1 - phi, d_k + on - phi)`` rows after s, which is ``on - 1`` rows, with ``phi`` the fraction of the delay. In nearest mode the whole window counts. A pulse partly outside this region pulls the centroid toward the middle, which the edge margin E catches for a pulse cut by at least E rows. The host sets E to about half the boxcar width, plus one row in linear mode. The arrival needs a window wider than the pulse, because a pulse that fills the window reaches its edges, and with such a margin every measured subband of a window no wider than the boxcar is flagged.
 
 A DM offset b moves subband j's pulse by ``b * r_j`` rows. The measurable offset is therefore limited to a shift of about ``(on - 2 - width) / 2`` rows at the subband with the largest delay constant in linear mode, and ``(on - width) / 2`` in nearest mode, for a pulse of the given width. The regressor is the table's constant ``REF_DELAY``, which the host sets to the mean of the subband's channel constants, not the fluence-weighted mean of the unmasked channels, and the difference scales the offset by under 1% for channels of equal weight within a subband. The variance ignores the burst's own noise, as the spectral weight does. The arrival and its weight are measured in every subband, but the offset is fitted only in linear mode, where each window is placed to 2^-9 row.
 
