@@ -1,9 +1,7 @@
 `include "hvf_build.vh"
 
 bind hvf_top hvf_top_chk #(
-    .ADDR_WIDTH(`HVF_AXI_ADDR_WIDTH),
-    .RES_WORDS(HVF_RES_WORDS),
-    .VEC_SB_WORDS(HVF_VEC_SB_WORDS)
+    .ADDR_WIDTH(`HVF_AXI_ADDR_WIDTH)
 ) u_hvf_top_chk (
     .clk               (clk),
     .rst_n             (rst_n),

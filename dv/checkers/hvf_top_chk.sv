@@ -1,7 +1,5 @@
 module hvf_top_chk #(
-    parameter int ADDR_WIDTH = 40,
-    parameter int RES_WORDS = 7,
-    parameter int VEC_SB_WORDS = 7
+    parameter int ADDR_WIDTH = 40
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,6 +53,12 @@ module hvf_top_chk #(
     input logic irq
 );
 
+  // record lengths from the shared widths, because a netlist top carries no localparams
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hvf_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  localparam int RES_WORDS = HVF_RES_WORDS;
+  localparam int VEC_SB_WORDS = HVF_VEC_SB_WORDS;
   localparam int READS_MAX = 32;
   localparam int WRITES_MAX = 64;
   localparam int APB_LIMIT = 4;

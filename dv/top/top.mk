@@ -33,9 +33,11 @@ top_files = printf "%s\n" "-f rtl/$(1).f" $(TOP_CHECKER_FILES) "-f $(TOP_TB_LIST
 
 top_generate = $(PYTHON) dv/top/gen.py $(call top_case,$(1)) $(2)
 # a case may also write properties of its own (arrival_checks.json), checked first so
-# that their figures reach the comparison's targets
-top_compare = $(PYTHON) dv/top/scenarios_arrival.py $(2); own=$$$$?; \
-  $(PYTHON) dv/top/compare.py $(2) && [ $$$$own = 0 ]
+# that their figures reach the comparison's targets; the mark file keeps the
+# recipe free of shell variables, so that it also serves the gate-level test
+top_compare = rm -f $(2)/own_failed; \
+  $(PYTHON) dv/top/scenarios_arrival.py $(2) || touch $(2)/own_failed; \
+  $(PYTHON) dv/top/compare.py $(2) && test ! -e $(2)/own_failed
 
 top_sim_run = $(call top_files,$(call top_build,$(1)),$(2)/files.f) && \
   $(call sim_command,$(2)/files.f,tb_hvf_top,hvf_top) $$(cat $(2)/plusargs.txt)
