@@ -258,4 +258,44 @@ The plan of the linear delay mode was reviewed before its design by a reviewer w
      - P travels with each subband through the log unit into the fit's store, and the vector carries five words per subband with the layout given in the specification.
      - ``top-linear-wrap``, ``top-linear-gap``, ``top-linear-race``, ``top-linear-dm`` and ``top-linear-onebeat-b2b`` with vectors on, every vector word against the model; ``test-tb_hvf_fit``, ``test-tb_hvf_out`` (vector length)
 
+Per-subband arrival
+-------------------
+
+The plan of the per-subband arrival and the DM fit was reviewed before its design by a reviewer who had no part in it, with the requirements, the plan and the specification of the linear delay mode. The cases of A1 and A2 were worked out on noise-free box pulses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - The plan flagged a subband when ``|tau| > W / 2``, which a noise-free pulse can never reach, because the centroid of positive signal inside the window lies within ``(W - 1) / 2`` of its middle. With W 8, a 2-row box half past the window's end gave tau 3.50 (f 0) or 3.25 (f 128) against a true 4.0 and was not flagged, a bias of 3 to 5 sigma at S/N 50, and a pulse wholly outside the window still gave 3.5. A rounded tau in the block and an exact one in the model could also disagree at the bound.
+     - high
+     - ARRIVAL when ``256 |T| > (256 W - 2 E) F``, decided exactly on the integers, with an edge margin E per window entry in a new per-bank table (about half the boxcar width, plus a row in linear mode).
+     - ``top-arrival-cut`` (cut subbands flagged, centred ones not, the spectral count keeping the cut subbands and the DM count leaving them out); ARRIVAL compared exactly with the model in every full-traffic seed; ``test-tb_hvf_mask`` (subbands at the compare's bound and at the nearest reachable values on each side)
+   * - A2
+     - In linear mode the centroid is exact only over ``W - 1`` rows, because the window's edge rows carry the weights ``256 - f`` and ``f``. With W 2 and f 128, a 1-row box at the window's start gave tau -0.167 against -0.5, and with W 8 and f 128 a 2-row box at the end gave 2.786 against 3.0.
+     - medium
+     - The specification states the exact region ``[d + 1 - phi, d + W - phi)``, the linear-mode limit of ``(W - 2 - width) / 2`` rows on the offset, and flags every measured subband ARRIVAL for W 2 or less in linear mode. The spectrometer model keeps injected pulses a row clear of the window's edges in the accuracy runs.
+     - ``top-arrival-w2`` and ``top-arrival-w1``; ``top-accuracy-linear`` and ``top-accuracy-survey``, with pulses a row clear of the edges
+   * - A3
+     - A DM fit run after the spectral fit on the same moment tree and divider would roughly double the fit's time per job (100 to 200 cycles). With 32-channel subbands, DM 0 and on 1, jobs reach the fit about every 110 cycles, so the job rate would drop by about 45% against a limit of 2%.
+     - high
+     - The DM fit has its own accumulators, fed in the same passes over the subband store as the spectral moments, and its own small solve and divider beside the spectral solve.
+     - ``top-throughput-short-narrow`` and ``top-throughput-short-narrow-linear`` (the narrow build's shortest jobs in both modes, on 1 and on 3), ``top-throughput-16x32-linear``, and every throughput figure of the README against its value before the change; ``test-tb_hvf_fit`` (cycles per job)
+   * - A4
+     - In nearest mode a window starts at the channel's rounded delay, so the arrival carries the mean rounding residual, which grows with the delay constant. At DM code 1 with a largest constant of 0.4 every delay rounds to 0 and the offset read m + b. With 16 subbands of 32 channels the float64 pull rms was 1.57 at S/N 100, against 0.98 to 1.02 in linear mode.
+     - medium
+     - Nearest mode reports the arrivals with the bias stated and makes no DM fit (DM fields zero, DM_SINGULAR clear). The pull criterion applies to linear mode.
+     - ``top-arrival-dm-low`` (DM codes 0 and 1 in both modes); the nearest-mode arrival bias is a figure of ``top-arrival-dm-sweep`` and of the accuracy runs
+   * - A5
+     - A tau bound of 2^-14 relative exceeds 2% of tau's standard deviation once the subband S/N passes about 330, because the standard deviation can be as small as ``|tau|`` over the S/N. At S/N 1,000 the propagated error of the offset was 19% of its error, while the weight format admits S/N up to about 1,500.
+     - medium
+     - tau within ``2^-18 |tau| + 2^-16`` rows, from a pipelined divider on normalized 24-bit operands with 28 quotient bits.
+     - ``test-tb_hvf_log`` (tau and its weight against float64 at the largest S/N); the fixed-point chapter
+
 Fixed-point sizing is derived in the fixed-point chapter.
