@@ -280,7 +280,7 @@ chooses from.
 Results
 -------
 
-The table holds 50 rows. Rows m17 and m24 left it because the linear delay
+The table holds 62 rows. Rows m17 and m24 left it because the linear delay
 mode rewrote their lines, and ``draw`` added m31 and m32 in their place.
 Row m01 left it when the address decode of the access phase of ``hvf_cfg``
 moved into the setup phase and its line went, and ``draw-changed`` added m48
@@ -289,6 +289,21 @@ to m53, two each from the lines that the port registers changed in ``cfg``,
 Rows m33 to m47 were drawn by ``draw-changed`` from the lines that the
 linear delay mode added or modified, two per unit where the unit had them
 (``out`` changed one candidate line, and ``fetch`` and ``ingest`` none).
+Rows m54 to m65 were drawn by ``draw-changed`` from the lines that the
+per-subband arrival and the DM fit added or modified, two each in ``cfg``,
+``integ``, ``mask``, ``log``, ``fit`` and ``out``. They cover the edge-table
+decode, the moment weight and its carry-select add, the ARRIVAL rule of
+linear mode and the token's T, the tau divider's leading-one search and the
+log-add sum, the DM solve's issue count and the fit's start state, and
+DM_SINGULAR and word 6 of the result. Eight were killed by their unit tests
+at once (m54, m56 to m59, m61, m62, m64). m60 is proved by eqy on
+``hvf_log_div`` with the loop variable unmatched, because its extra pass
+reads one bit past the input, which is never taken as set. m63 is proved by
+eqy and pdr on ``hvf_fit`` with ``fit_few_q``, the state and its read
+decode unmatched, because the start state loads ``fit_few_q`` before
+``ST_START`` reads it (6 minutes). m55 and m65 change reset values that
+are never used, but three proof plans each did not close, so both stay
+known survivors.
 
 After that change, every row of the units whose RTL changed was run with
 ``make mutant-ID``, seed 1, at most three at a time on eight cores shared
@@ -319,21 +334,22 @@ induction; the moved proofs were then run again on their own.
      - Count
      - Rows
    * - ``KILLED``
-     - 40
+     - 48
      - m02 to m07, m10, m11, m15, m16, m18 to m23, m25, m26, m28, m29,
-       m31 to m38, m40 to m43, m45 to m48, m50 to m53
+       m31 to m38, m40 to m43, m45 to m48, m50 to m54, m56 to m59, m61,
+       m62, m64
    * - ``PROVED``
-     - 7
-     - m09, m12, m13, m30, m39, m44, m49
+     - 9
+     - m09, m12, m13, m30, m39, m44, m49, m60, m63
    * - ``WAIVED``
      - 2
      - m08, m14
    * - ``KNOWN-SURVIVED``
-     - 1
-     - m27
+     - 3
+     - m27, m55, m65
 
-The survivor m27 is listed in ``dv/known_issues.txt``, so the target
-reports it without failing. The rows that survived a first run are resolved
+The survivors m27, m55 and m65 are listed in ``dv/known_issues.txt``, so the target
+reports them without failing. The rows that survived a first run are resolved
 as follows.
 
 .. list-table::
@@ -406,6 +422,24 @@ as follows.
        holds two copies of the pipeline's multipliers, and the invariant that
        ties a stage's data to its valid bit has to be found bit by bit. The row
        carries no reason and stays a known survivor.
+   * - m55
+     - Open. The changed line is the reset value of ``ap_edge_q``, the
+       edge-table select of ``hvf_cfg``. Every bank access loads it at
+       capture, one cycle before the strobes that read it, so no test can see
+       the mutant. An eqy proof with the select, ``ap_go_q`` and ``ap_start``
+       unmatched failed on the bank's edge strobes, which stayed cut points;
+       with those and the access strobes unmatched it failed on the
+       window-entry partitions, whose write strobe is shared. The row carries
+       no reason and stays a known survivor.
+   * - m65
+     - Open. The changed line is the reset value of ``oe_word6_q``, word 6 of
+       a result in ``hvf_out``. The word count reaches 6 only inside a
+       record that a grant started, and the grant loads the word, so the
+       reset value never reaches the record port. eqy and pdr with the
+       register, the word count and the engine state unmatched failed on the
+       push data of the output register, and again with the grant and the
+       emitted word unmatched. The row carries no reason and stays a known
+       survivor.
    * - m39
      - Proved by induction on ``hvf_mask_pass2``. The loop runs once more with
        ``slot`` equal to ``ROW_LANES``, and that pass writes past the top of
