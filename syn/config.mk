@@ -35,12 +35,18 @@ export GDS_ALLOW_EMPTY = fake.*
 # floorplan and placement; HVF_UTILIZATION_<unit> overrides the utilization
 export CORE_UTILIZATION ?= $(or $(HVF_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(HVF_HALO_$(DESIGN_NAME)),2 2)
 
 # hvf_mask is spread out because at 40% the global router left thousands of
 # gcell edges over capacity and detailed routing ran past 30 minutes, and at
 # 25% once its pool words carried the centred moment
 HVF_UTILIZATION_hvf_mask = 18
+
+# the whole top holds more macro tiles since the integrator's state words
+# and the mask's pool words carry the centred moment; at 40% and a 2 um halo
+# the power grid found channels between macros too narrow for its straps
+HVF_UTILIZATION_hvf_top = 30
+HVF_HALO_hvf_top = 4 4
 
 # hold repair aims above zero where register outputs feed the write pins of
 # the pool macros, whose clock arrives later than that of the registers, and
