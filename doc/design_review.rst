@@ -255,7 +255,7 @@ The plan of the linear delay mode was reviewed before its design by a reviewer w
    * - I3
      - P never reached a record, because the fluence vector is built in the fit unit from its subband store, which the plan left unchanged. P needs up to 94 bits and F 64, so three words per subband could not hold them.
      - medium
-     - P travels with each subband through the log unit into the fit's store, and the vector carries five words per subband with the layout given in the specification.
+     - P travels with each subband through the log unit into the fit's store, and the vector carries five words per subband (seven since the arrival fields joined them) with the layout given in the specification.
      - ``top-linear-wrap``, ``top-linear-gap``, ``top-linear-race``, ``top-linear-dm`` and ``top-linear-onebeat-b2b`` with vectors on, every vector word against the model; ``test-tb_hvf_fit``, ``test-tb_hvf_out`` (vector length)
 
 Per-subband arrival
