@@ -48,14 +48,17 @@ Settings
      - Value
      - Use
    * - ``CORE_UTILIZATION``
-     - 40 (25 for ``hvf_mask``)
+     - 40 (18 for ``hvf_mask``, 30 for the whole top)
      - Core area from the cell area
    * - ``PLACE_DENSITY``
      - 0.60
      - Global placement target density
    * - ``MACRO_PLACE_HALO``
-     - 2 2
+     - 2 2 (4 4 for the whole top)
      - Keep-out around each macro (um)
+   * - ``HOLD_SLACK_MARGIN``
+     - 0 (30 for ``hvf_mask`` and the whole top)
+     - Margin that hold repair aims for (ps)
    * - ``CORNERS``
      - WC BC
      - Timing corners
@@ -64,9 +67,10 @@ Settings
      - Worst paths per corner and open nets
 
 A unit takes its own utilization from ``HVF_UTILIZATION_<unit>`` in
-``syn/config.mk``. ``hvf_mask`` is laid out at 25%, because at 40% its
-global route left thousands of gcell edges over capacity and detailed
-routing did not finish within 30 minutes.
+``syn/config.mk``, and so do the halo and the hold margin. ``hvf_mask`` is
+laid out at 18%, because at 40% its global route left thousands of gcell
+edges over capacity, and at 25% still 1,501 once its pool words carried the
+centred moment.
 
 The final-report hook writes ``6_finish_corners.rpt`` with the three worst
 setup and hold paths of each corner and the count of signal nets that have
@@ -115,12 +119,16 @@ Measured by ``make pnr-TOP`` for every unit, one unit after another, with
 a shared machine of eight cores that ran simulations at the same time.
 ``hvf_cfg``, ``hvf_cand``, ``hvf_ingest`` and ``hvf_fetch`` were laid out
 again, with ``PNR_THREADS=2`` while the whole top was laid out, on the RTL
-whose ports are registered (see the microarchitecture). The other six units
+whose ports are registered (see the microarchitecture). ``hvf_cfg``,
+``hvf_integ``, ``hvf_mask``, ``hvf_log``, ``hvf_fit`` and ``hvf_out`` were
+laid out again on the RTL with the per-subband arrival, two or three at a
+time while other layouts and long simulations ran. The other four units
 have the same RTL as before. The
 target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
-and the minutes are the flow's wall time. Every unit passed.
+and the minutes are the flow's wall time. Every unit passed except
+``hvf_mask``, whose hold at BC misses by 12.9 ps.
 
 .. list-table::
    :header-rows: 1
@@ -136,15 +144,15 @@ and the minutes are the flow's wall time. Every unit passed.
      - Open nets (0)
      - Minutes (< 30)
    * - ``hvf_out``
-     - 9,591
-     - 1,265
-     - 336
-     - 405
-     - 28.6
-     - 35.7
+     - 10,297
+     - 1,380
+     - 337
+     - 404
+     - 25.4
+     - 37.3
      - 0
      - 0
-     - 6.9
+     - 2.8
    * - ``hvf_delay``
      - 27,675
      - 14,120
@@ -156,35 +164,35 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 6.6
    * - ``hvf_integ``
-     - 68,987
-     - 13,197
-     - 523
-     - 1,012
-     - 36.1
-     - 7.6
+     - 103,670
+     - 20,081
+     - 271
+     - 939
+     - 51.9
+     - 6.8
      - 0
      - 0
-     - 5.6
+     - 5.8
    * - ``hvf_log``
-     - 58,480
-     - 8,138
-     - 188
-     - 885
-     - 45.7
-     - 17.5
+     - 82,226
+     - 12,217
+     - 147
+     - 840
+     - 35.5
+     - 15.0
      - 0
      - 0
-     - 5.0
+     - 5.7
    * - ``hvf_cfg``
-     - 70,876
-     - 25,475
-     - 198
-     - 863
-     - 71.2
-     - 35.6
+     - 70,058
+     - 25,755
+     - 375
+     - 941
+     - 20.2
+     - 30.0
      - 0
      - 0
-     - 5.1
+     - 4.8
    * - ``hvf_fetch``
      - 66,095
      - 12,867
@@ -196,15 +204,15 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 4.8
    * - ``hvf_fit``
-     - 73,550
-     - 10,940
-     - 208
-     - 951
-     - 43.7
-     - 16.8
+     - 133,762
+     - 19,296
+     - 180
+     - 827
+     - 39.1
+     - 14.9
      - 0
      - 0
-     - 10.1
+     - 9.8
    * - ``hvf_ingest``
      - 95,080
      - 19,391
@@ -216,15 +224,15 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 5.7
    * - ``hvf_mask``
-     - 183,649
-     - 38,191
-     - 271
-     - 879
-     - 27.1
-     - 4.7
+     - 260,526
+     - 51,543
+     - 134
+     - 840
+     - 35.4
+     - -12.9
      - 0
      - 0
-     - 29.1
+     - 12.1
    * - ``hvf_cand``
      - 137,818
      - 18,608
@@ -237,9 +245,17 @@ and the minutes are the flow's wall time. Every unit passed.
      - 9.2
 
 The smallest setup margins are those of ``hvf_cand``, 99 ps at WC and
-311 ps at BC. The smallest hold margins are at BC, 3.8 ps in ``hvf_fetch``
-and 4.7 ps in ``hvf_mask``. ``hvf_mask`` took 29.1 minutes, close to the
-30-minute limit of a unit, because the machine was loaded by simulations.
+311 ps at BC. The smallest hold margins that pass are at BC, 3.8 ps in
+``hvf_fetch`` and 6.8 ps in ``hvf_integ``.
+
+``hvf_mask`` took three runs on the RTL with the arrival. At 25% its global
+route left 1,501 gcell edges short of tracks, because the pool words grew by
+the centred moment, so the unit is laid out at 18%. That run routed cleanly
+but missed hold at BC by 15.9 ps, on paths from the input register to the
+write-data pins of the pool macros, whose clock arrives about 38 ps after
+that of the register and which need 50 ps of hold. Hold repair at WC with a
+30 ps margin (``HVF_HOLD_MARGIN_hvf_mask``) left 12.9 ps, the figure in the
+table. The miss is listed in the known issues.
 
 The 1R1W wrapper does not use ``fakeregfile_128x64``. With it, the layouts
 of ``hvf_delay``, ``hvf_fetch`` and ``hvf_mask`` ended with router violations

@@ -87,16 +87,25 @@ have the same RTL as before.
      - 55
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 560,906
-     - 141,577
-     - 2.8
-     - upper partial product to its sum in a weighted moment product of
+     - 681,699
+     - 167,200
+     - 1.0
+     - lower partial product to its sum in a weighted moment product of
        ``hvf_fit``
 
-``make synth`` took 7 minutes on a loaded machine. The smallest margin is
-that of ``hvf_top`` (2.8 ps), on a weighted moment product of ``hvf_fit``,
-whose RTL did not change; the run before the port registers gave 18 ps on
-a path of the same product. The
+``make synth`` took 4 to 7 minutes on a loaded machine. The ``hvf_top`` row
+is the run on the RTL with the per-subband arrival, and the unit rows are
+those of the RTL before it. The smallest margin is that of ``hvf_top``
+(1.0 ps), on a weighted moment product of the spectral fit, whose RTL did
+not change; the runs before gave 2.8 ps and 18 ps on paths of the same
+product. The first run with the arrival missed by 41 ps in the
+integrator's read-modify-write, whose 37-bit moment add was a ripple chain
+after the forwarding select. The moment now adds its product into the low
+bits and picks the high bits from the old value, one above or one below it
+by the carry, so the loop is as long as that of the square sum. The pool
+read address of ``hvf_mask`` is now kept in a register instead of being
+added from the base and the row, because the wider pool drives twice as
+many macro pins. The
 smallest margin of a unit run alone is that of ``hvf_fetch`` (5.4 ps), on
 the address setup, whose RTL did not change. It is an
 estimate before placement, and the routed unit is timed in the layout

@@ -2,7 +2,7 @@
 
 Hoverfly-BSI is a burst spectral-index estimator for the search back end of a multi-beam fast-radio-burst survey. It keeps a ring of spectra per beam in external DRAM, queues burst candidates from a dedispersion search, integrates the dedispersed fluence of each candidate in subbands, masks bad channels and fits a power law or a running power law in fixed point. It serves 32 beams of up to 8,192 channels of 8-bit power on one clock (425 MHz target, ASAP7).
 
-This is release 1.0 with the linear delay mode added and the ports of the top registered. Every unit and feature of the specification is built, the full-traffic random tests pass on every seed, the sign-off figures below were measured on this RTL, and the known issues at the end hold no data corruption and no hang.
+This is release 1.0 with the linear delay mode, registered ports of the top, and the per-subband arrival and DM refinement added. Every unit and feature of the specification is built. The full-traffic random tests pass on every seed except one, whose candidate is dropped with the wrong reason (see the known issues). The sign-off figures below were measured on this RTL unless a row says otherwise, and the known issues at the end hold no data corruption and no hang.
 
 ```
  s_axis_spec --> hvf_ingest ==== AXI write ====+
@@ -24,6 +24,7 @@ This is release 1.0 with the linear delay mode added and the ports of the top re
 - Exact on-pulse and off-pulse sums per channel, static and median-based dynamic masking, per-beam gains, exact subband fluence and variance.
 - Two delay modes per bank: each channel's window placed at its delay rounded to the nearest row, or at its delay to 1/256 of a row with linear interpolation between rows, and the variance of the interpolated fluence carried into the fit weight.
 - log2 and exp2 cores, weighted least-squares fit of a power law or running power law, index error, curvature, amplitude and chi-square.
+- The arrival of the burst in every subband, as the fluence-weighted centroid of its on-pulse series from an exact centred moment per channel, with its weight and error and an exact flag for pulses that a window cuts. In linear delay mode a second weighted fit of the arrivals against each subband's delay constant gives a DM offset and the arrival time, with their errors and chi-square.
 - APB4 registers, two table banks with epochs and reference counts, a generation for every ring layout change, counters and a coalesced interrupt.
 
 The specification is [doc/interface.rst](doc/interface.rst), the unit boundaries are in [doc/microarchitecture.rst](doc/microarchitecture.rst), the review findings in [doc/design_review.rst](doc/design_review.rst), the fixed-point sizing in [doc/fixed_point.rst](doc/fixed_point.rst) and the protocol models in [doc/protocol_models.rst](doc/protocol_models.rst). The register header for software is [sw/hvf_regs.h](sw/hvf_regs.h).
