@@ -886,7 +886,7 @@ Counters
    * - 20 + r
      - drop records with reason r, for r from 1 to 10
 
-Two events that hit one counter in the same cycle both count.
+Two events that hit one counter in the same cycle both count. Result and drop records are counted when they retire, so a result followed by a fluence vector is counted when the last word of the vector is accepted.
 
 Tables and banks
 ----------------

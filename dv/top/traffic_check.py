@@ -511,7 +511,8 @@ class Scoreboard:
                     add(m.CNT_DISPATCH, job.cycle, end, 0, 1)
                 continue
             if job.record.kind == m.REC_RESULT:
-                add(m.CNT_RESULT, job.cycle, end)
+                # a result with a vector is counted when the vector retires
+                add(m.CNT_RESULT, job.cycle, job.record.retire)
                 add(m.CNT_DISPATCH, job.cycle, end)
                 self.count_flags(job, add)
             else:
