@@ -6,9 +6,12 @@ PYTHON ?= /usr/bin/python3
 TOP_DIR := $(BUILD)/top
 TOP_CASES := $(sort $(wildcard dv/tests/cases/*.json))
 TOP_ALL_TESTS := $(notdir $(basename $(TOP_CASES)))
-# longer runs, outside make test, with a time limit of their own
+# longer runs, outside make test, with a time limit of their own; they run in
+# Verilator unless TOP_LONG_SIM says otherwise, as the event simulator needs
+# several hours for the survey runs
 TOP_LONG_TESTS := throughput throughput-linear throughput-full accuracy accuracy-linear accuracy-8x32
-TOP_LONG_TIMEOUT ?= 3600
+TOP_LONG_TIMEOUT ?= 7200
+TOP_LONG_SIM ?= verilator
 TOP_CHECKER_FILES := $(sort $(wildcard dv/checkers/*.sv))
 TOP_TB_LIST := dv/tb/hvf_tb.f
 TRAFFIC_TB_LIST := dv/tb/hvf_traffic.f
@@ -19,7 +22,8 @@ top_field = $(shell sed -n 's/.*"$(2)": *"\{0,1\}\([A-Za-z0-9_]*\).*/\1/p' $(cal
 top_build = $(or $(call top_field,$(1),build),hvf)
 top_random = $(if $(filter true,$(call top_field,$(1),random_init)),1,$(RANDOM_INIT))
 top_tag = $(if $(filter 1,$(call top_random,$(1))),-random-init)
-top_dir = $(TOP_DIR)/$(1)/$(or $(2),$(TOP_SIM))$(call top_tag,$(1))
+top_is_long = $(filter $(1),$(TOP_LONG_TESTS) $(TOP_TRAFFIC_LONG))
+top_dir = $(TOP_DIR)/$(1)/$(or $(2),$(if $(call top_is_long,$(1)),$(TOP_LONG_SIM),$(TOP_SIM)))$(call top_tag,$(1))
 top_obj = $(TOP_DIR)/verilator-$(call top_build,$(1))$(call top_tag,$(1))
 
 # random full-traffic cases ("kind": "traffic"), with the long ones ("long": true) in make top-long
@@ -61,7 +65,7 @@ $(foreach t,$(TOP_DIRECTED),$(eval $(call top_test,$(t),verilator)))
 # traffic cases: generator, testbench and scoreboard; the case seed is the
 # simulator seed unless SEED is given, and long cases have an hour
 traffic_files = printf "%s\n" "-f rtl/$(1).f" $(TOP_CHECKER_FILES) "-f $(TRAFFIC_TB_LIST)" >$(2)
-traffic_timeout = $(if $(filter true,$(call top_field,$(1),long)),3600,900)
+traffic_timeout = $(if $(filter true,$(call top_field,$(1),long)),$(TOP_LONG_TIMEOUT),900)
 traffic_obj = $(TOP_DIR)/verilator-traffic-$(call top_build,$(1))$(call top_tag,$(1))
 
 traffic_sim_run = $(call traffic_files,$(call top_build,$(1)),$(2)/files.f) && \
