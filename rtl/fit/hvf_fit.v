@@ -117,7 +117,7 @@ module hvf_fit (
 
   localparam integer COUNT_W = 7;
   localparam integer SLOT_W = HVF_SB_W + 1;
-  localparam integer STORE_DEPTH = 2 * HVF_SB_MAX;
+  localparam integer STORE_DEPTH = 2 << HVF_SB_W;
   localparam integer Q_WORD_W = 80;
   localparam integer T_WORD_W = 80;
   localparam integer P_WORD_W = 94;
@@ -504,11 +504,13 @@ module hvf_fit (
   );
 
   // delay constant of the subband being read, beside the store's latency
+  localparam integer REF_BANK_W = HVF_SB_MAX * HVF_CONST_W;
   wire fit_job_bank = fit_job_q[HVF_JOB_BANK_LSB];
-  wire [HVF_SB_W:0] fit_ref_slot = {fit_job_bank, fit_rd_index[HVF_SB_W-1:0]};
+  wire [REF_BANK_W-1:0] fit_ref_bank = fit_job_bank ? cfg_bank_ref[2*REF_BANK_W-1:REF_BANK_W] :
+      cfg_bank_ref[REF_BANK_W-1:0];
   reg [HVF_CONST_W-1:0] fit_rd_ref_q;
   always @(posedge clk) begin
-    if (fit_pass_read) fit_rd_ref_q <= cfg_bank_ref[fit_ref_slot*HVF_CONST_W+:HVF_CONST_W];
+    if (fit_pass_read) fit_rd_ref_q <= fit_ref_bank[fit_rd_index[HVF_SB_W-1:0]*HVF_CONST_W+:HVF_CONST_W];
   end
 
   // moments

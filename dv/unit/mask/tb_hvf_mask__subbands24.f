@@ -1,0 +1,4 @@
++define+HVF_CHANNELS=3072
++define+HVF_SUBBANDS=24
++define+HVF_MAX_WINDOW=1024
+-f dv/unit/mask/tb_hvf_mask.f
