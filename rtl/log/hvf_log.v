@@ -85,8 +85,7 @@ module hvf_log (
   localparam integer MAG_W = HVF_F_W - 1;
   localparam integer NW_W = $clog2(3 * HVF_WIN_MAX + 1);
   localparam integer ARG_W = HVF_LOG_W + 2;
-  // a subband holds its place for 27 cycles when the sink is ready, so a
-  // stage more in the arrival path needs a deeper queue to keep one per cycle
+  // at least the arrival path's latency, so a ready sink takes one per cycle
   localparam integer QUEUE_DEPTH = 32;
   // -1 + 2 log2(ln 2) in units of 2^-16
   localparam signed [ARG_W-1:0] WEIGHT_OFFSET = -134842;
