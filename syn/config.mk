@@ -55,5 +55,12 @@ export HOLD_SLACK_MARGIN ?= $(or $(HVF_HOLD_MARGIN_$(DESIGN_NAME)),0)
 HVF_HOLD_MARGIN_hvf_mask = 30
 HVF_HOLD_MARGIN_hvf_top = 30
 
+# a second hold repair after global route, for units whose flow pass stops at
+# its buffer cap (20% of the cells); in hvf_mask the 4,000 port inputs, each
+# padded by about 470 ps at WC, took that cap before the macro write data
+export HVF_HOLD_BUFFERS = $(HVF_HOLD_BUFFERS_$(DESIGN_NAME))
+export POST_GLOBAL_ROUTE_TCL = $(if $(HVF_HOLD_BUFFERS),$(HVF_ROOT)/syn/grt_hold.tcl)
+HVF_HOLD_BUFFERS_hvf_mask = 40
+
 # per-corner timing and open nets for the layout check
 export POST_FINAL_REPORT_TCL = $(HVF_ROOT)/syn/final_corners.tcl
