@@ -118,7 +118,8 @@ layout document, three checks at a time on a loaded machine, and
 ``make synth``. The routed netlists of ``hvf_cfg``, ``hvf_cand``,
 ``hvf_ingest`` and ``hvf_fetch``, and both gate-level runs, were checked
 again on the RTL whose ports are registered, the gate-level runs on its
-``make synth`` netlist.
+``make synth`` netlist. The routed netlist of ``hvf_mask`` was checked again,
+alone, on its layout with the second hold repair.
 
 .. list-table::
    :header-rows: 1
@@ -152,7 +153,7 @@ again on the RTL whose ports are registered, the gate-level runs on its
      - 75
    * - ``hvf_mask``
      - proved
-     - 138
+     - 187
    * - ``hvf_cand``
      - proved
      - 119

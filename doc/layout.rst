@@ -22,7 +22,8 @@ smallest first. For each unit the steps are:
    equivalence check.
 #. The stock OpenROAD-flow-scripts flow for ``asap7`` on that netlist, from
    floorplan to the final report. Clock tree synthesis and hold repair are
-   the flow's own.
+   the flow's own, except that ``hvf_mask`` has a second hold repair after
+   global routing (see Settings).
 #. A check of the flow's final metrics and reports.
 
 After the last unit, ``make pnr`` proves every routed netlist equal to its
@@ -62,15 +63,28 @@ Settings
    * - ``CORNERS``
      - WC BC
      - Timing corners
+   * - ``POST_GLOBAL_ROUTE_TCL``
+     - ``syn/grt_hold.tcl`` (``hvf_mask`` only)
+     - Second hold repair after global routing
+   * - ``HVF_HOLD_BUFFERS``
+     - 40 (``hvf_mask`` only)
+     - Buffer cap of the second hold repair (% of the cells)
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/final_corners.tcl``
      - Worst paths per corner and open nets
 
 A unit takes its own utilization from ``HVF_UTILIZATION_<unit>`` in
-``syn/config.mk``, and so do the halo and the hold margin. ``hvf_mask`` is
-laid out at 18%, because at 40% its global route left thousands of gcell
-edges over capacity, and at 25% still 1,501 once its pool words carried the
-centred moment.
+``syn/config.mk``, and so do the halo, the hold margin and the cap of the
+second hold repair. ``hvf_mask`` is laid out at 18%, because at 40% its
+global route left thousands of gcell edges over capacity, and at 25% still
+1,501 once its pool words carried the centred moment.
+
+The flow's own hold repair stops once it has added buffers for 20% of the
+cells. A unit that sets ``HVF_HOLD_BUFFERS_<unit>`` gets the global-route
+hook ``syn/grt_hold.tcl``, which repairs hold again to the same margin with
+that cap, in two rounds. Each round runs in an incremental global route and
+is legalized, because routing the new buffers around congestion takes back
+part of the margin of the first round.
 
 The final-report hook writes ``6_finish_corners.rpt`` with the three worst
 setup and hold paths of each corner and the count of signal nets that have
@@ -122,13 +136,13 @@ again, with ``PNR_THREADS=2`` while the whole top was laid out, on the RTL
 whose ports are registered (see the microarchitecture). ``hvf_cfg``,
 ``hvf_integ``, ``hvf_mask``, ``hvf_log``, ``hvf_fit`` and ``hvf_out`` were
 laid out again on the RTL with the per-subband arrival, two or three at a
-time while other layouts and long simulations ran. The other four units
-have the same RTL as before. The
+time while other layouts and long simulations ran. ``hvf_mask`` was then
+laid out once more with the second hold repair, with ``JOBS=2`` and
+``PNR_THREADS=2``. The other four units have the same RTL as before. The
 target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
-and the minutes are the flow's wall time. Every unit passed except
-``hvf_mask``, whose hold at BC misses by 12.9 ps.
+and the minutes are the flow's wall time. Every unit passed.
 
 .. list-table::
    :header-rows: 1
@@ -224,15 +238,15 @@ and the minutes are the flow's wall time. Every unit passed except
      - 0
      - 5.7
    * - ``hvf_mask``
-     - 260,526
-     - 51,543
-     - 134
-     - 840
-     - 35.4
-     - -12.9
+     - 302,944
+     - 54,979
+     - 133
+     - 839
+     - 39.8
+     - 13.1
      - 0
      - 0
-     - 12.1
+     - 17.5
    * - ``hvf_cand``
      - 137,818
      - 18,608
@@ -245,17 +259,31 @@ and the minutes are the flow's wall time. Every unit passed except
      - 9.2
 
 The smallest setup margins are those of ``hvf_cand``, 99 ps at WC and
-311 ps at BC. The smallest hold margins that pass are at BC, 3.8 ps in
+311 ps at BC. The smallest hold margins are at BC, 3.8 ps in
 ``hvf_fetch`` and 6.8 ps in ``hvf_integ``.
 
-``hvf_mask`` took three runs on the RTL with the arrival. At 25% its global
+``hvf_mask`` took five runs on the RTL with the arrival. At 25% its global
 route left 1,501 gcell edges short of tracks, because the pool words grew by
-the centred moment, so the unit is laid out at 18%. That run routed cleanly
-but missed hold at BC by 15.9 ps, on paths from the input register to the
-write-data pins of the pool macros, whose clock arrives about 38 ps after
-that of the register and which need 50 ps of hold. Hold repair at WC with a
-30 ps margin (``HVF_HOLD_MARGIN_hvf_mask``) left 12.9 ps, the figure in the
-table. The miss is listed in the known issues.
+the centred moment, so the unit is laid out at 18%. At 18% it missed hold at
+BC by 15.9 ps, and by 12.9 ps with a 30 ps hold margin
+(``HVF_HOLD_MARGIN_hvf_mask``), on the paths from the input register to the
+write-data pins of the pool macros. The clock of these pins arrives about
+37 ps after that of the register, and they need 50 ps of hold. A fourth run
+of the same settings gave the same figures.
+
+These paths were left short because hold repair reached its buffer cap
+first. The inputs of the unit, among them the 3,968 bits of ``int_fw_data``,
+missed hold by up to 467 ps at WC, because the minimum input delay of 118 ps
+is counted against a clock insertion delay of about 620 ps at the input
+register. The flow's repair after global routing spent 35,977 buffers on its
+first pass, most of them on these inputs, and stopped at its cap of 43,435
+with 394 write-data pins still below zero at BC. The fifth run adds the
+second hold repair of ``syn/grt_hold.tcl`` with a cap of 40%. Its two rounds
+added 38,684 and 3,734 buffers and reached the 30 ps margin on the global
+routes, of which 13.1 ps at BC were left after detailed routing. That run
+passed with the figures in the table, at 42,418 more cells and
+3,436 um\ :sup:`2` more area than the runs before it, and its routed
+netlist was proved equal to the RTL.
 
 The 1R1W wrapper does not use ``fakeregfile_128x64``. With it, the layouts
 of ``hvf_delay``, ``hvf_fetch`` and ``hvf_mask`` ended with router violations
