@@ -295,7 +295,7 @@ For a candidate at sequence s with DM code m, the largest delay D depends on the
 Admission
 ~~~~~~~~~
 
-At intake the block latches the active bank and its epoch and, in the same cycle, takes a reference on that bank. The candidate is checked in the order below against the active bank and the beam's ring pointers; the first failing check drops it with that reason. The drop record carries the epoch of the latched bank.
+At intake the block latches the active bank and its epoch and, in the same cycle, takes a reference on that bank. The candidate is checked in the order below against the active bank and the beam's ring pointers; the first failing check drops it with that reason. The reason is kept while the drop record waits for room in the drop record buffer, even if the beam's pointers or generation change meanwhile. The drop record carries the epoch of the latched bank.
 
 .. list-table::
    :header-rows: 1

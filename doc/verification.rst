@@ -646,9 +646,9 @@ case seed is also the simulator seed unless ``SEED`` is given.
      - default
      - 256, 8 x 32 and 4 x 64
      - 64
-     - as ``traffic-bump`` with another seed, which gives a candidate that
-       intake must drop as EXPIRED a few rows after the start of its
-       generation (a known issue)
+     - as ``traffic-bump`` with another seed. In the simulator a candidate
+       refused as EXPIRED waits about 1,000 cycles for room in the drop
+       record buffer, across the next bump, and must keep its reason
    * - ``traffic-stall``
      - default
      - 256, 8 x 32 and 4 x 64

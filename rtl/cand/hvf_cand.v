@@ -305,6 +305,7 @@ module hvf_cand (
   reg adm_expired_q;
   reg adm_future_q;
   reg adm_ready_q;
+  reg adm_failed_q;
   reg [1:0] adm_gap_q;
 
   wire adm_hit_gen_bad;
@@ -398,6 +399,8 @@ module hvf_cand (
     end
   end
 
+  // a candidate that failed a check keeps that reason while its record waits for room, and
+  // only one that passed follows the ring events until it enters the queue
   always @(posedge clk) begin
     if (cand_ready) begin
       adm_beam_q     <= cand_beam;
@@ -416,7 +419,8 @@ module hvf_cand (
       adm_expired_q  <= cand_expired;
       adm_future_q   <= cand_future;
       adm_ready_q    <= cand_ready_now;
-    end else begin
+      adm_failed_q   <= (cand_reason != HVF_DROP_NONE) | cand_gen_fail | cand_expired | cand_future;
+    end else if (!adm_failed_q) begin
       adm_gen_fail_q <= adm_gen_fail_q | adm_hit_gen_bad;
       adm_expired_q  <= adm_expired_q | adm_hit_expired;
       adm_ready_q    <= adm_ready_q | adm_hit_ready;

@@ -1164,6 +1164,46 @@ module tb_hvf_cand;
     if (drops_out == drops_before) fail("no job dropped in the bump sweep");
   endtask
 
+  // a candidate refused by a pointer check as the drop record buffer fills waits in admission,
+  // and a restart, a bump or a move of oldest valid meanwhile must not change its reason
+  task automatic phase_drop_wait();
+    int tag;
+    job_ready_percent = 100;
+    for (int k = 0; k < 4; k++) begin
+      drop_ready_percent = 0;
+
+      // eight refusals fill the buffer while the last candidate is in the pipeline
+      for (int i = 0; i < 8; i++) send(21, 32'd2000, 10, 1, 100);
+      if (k < 2) send(21, 32'd1029, 10, 0, 100);
+      else send(21, 32'd9100, 10, 0, 100);
+      wait_sent(200);
+      repeat (40) @(posedge clk);
+      tag = cand_order[cand_order.size()-1];
+      if (cands[tag].admit_reason != (k < 2 ? HVF_DROP_EXPIRED : HVF_DROP_FUTURE))
+        fail($sformatf("tag %0d: drop wait case %0d set up with reason %0d", tag, k,
+                       cands[tag].admit_reason));
+      if (cands[tag].done || s_axis_cand_tready)
+        fail($sformatf("drop wait case %0d: the drop record buffer did not fill", k));
+
+      case (k)
+        0: restart_beam(21, 32'd20000);
+        1: bump_generation(21);
+        2: restart_beam(21, 32'd20000);
+        default: begin
+          beam_committed[21] = 32'd9200;
+          beam_issued[21] = 32'd9200;
+          beam_oldest[21] = 32'd9100;
+          announce(21);
+        end
+      endcase
+      repeat (20) @(posedge clk);
+      drop_ready_percent = 100;
+      wait_done(500);
+      check_admission(1'b1);
+      standard_beams();
+    end
+  endtask
+
   // linear delay mode: the extra row at every check that uses last, and the finer rounding of D
   task automatic phase_linear();
     int tags[$];
@@ -1269,6 +1309,7 @@ module tb_hvf_cand;
     phase_margin();
     phase_stale();
     phase_bump();
+    phase_drop_wait();
     phase_linear();
     for (int i = 0; i < 3; i++) phase_random(3000);
     bank_linear[0] = 1'b1;
