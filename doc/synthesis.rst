@@ -47,10 +47,10 @@ have the same RTL as before.
      - 25
      - beam of the packet context to the low beam offset of the row address in ``hvf_ingest_rx``
    * - ``hvf_cand``
-     - 115,301
-     - 16,978
-     - 7.5
-     - first-entry select of the dispatch to an entry rank of the queue
+     - 115,417
+     - 16,952
+     - 17
+     - ``cfg_age_tick`` to the top bit of the queue's age tick counter
    * - ``hvf_delay``
      - 12,582
      - 12,844
