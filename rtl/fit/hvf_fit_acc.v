@@ -1,7 +1,7 @@
 module hvf_fit_acc #(
     parameter integer WIDTH = 96,
-    parameter integer LOW_W = 32,
-    parameter integer MID_W = 32
+    parameter integer LOW_W = (WIDTH + 2) / 3,
+    parameter integer MID_W = (WIDTH + 2) / 3
 ) (
     input  wire             clk,
     input  wire             rst_n,
