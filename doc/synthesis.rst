@@ -87,18 +87,25 @@ have the same RTL as before.
      - 55
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 681,699
-     - 167,200
-     - 1.0
-     - lower partial product to its sum in a weighted moment product of
-       ``hvf_fit``
+     - 681,414
+     - 167,050
+     - 4.6
+     - weight to the lower partial product of the fourth-power weighted
+       moment of ``hvf_fit``
 
-``make synth`` took 4 to 7 minutes on a loaded machine. The ``hvf_top`` row
+``make synth`` took 4 to 10 minutes on a loaded machine. The ``hvf_top`` row
 is the run on the RTL with the per-subband arrival, and the unit rows are
-those of the RTL before it. The smallest margin is that of ``hvf_top``
-(1.0 ps), on a weighted moment product of the spectral fit, whose RTL did
-not change; the runs before gave 2.8 ps and 18 ps on paths of the same
-product. The first run with the arrival missed by 41 ps in the
+those of the RTL before it unless the text below says otherwise. The
+smallest margin is that of ``hvf_top`` (4.6 ps), on a weighted moment
+product of the spectral fit. The run before it, after the fit's REF_DELAY
+select was made to suit any subband count and the intake's admission
+register kept its refusal, gave -11.7 ps on the 40-bit top part of a DM
+accumulator and on the partial products of two moment multipliers whose
+wider operand was not the split one, where the run before those changes
+had given 1.0 ps. Each multiplier of the fit now splits its wider operand
+in halves and each accumulator adds in three equal parts; products and
+sums are unchanged. The runs before the arrival gave 2.8 ps and 18 ps on
+paths of the same products. The first run with the arrival missed by 41 ps in the
 integrator's read-modify-write, whose 37-bit moment add was a ripple chain
 after the forwarding select. The moment now adds its product into the low
 bits and picks the high bits from the old value, one above or one below it
