@@ -93,7 +93,11 @@ sink with backpressure, and writes the records it receives.
 host tag since the order of records is free, and checks the ring contents in
 DRAM. Where the testbench cannot time an event exactly (a candidate in
 flight at a switch, a reset), the model gives the set of outcomes the
-specification allows.
+specification allows. A case runs within 900 s of wall time unless its
+file gives a ``timeout`` of its own (``accuracy-survey``, 1,800 s, as it
+needs 6 to 15 minutes in the simulator) or it belongs to ``make top-long``,
+whose runs have two hours and run in Verilator unless ``TOP_LONG_SIM``
+names the simulator.
 
 Where a test needs one outcome, the memory model holds back the read data
 of chosen address ranges until the script releases them. The testbench

@@ -23,6 +23,8 @@ top_build = $(or $(call top_field,$(1),build),hvf)
 top_random = $(if $(filter true,$(call top_field,$(1),random_init)),1,$(RANDOM_INIT))
 top_tag = $(if $(filter 1,$(call top_random,$(1))),-random-init)
 top_is_long = $(filter $(1),$(TOP_LONG_TESTS) $(TOP_TRAFFIC_LONG))
+# a directed case may give a time limit of its own ("timeout", seconds)
+top_timeout = $(if $(filter $(1),$(TOP_LONG_TESTS)),$(TOP_LONG_TIMEOUT),$(or $(call top_field,$(1),timeout),900))
 top_dir = $(TOP_DIR)/$(1)/$(or $(2),$(if $(call top_is_long,$(1)),$(TOP_LONG_SIM),$(TOP_SIM)))$(call top_tag,$(1))
 top_obj = $(TOP_DIR)/verilator-$(call top_build,$(1))$(call top_tag,$(1))
 
@@ -54,7 +56,7 @@ define top_test
 $(call top_dir,$(1),$(2))/status: RANDOM_INIT := $(call top_random,$(1))
 $(call top_dir,$(1),$(2))/status: $(if $(filter verilator,$(2)),$(call top_obj,$(1))/sim) FORCE
 	@rm -f $$(@D)/records.txt $$(@D)/done.txt
-	@$(if $(filter $(1),$(TOP_LONG_TESTS)),CHECK_TIMEOUT=$(TOP_LONG_TIMEOUT)) $(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && { \
+	@CHECK_TIMEOUT=$(call top_timeout,$(1)) $(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && { \
 	  $(if $(filter verilator,$(2)),$$(call top_verilator_run,$(1),$$(@D)),$$(call top_sim_run,$(1),$$(@D))); \
 	  run=$$$$?; $(call top_compare,$(1),$$(@D)) && exit $$$$run; }' test
 endef
