@@ -302,8 +302,8 @@ reads one bit past the input, which is never taken as set. m63 is proved by
 eqy and pdr on ``hvf_fit`` with ``fit_few_q``, the state and its read
 decode unmatched, because the start state loads ``fit_few_q`` before
 ``ST_START`` reads it (6 minutes). m55 and m65 change reset values that
-are never used, but three proof plans each did not close, so both stay
-known survivors.
+are never used, and their eqy plans did not close. m55 is proved by
+induction with a guard, and m65 stays a known survivor.
 
 After that change, every row of the units whose RTL changed was run with
 ``make mutant-ID``, seed 1, at most three at a time on eight cores shared
@@ -325,7 +325,8 @@ its guards, with ``drp_slot_s3`` guarded by ``drp_valid_s2``, and when
 
 The counts below are those of the ``make mutants`` step of a run of
 ``.ci/run`` on the RTL with registered ports, before the proofs moved to
-induction; the moved proofs were then run again on their own.
+induction; the moved proofs were then run again on their own. m55 survived
+that run as a known issue and was proved afterwards with ``make mutant-m55``.
 
 .. list-table::
    :header-rows: 1
@@ -339,16 +340,16 @@ induction; the moved proofs were then run again on their own.
        m31 to m38, m40 to m43, m45 to m48, m50 to m54, m56 to m59, m61,
        m62, m64
    * - ``PROVED``
-     - 9
-     - m09, m12, m13, m30, m39, m44, m49, m60, m63
+     - 10
+     - m09, m12, m13, m30, m39, m44, m49, m55, m60, m63
    * - ``WAIVED``
      - 2
      - m08, m14
    * - ``KNOWN-SURVIVED``
-     - 3
-     - m27, m55, m65
+     - 2
+     - m27, m65
 
-The survivors m27, m55 and m65 are listed in ``dv/known_issues.txt``, so the target
+The survivors m27 and m65 are listed in ``dv/known_issues.txt``, so the target
 reports them without failing. The rows that survived a first run are resolved
 as follows.
 
@@ -423,14 +424,18 @@ as follows.
        ties a stage's data to its valid bit has to be found bit by bit. The row
        carries no reason and stays a known survivor.
    * - m55
-     - Open. The changed line is the reset value of ``ap_edge_q``, the
-       edge-table select of ``hvf_cfg``. Every bank access loads it at
-       capture, one cycle before the strobes that read it, so no test can see
-       the mutant. An eqy proof with the select, ``ap_go_q`` and ``ap_start``
-       unmatched failed on the bank's edge strobes, which stayed cut points;
-       with those and the access strobes unmatched it failed on the
-       window-entry partitions, whose write strobe is shared. The row carries
-       no reason and stays a known survivor.
+     - Proved by induction on ``hvf_cfg`` with ``ap_edge_q`` guarded by
+       ``ap_bank_reg_q``. The changed line is the reset value of the
+       edge-table select. Every capture loads it together with
+       ``ap_bank_reg_q``, which reset clears, and the bank reads and writes
+       the select only while ``ap_bank_reg_q`` is set. The eqy plans tried
+       before, with the select, ``ap_go_q`` and ``ap_start`` unmatched and
+       then with the bank's edge strobes and the access strobes as well,
+       failed on the window-entry partitions, whose shared write strobe
+       stayed a cut point. The proof took about 3 minutes with its test. It
+       fails, as it must, with ``ap_window_q`` as the guard, on the bank's
+       edge table, and against a tree whose ``ap_bank_reg_q`` resets to 1, on
+       the select itself.
    * - m65
      - Open. The changed line is the reset value of ``oe_word6_q``, word 6 of
        a result in ``hvf_out``. The word count reaches 6 only inside a
