@@ -173,21 +173,48 @@ equal next values. Paired registers are taken to power up equal, so the two
 designs then agree in all cycles, whether or not a reset comes first.
 
 A register that the fault changes only while it is not in use is named as
-``REG guarded by VALID``, where ``VALID`` is a one-bit register, for example
-``proved by induction on hvf_cand with drp_slot_s2 guarded by drp_valid_s2
-and drp_slot_s3 guarded by drp_valid_s3``. The two copies of ``REG`` may then
-differ while ``VALID`` is low, the step starts from each such state, and the
-next values of ``REG`` must be equal when the next value of ``VALID`` is
-high. The guard is therefore an invariant that the step proves, not an
-assumption, and a wrong guard fails the row.
+``REG guarded by VALID``, for example ``proved by induction on hvf_cand with
+drp_slot_s2 guarded by drp_valid_s2 and drp_slot_s3 guarded by
+drp_valid_s3``. ``VALID`` is a register that is not guarded itself. It counts
+as high while any of its bits is set, so a state register whose idle state is
+zero can serve as a guard. Several registers joined by ``or``, as in ``REG
+guarded by fit_state_q or fit_rd_valid_q``, give a guard that is high while
+any of them is. The two copies of ``REG`` may then differ while the guard is
+low, the step starts from each such state, and the next values of ``REG``
+must be equal when the next value of the guard is high. The guard is
+therefore an invariant that the step proves, not an assumption, and a wrong
+guard fails the row.
+
+A ``*`` in ``REG`` stands for any text, so one item can guard a family of
+registers. Where ``REG`` holds exactly one ``*``, a ``*`` in the guard stands
+for the same text, as in ``u_moments.mom_dx_d[*] guarded by
+u_moments.mom_valid[*]``. Otherwise a ``*`` in the guard stands for any text,
+and each register that it matches is part of the guard. A register that two
+items match fails the row.
+
+An output that the specification leaves undefined while its valid is low is
+named as ``PORT masked by VALID``, where ``VALID`` is a one-bit output of the
+module. The two copies of ``PORT`` are then compared only while ``VALID`` of
+the unchanged tree is high. ``VALID`` itself is compared in every step.
 
 Logic that is the same in both designs is merged before the check, so only
-the logic that the fault reaches is bit-blasted, and abc's ``iprove`` decides
-the rest. An undefined value, such as an out-of-range select, is a free
-input, shared by the two designs only where the logic that makes it is
-shared. The module must have a single clock, taken on its rising edge, and
-no latch or black box. The row fails when a register has no namesake in the
-other design, when ``iprove`` leaves a check undecided, or at the limit of
+the logic that the fault reaches is bit-blasted. SAT sweeping in abc
+(``&fraig``) then proves most checks at once, and each check that is left is
+proved on its own cone by ``iprove``. Before that, each bit of a guard
+register and each one-bit input of the module that the check reads, the reset
+among them, is set to 0 and to 1 in turn. Where one value makes the check the
+constant 0, the check can fail only with the other value, so that value is
+set in the cone, and the search is repeated until no such bit is found. This
+matters where a guarded register feeds a multiplier. While the guard is low,
+the two designs multiply different values, and SAT cannot show two copies of
+a multiplier equal when their inputs are equal only under a condition. With
+the guard bit and the reset set, both copies read the shared state and merge.
+
+An undefined value, such as an out-of-range select, is a free input, shared
+by the two designs only where the logic that makes it is shared. The module
+must have a single clock, taken on its rising edge, and no latch or black
+box. The row fails when a register has no namesake in the other design, when
+``iprove`` leaves a check undecided, or at the limit of
 ``MUTANT_PROOF_TIMEOUT``, and the status then names the first output or
 register that differs. A passed proof keeps its scripts, the step module and
 the logs under ``build/mutants/<id>/proof``.

@@ -706,20 +706,59 @@ def prove(row, copy, rtl, eqy, limit):
 # a reason that says "proved by induction" pairs each register of the copy
 # with its namesake in the tree and checks one clock step from any state in
 # which the pairs are equal. The outputs and next states must be equal again.
-# A register guarded by a one-bit register may differ while the guard is low.
+# A guarded register may differ while each of its guard registers is zero,
+# and a masked output counts only while its valid output is high.
 INDUCTION = re.compile(r"proved by induction on (\w+)(?: with (.+?))?\s*$")
-GUARDED = re.compile(r"^([\w.\[\]$]+) guarded by ([\w.\[\]$]+)$")
+GUARDED = re.compile(r"^([\w.\[\]$*]+) guarded by ([\w.\[\]$*]+(?: or [\w.\[\]$*]+)*)$")
+MASKED = re.compile(r"^(\w+) masked by (\w+)$")
 FLOP_PARTS = ("q", "d", "c", "r", "v")
 
 
 def guard_map(text):
     guards = {}
+    masks = {}
     for item in name_list(text):
         match = GUARDED.match(item)
-        if not match:
+        if match and match.group(1) not in guards:
+            guards[match.group(1)] = match.group(2).split(" or ")
+            continue
+        match = MASKED.match(item)
+        if not match or match.group(1) in masks:
             return None
-        guards[match.group(1)] = match.group(2)
-    return guards
+        masks[match.group(1)] = match.group(2)
+    return guards, masks
+
+
+# a * in a register name stands for any text; in a guard it stands for the
+# text of the guarded name's single *, or else for any text
+def star_pattern(text):
+    return re.compile("^" + "(.*?)".join(re.escape(part) for part in text.split("*")) + "$")
+
+
+def expand_guards(patterns, flops):
+    guards = {}
+    for pattern, names in patterns.items():
+        matcher = star_pattern(pattern)
+        registers = [flop for flop in flops if matcher.match(flop)]
+        if not registers:
+            return None, f"no register {pattern}"
+        for register in registers:
+            star = matcher.match(register).group(1) if pattern.count("*") == 1 else None
+            expanded = []
+            for name in names:
+                if "*" not in name:
+                    expanded.append(name)
+                elif star is not None:
+                    expanded.append(name.replace("*", star))
+                else:
+                    found = [flop for flop in flops if star_pattern(name).match(flop)]
+                    if not found:
+                        return None, f"no register {name}"
+                    expanded += found
+            if register in guards:
+                return None, f"{register} is guarded twice"
+            guards[register] = expanded
+    return guards, ""
 
 
 # the RTL as one module whose registers are cut into a state input (.q), a
@@ -759,7 +798,7 @@ def escaped(name):
     return "\\" + name + " "
 
 
-def step_module(gold, gate, guards):
+def step_module(gold, gate, guards, masks):
     if gold.keys() != gate.keys():
         names = sorted(set(gold) ^ set(gate))
         return "", [], f"the designs differ in registers or ports: {', '.join(names[:5])}"
@@ -780,12 +819,24 @@ def step_module(gold, gate, guards):
         clocks = {tuple(design[f"{flop}.c"]["bits"]) for flop in flops}
         if len(clocks) > 1 or not clocks <= inputs:
             return "", [], "the registers do not share one clock input"
-    for flop, guard in guards.items():
-        if flop not in flops or guard not in flops:
-            return "", [], f"no register {flop if flop not in flops else guard}"
-        if len(gold[f"{guard}.q"]["bits"]) != 1 or guard in guards:
-            return "", [], f"guard {guard} is not a one-bit register of its own"
+    for flop, names in guards.items():
+        for name in [flop] + names:
+            if name not in flops:
+                return "", [], f"no register {name}"
+        for name in names:
+            if name in guards:
+                return "", [], f"guard {name} is itself guarded"
+    outputs = {port: number for number, port in enumerate(top) if gold[port]["direction"] == "output"}
+    for port, valid in masks.items():
+        if port not in outputs or valid not in outputs:
+            return "", [], f"no output {port if port not in outputs else valid}"
+        if len(gold[valid]["bits"]) != 1 or valid in masks:
+            return "", [], f"valid {valid} is not a one-bit output of its own"
     index = {flop: number for number, flop in enumerate(flops)}
+
+    # a guard is high while any of its registers is not zero
+    def guard(flop, value):
+        return "(" + " || ".join(f"|{value}{index[name]}" for name in guards[flop]) + ")"
 
     def width(port):
         return len(gold[port]["bits"])
@@ -813,7 +864,7 @@ def step_module(gold, gate, guards):
             # an asynchronous reset acts within the step, as async2sync has it
             state = f"state{number}"
             if flop in guards:
-                state = f"(state{index[guards[flop]]} ? state{number} : {design}_idle{number})"
+                state = f"({guard(flop, 'state')} ? state{number} : {design}_idle{number})"
             body.append(f"  wire [{width(flop + '.q') - 1}:0] {design}_next{number};")
             if f"{flop}.r" in gold:
                 body.append(f"  assign {design}_q{number} = {design}_r{number} ? {design}_v{number} : {state};")
@@ -823,14 +874,16 @@ def step_module(gold, gate, guards):
                 body.append(f"  assign {design}_q{number} = {state};")
                 body.append(f"  assign {design}_next{number} = {design}_d{number};")
         body.append(f"  {design} {design}_step (\n" + ",\n".join(connections) + "\n  );")
-    for number, port in enumerate(top):
-        if gold[port]["direction"] == "output":
-            body.append(f"  assign fail[{len(checks)}] = gold_out{number} != gate_out{number};")
-            checks.append(f"output {port}")
+    for port, number in outputs.items():
+        differs = f"gold_out{number} != gate_out{number}"
+        if port in masks:
+            differs = f"gold_out{outputs[masks[port]]} && ({differs})"
+        body.append(f"  assign fail[{len(checks)}] = {differs};")
+        checks.append(f"output {port}")
     for number, flop in enumerate(flops):
         differs = f"gold_next{number} != gate_next{number}"
         if flop in guards:
-            differs = f"gold_next{index[guards[flop]]} && ({differs})"
+            differs = f"{guard(flop, 'gold_next')} && ({differs})"
         body.append(f"  assign fail[{len(checks)}] = {differs};")
         checks.append(f"register {flop}")
     ports.append(f"    output [{len(checks) - 1}:0] fail")
@@ -854,15 +907,123 @@ techmap
 aigmap
 opt_clean
 setundef -undriven -anyseq
-write_aiger step.aig
+write_aiger -symbols step.aig
 """
+
+
+# output literals, input names and the inputs that the outputs read, of a
+# binary AIGER file without latches
+def aiger_outputs(path):
+    data = path.read_bytes()
+    position = data.index(b"\n") + 1
+    _, inputs, latches, outputs, gates = (int(field) for field in data[:position].split()[1:6])
+    literals = []
+    for _ in range(latches + outputs):
+        end = data.index(b"\n", position)
+        literals.append(int(data[position:end].split()[0]))
+        position = end + 1
+
+    # each gate is two deltas of seven bits a byte
+    def delta():
+        nonlocal position
+        value = shift = 0
+        while True:
+            byte = data[position]
+            position += 1
+            value |= (byte & 0x7F) << shift
+            shift += 7
+            if not byte & 0x80:
+                return value
+
+    fanins = []
+    for number in range(gates):
+        left = 2 * (inputs + latches + number + 1)
+        first = left - delta()
+        fanins.append((first >> 1, (first - delta()) >> 1))
+    support = set()
+    pending = [literal >> 1 for literal in literals]
+    seen = set()
+    while pending:
+        variable = pending.pop()
+        if variable in seen or variable == 0:
+            continue
+        seen.add(variable)
+        if variable <= inputs:
+            support.add(variable - 1)
+        elif variable > inputs + latches:
+            pending.extend(fanins[variable - inputs - latches - 1])
+    names = [""] * inputs
+    for line in data[position:].split(b"\n"):
+        match = re.match(rb"^i(\d+) (\S+)$", line)
+        if match:
+            names[int(match.group(1))] = match.group(2).decode()
+        elif line.startswith(b"c"):
+            break
+    return literals[latches:], names, support
+
+
+def run_abc(script, work, log, deadline):
+    return run_step(f"yosys-abc -c '{script}' >{log}", work, work / "log",
+                    max(1, round(deadline - time.time())))[0]
+
+
+# a check whose cofactor at one value of a guard bit is the constant 0 can
+# fail only with the other value, so that value is set in its cone. The mux
+# of each register that the guard covers then selects the shared state in
+# both designs, and the two copies of a product behind it become equal nodes
+# that SAT sweeping merges, where SAT alone cannot compare them.
+def prove_output(work, number, guard_bits, deadline):
+    cone = f"cone{number}"
+    if run_abc(f"read_aiger swept.aig; cone -O {number}; write_aiger -s {cone}.aig", work,
+               f"{cone}.log", deadline) is None:
+        return "timeout"
+    if not (work / f"{cone}.aig").is_file():
+        return "undecided"
+    fixed = {}
+    while True:
+        _, names, support = aiger_outputs(work / f"{cone}.aig")
+        support = {names[number] for number in support}
+        tried = [(bit, value) for bit in guard_bits if bit in support and bit not in fixed
+                 for value in (0, 1)]
+        if not tried:
+            break
+        script = [f"read_aiger {cone}.aig; logic; backup"]
+        for index, (bit, value) in enumerate(tried):
+            script.append(f"cof {bit} {value}; strash; write_aiger try{index}.aig; restore")
+        if run_abc("; ".join(script), work, f"{cone}.log", deadline) is None:
+            return "timeout"
+        implied = {}
+        for index, (bit, value) in enumerate(tried):
+            path = work / f"try{index}.aig"
+            if not path.is_file():
+                return "undecided"
+            if aiger_outputs(path)[0] == [0]:
+                # a check that is 0 in both cofactors of a bit is 0
+                if bit in implied:
+                    return "proved"
+                implied[bit] = 1 - value
+            path.unlink()
+        if not implied:
+            break
+        fixed.update(implied)
+        settings = "; ".join(f"cof {bit} {value}" for bit, value in implied.items())
+        if run_abc(f"read_aiger {cone}.aig; logic; {settings}; strash; write_aiger -s {cone}.aig",
+                   work, f"{cone}.log", deadline) is None:
+            return "timeout"
+    if run_abc(f"read_aiger {cone}.aig; strash; dc2; iprove", work, f"{cone}.log", deadline) is None:
+        return "timeout"
+    result = (work / f"{cone}.log").read_text()
+    if re.search(r"^UNSATISFIABLE\b", result, re.M):
+        return "proved"
+    return "failed" if re.search(r"\bSATISFIABLE\b", result) else "undecided"
 
 
 def prove_by_induction(row, copy, rtl, limit):
     match = INDUCTION.search(row["waiver"])
-    top, guards = match.group(1), guard_map(match.group(2))
-    if guards is None:
+    top, plan = match.group(1), guard_map(match.group(2))
+    if plan is None:
         return f"cannot read the guards in: {match.group(2)}"
+    guards, masks = plan
     deadline = time.time() + limit
     work = (copy / "proof").resolve()
     work.mkdir()
@@ -884,7 +1045,12 @@ def prove_by_induction(row, copy, rtl, limit):
 
     models = [json.loads((work / f"{name}.json").read_text())["modules"][name]["ports"]
               for name in ("gold", "gate")]
-    step, checks, problem = step_module(*models, guards)
+    flops = sorted(port[:-2] for port, info in models[0].items()
+                   if port.endswith(".q") and info["direction"] == "input")
+    guards, problem = expand_guards(guards, flops)
+    if problem:
+        return problem
+    step, checks, problem = step_module(*models, guards, masks)
     if problem:
         return problem
     (work / "step.v").write_text(step)
@@ -900,17 +1066,40 @@ def prove_by_induction(row, copy, rtl, limit):
     header = (work / "step.aig").read_bytes().split(b"\n", 1)[0].split()
     if header[0] != b"aig" or int(header[3]) != 0 or int(header[4]) != len(checks):
         return f"induction step of {top} has {int(header[4])} outputs for {len(checks)} checks"
-    code, _, _ = run_step("yosys-abc -c 'read_aiger step.aig; strash; dc2; iprove' >abc.log", work,
-                          work / "log", max(1, round(deadline - time.time())))
+
+    # SAT sweeping proves most checks at once, and each one left is then
+    # proved on its own cone
+    code = run_abc("read_aiger step.aig; strash; dc2; &get -n; &fraig -C 200; &put; write_aiger -s swept.aig",
+                   work, "abc.log", deadline)
     if code is None:
         return f"induction proof timed out after {limit} s"
-    result = (work / "abc.log").read_text() if (work / "abc.log").is_file() else ""
-    failed = re.search(r"SATISFIABLE \(output = (\d+)\)", result)
-    if failed and not re.search(r"\bUNSATISFIABLE\b", result):
-        return f"{checks[int(failed.group(1))]} differs after one step from equal states"
-    if code != 0 or not re.search(r"^UNSATISFIABLE\b", result, re.M):
-        return f"induction step of {top} undecided, see {work / 'abc.log'}"
-    for name in ("gold.il", "gate.il", "gold.json", "gate.json", "step.aig"):
+    if code != 0 or not (work / "swept.aig").is_file():
+        return f"induction step of {top} not swept, see {work / 'abc.log'}"
+    literals, names, _ = aiger_outputs(work / "swept.aig")
+    if len(literals) != len(checks):
+        return f"swept step of {top} has {len(literals)} outputs for {len(checks)} checks"
+    # the bits tried are those of the guards and the one-bit inputs, among
+    # them the reset, under which a reset value differs whatever the guard
+    index = {flop: number for number, flop in enumerate(flops)}
+    stems = {f"state{index[flop]}" for names_of in guards.values() for flop in names_of if flop in index}
+    parts = {f"{flop}.{part}" for flop in flops for part in FLOP_PARTS}
+    top_ports = [port for port in models[0] if port not in parts]
+    stems |= {f"in{number}" for number, port in enumerate(top_ports)
+              if models[0][port]["direction"] == "input" and len(models[0][port]["bits"]) == 1}
+    guard_bits = [name for name in names if name.split("[")[0] in stems]
+    for number, literal in enumerate(literals):
+        if literal == 0:
+            continue
+        outcome = prove_output(work, number, guard_bits, deadline)
+        if outcome == "timeout":
+            return f"induction proof timed out after {limit} s"
+        if outcome == "failed":
+            return f"{checks[number]} differs after one step from equal states"
+        if outcome != "proved":
+            return f"{checks[number]} undecided after one step, see {work / f'cone{number}.log'}"
+        for path in work.glob(f"cone{number}.*"):
+            path.unlink()
+    for name in ("gold.il", "gate.il", "gold.json", "gate.json", "step.aig", "swept.aig"):
         (work / name).unlink()
     return ""
 
