@@ -329,8 +329,8 @@ reads one bit past the input, which is never taken as set. m63 is proved by
 eqy and pdr on ``hvf_fit`` with ``fit_few_q``, the state and its read
 decode unmatched, because the start state loads ``fit_few_q`` before
 ``ST_START`` reads it (6 minutes). m55 and m65 change reset values that
-are never used, and their eqy plans did not close. m55 is proved by
-induction with a guard, and m65 stays a known survivor.
+are never used, and their eqy plans did not close. Both are proved by
+induction with a guard, m65 with the engine's state register as its guard.
 
 After that change, every row of the units whose RTL changed was run with
 ``make mutant-ID``, seed 1, at most three at a time on eight cores shared
@@ -350,10 +350,20 @@ with a peak of 1.6 GB, and ``iprove`` 8 s. m12 took 51 s to 65 s, m39 8 s to
 its guards, with ``drp_slot_s3`` guarded by ``drp_valid_s2``, and when
 ``drp_slot_s3`` is loaded from ``drp_pick``.
 
+The induction step then took guards of any width, joined by ``or`` and named
+with ``*``, masked outputs and the cofactor search, and m27 and m65 were
+proved with it. Every induction row was run again with ``make mutant-ID`` at
+a load average of 15 to 28 on eight cores shared with other work, at most
+three at a time. m09 took 105 s, m12 85 s, m13 3 s, m30 4 s, m39 10 s, m55
+165 s, m65 4 s and m27 733 s, each with its test. Of m27's time, the two
+designs took 9 s to cut, the step module 74 s, and the sweep 135 s. The
+sweep left 85 of the 795 checks, and their cones took 8.5 minutes.
+
 The counts below are those of the ``make mutants`` step of a run of
 ``.ci/run`` on the RTL with registered ports, before the proofs moved to
-induction; the moved proofs were then run again on their own. m55 survived
-that run as a known issue and was proved afterwards with ``make mutant-m55``.
+induction; the moved proofs were then run again on their own. m27, m55 and
+m65 survived that run as known issues and were proved afterwards with
+``make mutant-ID``.
 
 .. list-table::
    :header-rows: 1
@@ -367,18 +377,14 @@ that run as a known issue and was proved afterwards with ``make mutant-m55``.
        m31 to m38, m40 to m43, m45 to m48, m50 to m54, m56 to m59, m61,
        m62, m64
    * - ``PROVED``
-     - 10
-     - m09, m12, m13, m30, m39, m44, m49, m55, m60, m63
+     - 12
+     - m09, m12, m13, m27, m30, m39, m44, m49, m55, m60, m63, m65
    * - ``WAIVED``
      - 2
      - m08, m14
-   * - ``KNOWN-SURVIVED``
-     - 2
-     - m27, m65
 
-The survivors m27 and m65 are listed in ``dv/known_issues.txt``, so the target
-reports them without failing. The rows that survived a first run are resolved
-as follows.
+No row is left as a known survivor. The rows that survived a first run are
+resolved as follows.
 
 .. list-table::
    :header-rows: 1
@@ -427,29 +433,27 @@ as follows.
        The new unit test compares it with its own model in every cycle,
        through a reset with spans in flight.
    * - m27
-     - Open. The changed line is the reset value of the solver's fixed-point
-       results, and every job start clears them to zero before the first
-       pass reads them. Until the first job, the reset value shows on the
-       result payload while ``fit_res_valid`` is low and in the unreset
-       registers of the moments pipeline, which reach its accumulators only
-       with a valid sample. ``hvf_out`` emits the payload only in a result
-       record, which it starts only while ``fit_res_valid`` is high, so
-       nothing changes at the top's ports and no test can see the mutant. A
-       proof on ``hvf_fit`` must compare the payload only while
-       ``fit_res_valid`` is high, which the runner now does through its
-       masking wrapper. It must also leave unmatched the results, the
-       solver's run bit, issue and load path, the fit's state, read valid
-       and start signals, and the moments pipeline with its multipliers,
-       because each of them differs between the designs or decides when a
-       difference is read. The runner's proof step on that plan stopped at its
-       1,800 s limit with 192 of 690 partitions proved. Induction took five
-       to ten minutes on each partition that holds an accumulator of the
-       moments pipeline and ended undecided, so no partition reached
-       ``pdr``, and ``pdr`` alone on one of them (the low part of
-       ``sum_wx``) was still undecided after 15 minutes. Each such partition
-       holds two copies of the pipeline's multipliers, and the invariant that
-       ties a stage's data to its valid bit has to be found bit by bit. The row
-       carries no reason and stays a known survivor.
+     - Proved by induction on ``hvf_fit``. The changed line is the reset
+       value of the solver's fixed-point results, and every job start clears
+       them before a pass or the solver reads them. Until the first job they
+       differ between the designs, and they reach the result payload, the
+       solver's load converter and the unreset stages of the moments
+       pipeline with its multipliers. ``hvf_out`` takes the payload only
+       while ``fit_res_valid`` is high, and the converter and the pipeline
+       pass a value on only with its valid bit. The results are therefore
+       guarded by the fit's state, ``fit_rd_valid_q``, the pipeline's valid
+       bits and the solver's run bit, each data stage, partial product and
+       converter stage is guarded by its own valid bit, and the five result
+       fields of the payload are masked by ``fit_res_valid``. The eqy plan
+       tried before, with the payload masked and the results, the solver's
+       control and the pipeline unmatched, stopped at the 1,800 s limit with
+       192 of 690 partitions proved, because induction and ``pdr`` on the
+       partitions of the accumulators stayed undecided. The single step
+       needs the cofactor search, because each guarded multiplier of the
+       pipeline holds two copies that are equal only under the guard. The
+       proof took about 12 minutes with its test. It fails, as it must,
+       without the masks, on ``fit_res_index``, and without the pipeline's
+       valid bits in the guard of the results, on ``u_moments.mom_r_d[7]``.
    * - m55
      - Proved by induction on ``hvf_cfg`` with ``ap_edge_q`` guarded by
        ``ap_bank_reg_q``. The changed line is the reset value of the
@@ -464,14 +468,17 @@ as follows.
        edge table, and against a tree whose ``ap_bank_reg_q`` resets to 1, on
        the select itself.
    * - m65
-     - Open. The changed line is the reset value of ``oe_word6_q``, word 6 of
-       a result in ``hvf_out``. The word count reaches 6 only inside a
-       record that a grant started, and the grant loads the word, so the
-       reset value never reaches the record port. eqy and pdr with the
-       register, the word count and the engine state unmatched failed on the
-       push data of the output register, and again with the grant and the
-       emitted word unmatched. The row carries no reason and stays a known
-       survivor.
+     - Proved by induction on ``hvf_out`` with ``oe_word6_q`` guarded by
+       ``oe_state_q``. The changed line is the reset value of word 6 of a
+       result. The word is read only in ``ENG_RECORD``, the engine leaves
+       ``ENG_IDLE``, whose encoding is 0, only through a grant, and every
+       grant loads the word, so the reset value never reaches the record
+       port. The eqy and pdr plans tried before, with the register, the word
+       count and the engine state unmatched and then with the grant and the
+       emitted word as well, failed on the push data of the output register.
+       The proof takes about 5 s with its test. It fails, as it must, with
+       ``oe_vec_q`` as the guard, on the record data, and against a tree in
+       which only a result grant loads the word, on ``oe_word6_q``.
    * - m39
      - Proved by induction on ``hvf_mask_pass2``. The loop runs once more with
        ``slot`` equal to ``ROW_LANES``, and that pass writes past the top of
