@@ -982,7 +982,7 @@ def prove_output(work, number, guard_bits, deadline):
     fixed = {}
     while True:
         _, names, support = aiger_outputs(work / f"{cone}.aig")
-        support = {names[number] for number in support}
+        support = {names[position] for position in support}
         tried = [(bit, value) for bit in guard_bits if bit in support and bit not in fixed
                  for value in (0, 1)]
         if not tried:
@@ -992,17 +992,19 @@ def prove_output(work, number, guard_bits, deadline):
             script.append(f"cof {bit} {value}; strash; write_aiger try{index}.aig; restore")
         if run_abc("; ".join(script), work, f"{cone}.log", deadline) is None:
             return "timeout"
+        paths = [work / f"try{index}.aig" for index in range(len(tried))]
+        if not all(path.is_file() for path in paths):
+            return "undecided"
         implied = {}
-        for index, (bit, value) in enumerate(tried):
-            path = work / f"try{index}.aig"
-            if not path.is_file():
-                return "undecided"
+        both = False
+        for path, (bit, value) in zip(paths, tried):
             if aiger_outputs(path)[0] == [0]:
-                # a check that is 0 in both cofactors of a bit is 0
-                if bit in implied:
-                    return "proved"
+                both = both or bit in implied
                 implied[bit] = 1 - value
             path.unlink()
+        # a check that is 0 in both cofactors of a bit is 0
+        if both:
+            return "proved"
         if not implied:
             break
         fixed.update(implied)
