@@ -173,21 +173,48 @@ equal next values. Paired registers are taken to power up equal, so the two
 designs then agree in all cycles, whether or not a reset comes first.
 
 A register that the fault changes only while it is not in use is named as
-``REG guarded by VALID``, where ``VALID`` is a one-bit register, for example
-``proved by induction on hvf_cand with drp_slot_s2 guarded by drp_valid_s2
-and drp_slot_s3 guarded by drp_valid_s3``. The two copies of ``REG`` may then
-differ while ``VALID`` is low, the step starts from each such state, and the
-next values of ``REG`` must be equal when the next value of ``VALID`` is
-high. The guard is therefore an invariant that the step proves, not an
-assumption, and a wrong guard fails the row.
+``REG guarded by VALID``, for example ``proved by induction on hvf_cand with
+drp_slot_s2 guarded by drp_valid_s2 and drp_slot_s3 guarded by
+drp_valid_s3``. ``VALID`` is a register that is not guarded itself. It counts
+as high while any of its bits is set, so a state register whose idle state is
+zero can serve as a guard. Several registers joined by ``or``, as in ``REG
+guarded by fit_state_q or fit_rd_valid_q``, give a guard that is high while
+any of them is. The two copies of ``REG`` may then differ while the guard is
+low, the step starts from each such state, and the next values of ``REG``
+must be equal when the next value of the guard is high. The guard is
+therefore an invariant that the step proves, not an assumption, and a wrong
+guard fails the row.
+
+A ``*`` in ``REG`` stands for any text, so one item can guard a family of
+registers. Where ``REG`` holds exactly one ``*``, a ``*`` in the guard stands
+for the same text, as in ``u_moments.mom_dx_d[*] guarded by
+u_moments.mom_valid[*]``. Otherwise a ``*`` in the guard stands for any text,
+and each register that it matches is part of the guard. A register that two
+items match fails the row.
+
+An output that the specification leaves undefined while its valid is low is
+named as ``PORT masked by VALID``, where ``VALID`` is a one-bit output of the
+module. The two copies of ``PORT`` are then compared only while ``VALID`` of
+the unchanged tree is high. ``VALID`` itself is compared in every step.
 
 Logic that is the same in both designs is merged before the check, so only
-the logic that the fault reaches is bit-blasted, and abc's ``iprove`` decides
-the rest. An undefined value, such as an out-of-range select, is a free
-input, shared by the two designs only where the logic that makes it is
-shared. The module must have a single clock, taken on its rising edge, and
-no latch or black box. The row fails when a register has no namesake in the
-other design, when ``iprove`` leaves a check undecided, or at the limit of
+the logic that the fault reaches is bit-blasted. SAT sweeping in abc
+(``&fraig``) then proves most checks at once, and each check that is left is
+proved on its own cone by ``iprove``. Before that, each bit of a guard
+register and each one-bit input of the module that the check reads, the reset
+among them, is set to 0 and to 1 in turn. Where one value makes the check the
+constant 0, the check can fail only with the other value, so that value is
+set in the cone, and the search is repeated until no such bit is found. This
+matters where a guarded register feeds a multiplier. While the guard is low,
+the two designs multiply different values, and SAT cannot show two copies of
+a multiplier equal when their inputs are equal only under a condition. With
+the guard bit and the reset set, both copies read the shared state and merge.
+
+An undefined value, such as an out-of-range select, is a free input, shared
+by the two designs only where the logic that makes it is shared. The module
+must have a single clock, taken on its rising edge, and no latch or black
+box. The row fails when a register has no namesake in the other design, when
+``iprove`` leaves a check undecided, or at the limit of
 ``MUTANT_PROOF_TIMEOUT``, and the status then names the first output or
 register that differs. A passed proof keeps its scripts, the step module and
 the logs under ``build/mutants/<id>/proof``.
@@ -302,8 +329,8 @@ reads one bit past the input, which is never taken as set. m63 is proved by
 eqy and pdr on ``hvf_fit`` with ``fit_few_q``, the state and its read
 decode unmatched, because the start state loads ``fit_few_q`` before
 ``ST_START`` reads it (6 minutes). m55 and m65 change reset values that
-are never used, but three proof plans each did not close, so both stay
-known survivors.
+are never used, and their eqy plans did not close. Both are proved by
+induction with a guard, m65 with the engine's state register as its guard.
 
 After that change, every row of the units whose RTL changed was run with
 ``make mutant-ID``, seed 1, at most three at a time on eight cores shared
@@ -323,9 +350,20 @@ with a peak of 1.6 GB, and ``iprove`` 8 s. m12 took 51 s to 65 s, m39 8 s to
 its guards, with ``drp_slot_s3`` guarded by ``drp_valid_s2``, and when
 ``drp_slot_s3`` is loaded from ``drp_pick``.
 
+The induction step then took guards of any width, joined by ``or`` and named
+with ``*``, masked outputs and the cofactor search, and m27 and m65 were
+proved with it. Every induction row was run again with ``make mutant-ID`` at
+a load average of 15 to 28 on eight cores shared with other work, at most
+three at a time. m09 took 105 s, m12 85 s, m13 3 s, m30 4 s, m39 10 s, m55
+165 s, m65 4 s and m27 733 s, each with its test. Of m27's time, the two
+designs took 9 s to cut, the step module 74 s, and the sweep 135 s. The
+sweep left 85 of the 795 checks, and their cones took 8.5 minutes.
+
 The counts below are those of the ``make mutants`` step of a run of
 ``.ci/run`` on the RTL with registered ports, before the proofs moved to
-induction; the moved proofs were then run again on their own.
+induction; the moved proofs were then run again on their own. m27, m55 and
+m65 survived that run as known issues and were proved afterwards with
+``make mutant-ID``.
 
 .. list-table::
    :header-rows: 1
@@ -339,18 +377,14 @@ induction; the moved proofs were then run again on their own.
        m31 to m38, m40 to m43, m45 to m48, m50 to m54, m56 to m59, m61,
        m62, m64
    * - ``PROVED``
-     - 9
-     - m09, m12, m13, m30, m39, m44, m49, m60, m63
+     - 12
+     - m09, m12, m13, m27, m30, m39, m44, m49, m55, m60, m63, m65
    * - ``WAIVED``
      - 2
      - m08, m14
-   * - ``KNOWN-SURVIVED``
-     - 3
-     - m27, m55, m65
 
-The survivors m27, m55 and m65 are listed in ``dv/known_issues.txt``, so the target
-reports them without failing. The rows that survived a first run are resolved
-as follows.
+No row is left as a known survivor. The rows that survived a first run are
+resolved as follows.
 
 .. list-table::
    :header-rows: 1
@@ -399,47 +433,52 @@ as follows.
        The new unit test compares it with its own model in every cycle,
        through a reset with spans in flight.
    * - m27
-     - Open. The changed line is the reset value of the solver's fixed-point
-       results, and every job start clears them to zero before the first
-       pass reads them. Until the first job, the reset value shows on the
-       result payload while ``fit_res_valid`` is low and in the unreset
-       registers of the moments pipeline, which reach its accumulators only
-       with a valid sample. ``hvf_out`` emits the payload only in a result
-       record, which it starts only while ``fit_res_valid`` is high, so
-       nothing changes at the top's ports and no test can see the mutant. A
-       proof on ``hvf_fit`` must compare the payload only while
-       ``fit_res_valid`` is high, which the runner now does through its
-       masking wrapper. It must also leave unmatched the results, the
-       solver's run bit, issue and load path, the fit's state, read valid
-       and start signals, and the moments pipeline with its multipliers,
-       because each of them differs between the designs or decides when a
-       difference is read. The runner's proof step on that plan stopped at its
-       1,800 s limit with 192 of 690 partitions proved. Induction took five
-       to ten minutes on each partition that holds an accumulator of the
-       moments pipeline and ended undecided, so no partition reached
-       ``pdr``, and ``pdr`` alone on one of them (the low part of
-       ``sum_wx``) was still undecided after 15 minutes. Each such partition
-       holds two copies of the pipeline's multipliers, and the invariant that
-       ties a stage's data to its valid bit has to be found bit by bit. The row
-       carries no reason and stays a known survivor.
+     - Proved by induction on ``hvf_fit``. The changed line is the reset
+       value of the solver's fixed-point results, and every job start clears
+       them before a pass or the solver reads them. Until the first job they
+       differ between the designs, and they reach the result payload, the
+       solver's load converter and the unreset stages of the moments
+       pipeline with its multipliers. ``hvf_out`` takes the payload only
+       while ``fit_res_valid`` is high, and the converter and the pipeline
+       pass a value on only with its valid bit. The results are therefore
+       guarded by the fit's state, ``fit_rd_valid_q``, the pipeline's valid
+       bits and the solver's run bit, each data stage, partial product and
+       converter stage is guarded by its own valid bit, and the five result
+       fields of the payload are masked by ``fit_res_valid``. The eqy plan
+       tried before, with the payload masked and the results, the solver's
+       control and the pipeline unmatched, stopped at the 1,800 s limit with
+       192 of 690 partitions proved, because induction and ``pdr`` on the
+       partitions of the accumulators stayed undecided. The single step
+       needs the cofactor search, because each guarded multiplier of the
+       pipeline holds two copies that are equal only under the guard. The
+       proof took about 12 minutes with its test. It fails, as it must,
+       without the masks, on ``fit_res_index``, and without the pipeline's
+       valid bits in the guard of the results, on ``u_moments.mom_r_d[7]``.
    * - m55
-     - Open. The changed line is the reset value of ``ap_edge_q``, the
-       edge-table select of ``hvf_cfg``. Every bank access loads it at
-       capture, one cycle before the strobes that read it, so no test can see
-       the mutant. An eqy proof with the select, ``ap_go_q`` and ``ap_start``
-       unmatched failed on the bank's edge strobes, which stayed cut points;
-       with those and the access strobes unmatched it failed on the
-       window-entry partitions, whose write strobe is shared. The row carries
-       no reason and stays a known survivor.
+     - Proved by induction on ``hvf_cfg`` with ``ap_edge_q`` guarded by
+       ``ap_bank_reg_q``. The changed line is the reset value of the
+       edge-table select. Every capture loads it together with
+       ``ap_bank_reg_q``, which reset clears, and the bank reads and writes
+       the select only while ``ap_bank_reg_q`` is set. The eqy plans tried
+       before, with the select, ``ap_go_q`` and ``ap_start`` unmatched and
+       then with the bank's edge strobes and the access strobes as well,
+       failed on the window-entry partitions, whose shared write strobe
+       stayed a cut point. The proof took about 3 minutes with its test. It
+       fails, as it must, with ``ap_window_q`` as the guard, on the bank's
+       edge table, and against a tree whose ``ap_bank_reg_q`` resets to 1, on
+       the select itself.
    * - m65
-     - Open. The changed line is the reset value of ``oe_word6_q``, word 6 of
-       a result in ``hvf_out``. The word count reaches 6 only inside a
-       record that a grant started, and the grant loads the word, so the
-       reset value never reaches the record port. eqy and pdr with the
-       register, the word count and the engine state unmatched failed on the
-       push data of the output register, and again with the grant and the
-       emitted word unmatched. The row carries no reason and stays a known
-       survivor.
+     - Proved by induction on ``hvf_out`` with ``oe_word6_q`` guarded by
+       ``oe_state_q``. The changed line is the reset value of word 6 of a
+       result. The word is read only in ``ENG_RECORD``, the engine leaves
+       ``ENG_IDLE``, whose encoding is 0, only through a grant, and every
+       grant loads the word, so the reset value never reaches the record
+       port. The eqy and pdr plans tried before, with the register, the word
+       count and the engine state unmatched and then with the grant and the
+       emitted word as well, failed on the push data of the output register.
+       The proof takes about 5 s with its test. It fails, as it must, with
+       ``oe_vec_q`` as the guard, on the record data, and against a tree in
+       which only a result grant loads the word, on ``oe_word6_q``.
    * - m39
      - Proved by induction on ``hvf_mask_pass2``. The loop runs once more with
        ``slot`` equal to ``ROW_LANES``, and that pass writes past the top of
