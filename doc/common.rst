@@ -194,6 +194,12 @@ Reset synchronizer
 
 ``hvf_reset_sync`` asserts ``rst_sync_n`` as soon as ``rst_n`` falls and
 releases it on the second rising edge of ``clk`` after ``rst_n`` rises.
+Its output ``port_rdy`` equals ``rst_sync_n`` in every cycle but comes from a
+flop of its own, held inverted so that synthesis keeps it apart from the last
+stage. It drives the ports that are ready in every cycle outside reset
+(``s_axis_spec_tready``, ``m_axi_bready``, ``m_axi_rready``), which would
+otherwise hang off the end of the reset tree's buffers and miss their output
+budget.
 
 Checkers
 --------

@@ -84,7 +84,7 @@ The AXI address and write data channels and the record stream leave through ``hv
      - AND with tvalid into a flop
    * - ``s_axis_spec_tready``
      - out
-     - the synchronized reset
+     - ``port_rdy``, a flop of ``hvf_reset_sync`` beside the last stage
    * - ``s_axis_cand_tvalid``, ``_tdata``
      - in
      - AND with the registered tready into the intake registers and the bank reference taken at intake
@@ -114,7 +114,7 @@ The AXI address and write data channels and the record stream leave through ``hv
      - not used, as writes use one ID
    * - ``m_axi_bready``, ``m_axi_rready``
      - out
-     - the synchronized reset
+     - ``port_rdy``, a flop of ``hvf_reset_sync`` beside the last stage
    * - ``m_axi_araddr``, ``arlen``, ``arid``, ``arvalid``
      - out
      - flops of the address slice

@@ -79,5 +79,6 @@ bind hvf_ram_1r1w hvf_common_ram_1r1w_chk #(
 bind hvf_reset_sync hvf_common_reset_sync_chk u_hvf_common_reset_sync_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+    .rst_sync_n(rst_sync_n),
+    .port_rdy  (port_rdy)
 );

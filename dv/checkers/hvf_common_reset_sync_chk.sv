@@ -1,7 +1,8 @@
 module hvf_common_reset_sync_chk (
     input logic clk,
     input logic rst_n,
-    input logic rst_sync_n
+    input logic rst_sync_n,
+    input logic port_rdy
 );
 
   localparam int HISTORY = 3;
@@ -34,5 +35,10 @@ module hvf_common_reset_sync_chk (
       reset_seen
   ) && !reset_seen))
   else $error("%m: output %b does not follow the two-edge release", rst_sync_n);
+
+  // the ports' copy of the last stage equals it at every edge
+  a_port_rdy :
+  assert property (@(posedge clk) port_rdy == rst_sync_n)
+  else $error("%m: port ready %b differs from the synchronized reset", port_rdy);
 
 endmodule

@@ -1,21 +1,41 @@
 module hvf_reset_sync (
     input  wire clk,
     input  wire rst_n,
-    output wire rst_sync_n
+    output wire rst_sync_n,
+    output wire port_rdy
 );
 
-  localparam integer STAGES = 2;
-
-  reg [STAGES-1:0] rst_sync_q;
+  // two stages: the first may go metastable at release, the second drives the
+  // reset tree
+  reg rst_meta_q;
+  reg rst_sync_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rst_sync_q <= {STAGES{1'b0}};
+      rst_meta_q <= 1'b0;
+      rst_sync_q <= 1'b0;
     end else begin
-      rst_sync_q <= {rst_sync_q[STAGES-2:0], 1'b1};
+      rst_meta_q <= 1'b1;
+      rst_sync_q <= rst_meta_q;
     end
   end
 
-  assign rst_sync_n = rst_sync_q[STAGES-1];
+  assign rst_sync_n = rst_sync_q;
+
+  // A second last stage for the ports that are ready in every cycle outside
+  // reset, so they do not hang off the buffers of the reset tree. It is held
+  // inverted, set by reset, which keeps synthesis from merging it with the
+  // last stage; its output equals rst_sync_n in every cycle.
+  reg port_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_busy_q <= 1'b1;
+    end else begin
+      port_busy_q <= ~rst_meta_q;
+    end
+  end
+
+  assign port_rdy = ~port_busy_q;
 
 endmodule

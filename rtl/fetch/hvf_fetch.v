@@ -1,6 +1,7 @@
 module hvf_fetch (
     clk,
     rst_n,
+    port_rdy,
     dly_span_valid,
     dly_span_ready,
     dly_span_slot,
@@ -74,6 +75,8 @@ module hvf_fetch (
 
   input wire clk;
   input wire rst_n;
+  // high in every cycle outside reset, from a register apart from the reset tree
+  input wire port_rdy;
 
   // spans
   input wire dly_span_valid;
@@ -156,7 +159,7 @@ module hvf_fetch (
   output wire [HVF_EVT_W-1:0] fch_evt;
 
   // every burst owns a buffer entry from issue, so read data is never refused
-  assign m_axi_rready = rst_n;
+  assign m_axi_rready = port_rdy;
 
   // ring view
   wire [HVF_BEAMS-1:0] rv_started;

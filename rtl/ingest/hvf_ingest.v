@@ -1,6 +1,7 @@
 module hvf_ingest (
     clk,
     rst_n,
+    port_rdy,
     s_axis_spec_tvalid,
     s_axis_spec_tready,
     s_axis_spec_tdata,
@@ -63,6 +64,8 @@ module hvf_ingest (
 
   input wire clk;
   input wire rst_n;
+  // high in every cycle outside reset, from a register apart from the reset tree
+  input wire port_rdy;
 
   // spectrum stream
   input wire s_axis_spec_tvalid;
@@ -177,7 +180,6 @@ module hvf_ingest (
       .clk               (clk),
       .rst_n             (rst_n),
       .s_axis_spec_tvalid(s_axis_spec_tvalid),
-      .s_axis_spec_tready(s_axis_spec_tready),
       .s_axis_spec_tdata (s_axis_spec_tdata),
       .s_axis_spec_tlast (s_axis_spec_tlast),
       .cfg_ingest_en     (cfg_ingest_en),
@@ -315,7 +317,6 @@ module hvf_ingest (
       .m_axi_bid       (m_axi_bid),
       .m_axi_bresp     (m_axi_bresp),
       .m_axi_bvalid    (m_axi_bvalid),
-      .m_axi_bready    (m_axi_bready),
       .wr_evt          (ing_wr_evt)
   );
 
@@ -333,5 +334,9 @@ module hvf_ingest (
   );
 
   assign ing_evt = ing_rx_evt | ing_rg_evt | ing_wr_evt;
+
+  // the receiver takes every beat and the write engine every response
+  assign s_axis_spec_tready = port_rdy;
+  assign m_axi_bready = port_rdy;
 
 endmodule

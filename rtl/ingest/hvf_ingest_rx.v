@@ -2,7 +2,6 @@ module hvf_ingest_rx (
     clk,
     rst_n,
     s_axis_spec_tvalid,
-    s_axis_spec_tready,
     s_axis_spec_tdata,
     s_axis_spec_tlast,
     cfg_ingest_en,
@@ -81,7 +80,6 @@ module hvf_ingest_rx (
 
   // spectrum stream
   input wire s_axis_spec_tvalid;
-  output wire s_axis_spec_tready;
   input wire [HVF_SPEC_W-1:0] s_axis_spec_tdata;
   input wire s_axis_spec_tlast;
 
@@ -139,8 +137,6 @@ module hvf_ingest_rx (
   reg ing_in_valid_s0;
   reg ing_in_last_s0;
   reg [HVF_SPEC_W-1:0] ing_in_data_s0;
-
-  assign s_axis_spec_tready = rst_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

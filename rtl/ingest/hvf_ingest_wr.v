@@ -44,7 +44,6 @@ module hvf_ingest_wr (
     m_axi_bid,
     m_axi_bresp,
     m_axi_bvalid,
-    m_axi_bready,
     wr_evt
 );
 
@@ -153,7 +152,6 @@ module hvf_ingest_wr (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] m_axi_bresp;
   input wire m_axi_bvalid;
-  output wire m_axi_bready;
 
   output wire [HVF_EVT_W-1:0] wr_evt;
 
@@ -531,7 +529,6 @@ module hvf_ingest_wr (
   assign m_axi_wstrb = {HVF_AXI_SW{1'b1}};
   // wlast is gated by wvalid, because the slice data has no reset value
   assign m_axi_wlast = wr_wd_data[HVF_AXI_DW] & m_axi_wvalid;
-  assign m_axi_bready = rst_n;
 
   // responses, registered as they arrive and taken in order on one id
   reg wr_b_valid_s0;

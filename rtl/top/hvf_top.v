@@ -75,6 +75,7 @@ module hvf_top (
 
   // reset
   wire                                rst_sync_n;
+  wire                                port_rdy;
 
   // configuration
   wire                                cfg_enable;
@@ -273,7 +274,8 @@ module hvf_top (
   hvf_reset_sync u_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .rst_sync_n(rst_sync_n),
+      .port_rdy  (port_rdy)
   );
 
   hvf_cfg u_cfg (
@@ -332,6 +334,7 @@ module hvf_top (
   hvf_ingest u_ingest (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .port_rdy          (port_rdy),
       .s_axis_spec_tvalid(s_axis_spec_tvalid),
       .s_axis_spec_tready(s_axis_spec_tready),
       .s_axis_spec_tdata (s_axis_spec_tdata),
@@ -457,6 +460,7 @@ module hvf_top (
   hvf_fetch u_fetch (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .port_rdy          (port_rdy),
       .dly_span_valid    (dly_span_valid),
       .dly_span_ready    (dly_span_ready),
       .dly_span_slot     (dly_span_slot),

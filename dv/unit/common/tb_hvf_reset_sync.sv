@@ -5,6 +5,7 @@ module tb_hvf_reset_sync;
   logic clk = 1'b0;
   logic rst_n;
   logic rst_sync_n;
+  logic port_rdy;
   int   errors = 0;
 
   always #5 clk = ~clk;
@@ -12,13 +13,20 @@ module tb_hvf_reset_sync;
   hvf_reset_sync dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .rst_sync_n(rst_sync_n),
+      .port_rdy  (port_rdy)
   );
 
   task automatic fail(input string what);
     errors++;
     $error("%s", what);
   endtask
+
+  // the ports' copy of the last stage follows it in every cycle and at once in reset
+  always @(rst_sync_n or port_rdy) begin
+    #0.1;
+    if (port_rdy !== rst_sync_n) fail("port ready differs from the synchronized reset");
+  end
 
   // reset goes low away from the clock edge and must reach the output at once
   task automatic assert_reset();

@@ -87,6 +87,7 @@ module tb_hvf_fetch;
   hvf_fetch dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .port_rdy          (rst_n),
       .dly_span_valid    (dly_span_valid),
       .dly_span_ready    (dly_span_ready),
       .dly_span_slot     (dly_span_slot),

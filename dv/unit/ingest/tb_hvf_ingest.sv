@@ -77,6 +77,7 @@ module tb_hvf_ingest;
   hvf_ingest dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .port_rdy          (rst_n),
       .s_axis_spec_tvalid(s_axis_spec_tvalid),
       .s_axis_spec_tready(s_axis_spec_tready),
       .s_axis_spec_tdata (s_axis_spec_tdata),
