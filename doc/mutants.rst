@@ -358,6 +358,11 @@ three at a time. m09 took 105 s, m12 85 s, m13 3 s, m30 4 s, m39 10 s, m55
 165 s, m65 4 s and m27 733 s, each with its test. Of m27's time, the two
 designs took 9 s to cut, the step module 74 s, and the sweep 135 s. The
 sweep left 85 of the 795 checks, and their cones took 8.5 minutes.
+m55, m65 and m27 were run once more with ``make mutant-ID``, two at a time,
+on the RTL whose fit multipliers split their wider operand and whose
+always-ready ports come from a flop of the reset synchronizer, at a load
+average of about ten on eight cores: m55 took 135 s, m65 3 s and m27 649 s,
+each with its test, and all three were proved.
 
 The counts below are those of the ``make mutants`` step of a run of
 ``.ci/run`` on the RTL with registered ports, before the proofs moved to
