@@ -119,7 +119,11 @@ layout document, three checks at a time on a loaded machine, and
 ``hvf_ingest`` and ``hvf_fetch``, and both gate-level runs, were checked
 again on the RTL whose ports are registered, the gate-level runs on its
 ``make synth`` netlist. The routed netlist of ``hvf_mask`` was checked again,
-alone, on its layout with the second hold repair.
+alone, on its layout with the second hold repair. The routed netlists of
+``hvf_cand``, ``hvf_fit``, ``hvf_ingest`` and ``hvf_fetch`` were checked
+again, each after its layout, on the RTL with the split fit multipliers and
+the port-ready flop, and both gate-level runs on the ``make synth`` netlist
+of that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -144,19 +148,19 @@ alone, on its layout with the second hold repair.
      - 29
    * - ``hvf_fetch``
      - proved
-     - 28
+     - 23
    * - ``hvf_fit``
      - proved
-     - 76
+     - 128
    * - ``hvf_ingest``
      - proved
-     - 75
+     - 69
    * - ``hvf_mask``
      - proved
      - 187
    * - ``hvf_cand``
      - proved
-     - 119
+     - 126
 
 .. list-table::
    :header-rows: 1
@@ -166,16 +170,16 @@ alone, on its layout with the second hold repair.
      - Time (s)
    * - ``make gate-test`` (``basic``)
      - passed, the records equal to those of the reference model
-     - 320
+     - 394
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 7
+     - 5
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
-     - 1
+     - 2
    * - ``make gate-reset``, RTL without reset
      - failed as required
-     - 6
+     - 2
 
 The synthesized unit netlists of ``make synth-TOP`` of the release RTL were
 checked by ``make equiv``, two checks at a time while the layout ran. That

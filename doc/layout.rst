@@ -138,7 +138,12 @@ whose ports are registered (see the microarchitecture). ``hvf_cfg``,
 laid out again on the RTL with the per-subband arrival, two or three at a
 time while other layouts and long simulations ran. ``hvf_mask`` was then
 laid out once more with the second hold repair, with ``JOBS=2`` and
-``PNR_THREADS=2``. The other four units have the same RTL as before. The
+``PNR_THREADS=2``. ``hvf_cand``, ``hvf_fit``, ``hvf_ingest`` and
+``hvf_fetch`` were laid out last, one after another with ``PNR_THREADS=2``
+while the whole top and long simulations ran, on the RTL whose intake keeps
+a refused candidate's reason, whose fit multipliers split their wider
+operand, and whose always-ready ports come from the ``port_rdy`` input. The
+other three units have the same RTL as their rows. The
 target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
@@ -208,35 +213,35 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 4.8
    * - ``hvf_fetch``
-     - 66,095
-     - 12,867
-     - 371
-     - 1,146
-     - 39.1
-     - 3.8
+     - 65,668
+     - 12,844
+     - 361
+     - 471
+     - 50.2
+     - 4.6
      - 0
      - 0
-     - 4.8
+     - 4.2
    * - ``hvf_fit``
-     - 133,762
-     - 19,296
-     - 180
-     - 827
-     - 39.1
-     - 14.9
+     - 132,729
+     - 19,238
+     - 139
+     - 789
+     - 41.3
+     - 16.1
      - 0
      - 0
-     - 9.8
+     - 8.6
    * - ``hvf_ingest``
-     - 95,080
-     - 19,391
-     - 397
-     - 929
-     - 62.7
-     - 12.7
+     - 96,052
+     - 19,441
+     - 307
+     - 471
+     - 61.8
+     - 16.7
      - 0
      - 0
-     - 5.7
+     - 6.7
    * - ``hvf_mask``
      - 302,944
      - 54,979
@@ -248,19 +253,23 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 17.5
    * - ``hvf_cand``
-     - 137,818
-     - 18,608
-     - 99
-     - 311
-     - 55.3
-     - 21.1
+     - 138,319
+     - 18,612
+     - 113
+     - 400
+     - 54.8
+     - 23.1
      - 0
      - 0
-     - 9.2
+     - 11.6
 
-The smallest setup margins are those of ``hvf_cand``, 99 ps at WC and
-311 ps at BC. The smallest hold margins are at BC, 3.8 ps in
-``hvf_fetch`` and 6.8 ps in ``hvf_integ``.
+The smallest setup margins are those of ``hvf_cand``, 113 ps at WC and
+400 ps at BC. The smallest hold margins are at BC, 4.6 ps in
+``hvf_fetch`` and 6.8 ps in ``hvf_integ``. The BC setup margin of
+``hvf_ingest`` and ``hvf_fetch``, 471 ps, is the feed-through from their
+``port_rdy`` input to their ready outputs, which the unit constraints allow
+20% of the period; in the top level that input is a flop of the reset
+synchronizer.
 
 ``hvf_mask`` took five runs on the RTL with the arrival. At 25% its global
 route left 1,501 gcell edges short of tracks, because the pool words grew by
