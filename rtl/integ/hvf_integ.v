@@ -368,6 +368,7 @@ module hvf_integ (
   reg [HVF_LANES*HVF_DFRAC_W-1:0] int_frac_s5;
   reg int_fwd1_s5;
   reg int_fwd2_s5;
+  reg int_rd_s5;
   wire [HVF_LANES*ON_ADD_W-1:0] int_on_add_s4;
   wire [HVF_LANES*HVF_SAMPLE_W-1:0] int_off_add_s4;
   wire [HVF_LANES*SQ_W-1:0] int_sq_add_s4;
@@ -416,17 +417,28 @@ module hvf_integ (
       .rdata(int_ram_rdata)
   );
 
-  // the word read at stage 4 misses writes of the two beats ahead of it
+  // The word read at stage 4 misses writes of the two beats ahead of it. The
+  // base of the update is chosen by one-hot selects: the word of the beat
+  // ahead, that of the beat before it, or the read data. A first or token beat
+  // sets none of them and starts from zero. Like the stage's other control
+  // bits they count only while int_valid_s5 is high and have no reset, so
+  // synthesis may copy them across the word.
+  wire int_zero_s4 = int_ctl_s4[CTL_FIRST] | int_ctl_s4[CTL_TOKEN];
+  wire int_hit1_s4 = int_valid_s4 & int_wr_s5 & (int_group_s4 == int_group_s5);
+  wire int_hit2_s4 = int_valid_s4 & int_wr_s6 & (int_group_s4 == int_group_s6);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       int_valid_s5 <= 1'b0;
-      int_fwd1_s5  <= 1'b0;
-      int_fwd2_s5  <= 1'b0;
     end else begin
       int_valid_s5 <= int_valid_s4;
-      int_fwd1_s5  <= int_valid_s4 & int_wr_s5 & (int_group_s4 == int_group_s5);
-      int_fwd2_s5  <= int_valid_s4 & int_wr_s6 & (int_group_s4 == int_group_s6);
     end
+  end
+
+  always @(posedge clk) begin
+    int_fwd1_s5 <= ~int_zero_s4 & int_hit1_s4;
+    int_fwd2_s5 <= ~int_zero_s4 & ~int_hit1_s4 & int_hit2_s4;
+    int_rd_s5   <= ~int_zero_s4 & ~int_hit1_s4 & ~int_hit2_s4;
   end
 
   always @(posedge clk) begin
@@ -440,18 +452,8 @@ module hvf_integ (
   end
 
   // stage 5: read, update
-  reg [HVF_WORD_W-1:0] int_base_s5;
-  always @(*) begin
-    if (int_ctl_s5[CTL_FIRST] | int_ctl_s5[CTL_TOKEN]) begin
-      int_base_s5 = {HVF_WORD_W{1'b0}};
-    end else if (int_fwd1_s5) begin
-      int_base_s5 = int_state_s6;
-    end else if (int_fwd2_s5) begin
-      int_base_s5 = int_state_s7;
-    end else begin
-      int_base_s5 = int_ram_rdata;
-    end
-  end
+  wire [HVF_WORD_W-1:0] int_base_s5 = ({HVF_WORD_W{int_fwd1_s5}} & int_state_s6) |
+      ({HVF_WORD_W{int_fwd2_s5}} & int_state_s7) | ({HVF_WORD_W{int_rd_s5}} & int_ram_rdata);
 
   wire [HVF_WORD_W-1:0] int_state_s5;
   generate
