@@ -13,8 +13,11 @@ PNR_CHECK := tools/pnr_check.sh
 .PRECIOUS: $(PNR_DIR)/%/status
 
 # $(call pnr_synth,DIR,TOP): the synthesis of make synth-TOP, keeping the
-# inner stages for the equivalence check
-pnr_synth = { SYNTH_STAGES=$(1)/synth/stages $(SYN) $(SYNTH_SCRIPT) $(2) $(1)/synth/files.f $(SYNTH_SDC) \
+# inner stages for the equivalence check; the whole top copies registers with
+# more than PNR_COPY_FANOUT_hvf_top readers, as its layout spreads a unit's
+# readers of one select far apart
+PNR_COPY_FANOUT_hvf_top ?= 128
+pnr_synth = { SYNTH_STAGES=$(1)/synth/stages SYNTH_COPY_FANOUT=$(PNR_COPY_FANOUT_$(2)) $(SYN) $(SYNTH_SCRIPT) $(2) $(1)/synth/files.f $(SYNTH_SDC) \
   $(1)/synth $(SYNTH_THREADS) "$(SYNTH_DONT_USE)" $(SYNTH_LIBS) >$(1)/synth/log 2>&1 || \
   { tail -n 20 $(1)/synth/log; false; }; }
 
