@@ -50,10 +50,11 @@ HVF_HALO_hvf_top = 4 4
 
 # hold repair aims above zero where register outputs feed the write pins of
 # the pool macros, whose clock arrives later than that of the registers, and
-# the fast corner left up to 16 ps of hold unmet after routing at zero
+# the fast corner left up to 16 ps of hold unmet after routing at zero; the
+# whole top lost 36 ps of a 30 ps margin on such a pin in detailed routing
 export HOLD_SLACK_MARGIN ?= $(or $(HVF_HOLD_MARGIN_$(DESIGN_NAME)),0)
 HVF_HOLD_MARGIN_hvf_mask = 30
-HVF_HOLD_MARGIN_hvf_top = 30
+HVF_HOLD_MARGIN_hvf_top = 50
 
 # a second hold repair after global route, for units whose flow pass stops at
 # its buffer cap (20% of the cells); in hvf_mask the 4,000 port inputs, each
