@@ -87,20 +87,24 @@ have the same RTL as before.
      - 55
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 689,713
-     - 167,786
-     - 4.3
-     - one quotient step of the arrival divider of ``hvf_log`` to the next
+     - 681,534
+     - 167,147
+     - 30.6
+     - delayed regressor to the upper partial product of a weighted moment
+       of ``hvf_fit``
 
 ``make synth`` took 3 to 10 minutes on a loaded machine. The ``hvf_top`` row
 is the run on the RTL with the per-subband arrival, after the always-ready
-port handshakes were moved to a flop of their own in the reset synchronizer,
-and the unit rows are those of the RTL before the arrival unless the text
-below says otherwise. The smallest margin is that of ``hvf_top`` (4.3 ps),
-on a step of the arrival divider, whose four dependent 26-bit subtractions
-per stage fill the cycle; the next paths are the DM fit's moment products
-(26 ps and more). The run before the port change gave 4.6 ps on a weighted
-moment product of the spectral fit. The run before that, after the fit's REF_DELAY
+port handshakes were moved to a flop of their own in the reset synchronizer
+and the integrator's state update took one-hot selects, and the unit rows
+are those of the RTL before the arrival unless the text below says
+otherwise. The smallest margin of ``hvf_top`` is 30.6 ps, on a weighted
+moment product of the spectral fit; the next is the integrator's forwarding
+select to its state word (48.6 ps). The run before the select change, with
+the port flop, gave 4.3 ps on a step of the arrival divider, whose four
+dependent 26-bit subtractions per stage fill the cycle, and 689,713 cells;
+the run before the port change gave 4.6 ps on a weighted moment product of
+the spectral fit. The run before that, after the fit's REF_DELAY
 select was made to suit any subband count and the intake's admission
 register kept its refusal, gave -11.7 ps on the 40-bit top part of a DM
 accumulator and on the partial products of two moment multipliers whose
