@@ -122,8 +122,9 @@ again on the RTL whose ports are registered, the gate-level runs on its
 alone, on its layout with the second hold repair. The routed netlists of
 ``hvf_cand``, ``hvf_fit``, ``hvf_ingest`` and ``hvf_fetch`` were checked
 again, each after its layout, on the RTL with the split fit multipliers and
-the port-ready flop, and both gate-level runs on the ``make synth`` netlist
-of that RTL.
+the port-ready flop, and that of ``hvf_integ`` on the RTL whose state update
+takes one-hot selects. Both gate-level runs were made last on the ``make synth``
+netlist of that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -139,7 +140,7 @@ of that RTL.
      - 23
    * - ``hvf_integ``
      - proved
-     - 49
+     - 52
    * - ``hvf_log``
      - proved
      - 39
@@ -170,16 +171,16 @@ of that RTL.
      - Time (s)
    * - ``make gate-test`` (``basic``)
      - passed, the records equal to those of the reference model
-     - 394
+     - 369
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 5
+     - 8
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
      - 2
    * - ``make gate-reset``, RTL without reset
      - failed as required
-     - 2
+     - 3
 
 The synthesized unit netlists of ``make synth-TOP`` of the release RTL were
 checked by ``make equiv``, two checks at a time while the layout ran. That

@@ -142,8 +142,9 @@ laid out once more with the second hold repair, with ``JOBS=2`` and
 ``hvf_fetch`` were laid out last, one after another with ``PNR_THREADS=2``
 while the whole top and long simulations ran, on the RTL whose intake keeps
 a refused candidate's reason, whose fit multipliers split their wider
-operand, and whose always-ready ports come from the ``port_rdy`` input. The
-other three units have the same RTL as their rows. The
+operand, and whose always-ready ports come from the ``port_rdy`` input, and
+``hvf_integ`` after them on the RTL whose state update takes one-hot
+selects. The other four units have the same RTL as their rows. The
 target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
@@ -183,15 +184,15 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 6.6
    * - ``hvf_integ``
-     - 103,670
-     - 20,081
-     - 271
-     - 939
-     - 51.9
-     - 6.8
+     - 106,872
+     - 20,474
+     - 292
+     - 910
+     - 48.9
+     - 8.0
      - 0
      - 0
-     - 5.8
+     - 7.2
    * - ``hvf_log``
      - 82,226
      - 12,217
