@@ -22,10 +22,8 @@ module hvf_reset_sync (
 
   assign rst_sync_n = rst_sync_q;
 
-  // A second last stage for the ports that are ready in every cycle outside
-  // reset, so they do not hang off the buffers of the reset tree. It is held
-  // inverted, set by reset, which keeps synthesis from merging it with the
-  // last stage; its output equals rst_sync_n in every cycle.
+  // copy of the last stage for the always-ready ports, off the reset tree;
+  // held inverted so synthesis does not merge it back into the last stage
   reg port_busy_q;
 
   always @(posedge clk or negedge rst_n) begin

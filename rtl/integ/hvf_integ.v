@@ -417,12 +417,10 @@ module hvf_integ (
       .rdata(int_ram_rdata)
   );
 
-  // The word read at stage 4 misses writes of the two beats ahead of it. The
-  // base of the update is chosen by one-hot selects: the word of the beat
-  // ahead, that of the beat before it, or the read data. A first or token beat
-  // sets none of them and starts from zero. Like the stage's other control
-  // bits they count only while int_valid_s5 is high and have no reset, so
-  // synthesis may copy them across the word.
+  // the word read at stage 4 misses writes of the two beats ahead of it, so
+  // the base is one of three one-hot selects, none for a first or token beat;
+  // they have no reset, like the stage's other control bits, so synthesis may
+  // copy them across the word
   wire int_zero_s4 = int_ctl_s4[CTL_FIRST] | int_ctl_s4[CTL_TOKEN];
   wire int_hit1_s4 = int_valid_s4 & int_wr_s5 & (int_group_s4 == int_group_s5);
   wire int_hit2_s4 = int_valid_s4 & int_wr_s6 & (int_group_s4 == int_group_s6);
