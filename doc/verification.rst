@@ -31,7 +31,7 @@ The make targets below are run from the repository root. Results go to
    * - ``make elab``
      - synthesis lint of each build
    * - ``make ci``
-     - ``lint``, ``test`` and ``elab``
+     - ``lint``, ``test``, ``elab``, ``formal``, ``mutants`` and ``coverage``
    * - ``make model``
      - the protocol models in ``dv/protocol``
 
@@ -121,9 +121,10 @@ buffering shows as a failure of this condition, and the case parameter
 ``ahead`` must then be set again.
 
 ``make top`` runs the set that ``make test`` includes. ``make top-long``
-runs the long ones, named in ``TOP_LONG_TESTS`` of ``dv/top/top.mk``, each
-with a time limit of one hour (``TOP_LONG_TIMEOUT``). ``TOP_SIM=verilator``
-runs a test in Verilator instead of the simulator. ``make top-refmodel``
+runs the long ones, named in ``TOP_LONG_TESTS`` of ``dv/top/top.mk`` and
+marked long in their case files, in Verilator, each with a time limit of
+two hours (``TOP_LONG_TIMEOUT``). ``TOP_SIM=verilator`` runs a test of
+``make top`` in Verilator instead of the simulator. ``make top-refmodel``
 checks the reference model itself against worked cases and against NumPy
 and SciPy fits, and the record matcher against an ideal float64 block, which
 must pass, and the same block with each of eight arrival and DM faults

@@ -65,7 +65,7 @@ $(foreach t,$(TOP_DIRECTED),$(eval $(call top_test,$(t),sim)))
 $(foreach t,$(TOP_DIRECTED),$(eval $(call top_test,$(t),verilator)))
 
 # traffic cases: generator, testbench and scoreboard; the case seed is the
-# simulator seed unless SEED is given, and long cases have an hour
+# simulator seed unless SEED is given, and long cases have TOP_LONG_TIMEOUT
 traffic_files = printf "%s\n" "-f rtl/$(1).f" $(TOP_CHECKER_FILES) "-f $(TRAFFIC_TB_LIST)" >$(2)
 traffic_timeout = $(if $(filter true,$(call top_field,$(1),long)),$(TOP_LONG_TIMEOUT),900)
 traffic_obj = $(TOP_DIR)/verilator-traffic-$(call top_build,$(1))$(call top_tag,$(1))
