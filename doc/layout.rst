@@ -1,7 +1,7 @@
 Layout
 ======
 
-The default build of ``hvf_top`` has about 500,000 cells, far past the
+The default build of ``hvf_top`` has about 680,000 cells, far past the
 40,000 cells up to which the specification lays out a block whole, so it is
 laid out unit by unit. Each of the ten units below the top is
 synthesized and then placed, clock-tree synthesized and routed on its own,
@@ -58,7 +58,7 @@ Settings
      - 2 2 (4 4 for the whole top)
      - Keep-out around each macro (um)
    * - ``HOLD_SLACK_MARGIN``
-     - 0 (30 for ``hvf_mask`` and the whole top)
+     - 0 (30 for ``hvf_mask``, 50 for the whole top)
      - Margin that hold repair aims for (ps)
    * - ``CORNERS``
      - WC BC
@@ -85,6 +85,15 @@ hook ``syn/grt_hold.tcl``, which repairs hold again to the same margin with
 that cap, in two rounds. Each round runs in an incremental global route and
 is legalized, because routing the new buffers around congestion takes back
 part of the margin of the first round.
+
+The synthesis of the whole top differs from that of ``make synth`` in one
+setting: it copies every register without a reset that has more than 128
+readers (``PNR_COPY_FANOUT_hvf_top``), and shares its readers out among the
+copies, counting the power-up value of such registers as unknown. A unit's
+wide selects are spread far in the whole top, where a single register could
+not reach its readers in time. Registers with a reset stay single, because
+the synthesis constraints name their reset pins. The unit layouts take no
+copies, because the equivalence check pairs registers one to one.
 
 The final-report hook writes ``6_finish_corners.rpt`` with the three worst
 setup and hold paths of each corner and the count of signal nets that have
@@ -144,7 +153,7 @@ while the whole top and long simulations ran, on the RTL whose intake keeps
 a refused candidate's reason, whose fit multipliers split their wider
 operand, and whose always-ready ports come from the ``port_rdy`` input, and
 ``hvf_integ`` after them on the RTL whose state update takes one-hot
-selects. The other four units have the same RTL as their rows. The
+selects. The other five units have the same RTL as their rows. The
 target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
@@ -266,7 +275,7 @@ and the minutes are the flow's wall time. Every unit passed.
 
 The smallest setup margins are those of ``hvf_cand``, 113 ps at WC and
 400 ps at BC. The smallest hold margins are at BC, 4.6 ps in
-``hvf_fetch`` and 6.8 ps in ``hvf_integ``. The BC setup margin of
+``hvf_fetch`` and 8.0 ps in ``hvf_integ``. The BC setup margin of
 ``hvf_ingest`` and ``hvf_fetch``, 471 ps, is the feed-through from their
 ``port_rdy`` input to their ready outputs, which the unit constraints allow
 20% of the period; in the top level that input is a flop of the reset
@@ -310,7 +319,7 @@ path from a register in one unit through logic to its output is allowed 60%
 of the period, and the logic after the input of the next unit another 60%,
 so two units that each pass can still hold a path of 120% of the period plus
 the wire between them. ``make pnr-whole`` times these paths. It synthesizes
-``hvf_top`` as ``make synth`` does and lays it out whole in one run of the
+``hvf_top`` as ``make synth`` does, with the register copies above, and lays it out whole in one run of the
 same flow, with the same configuration and constraints as a unit, so the
 final timing sees every path from register to register across the units.
 The budgets of the constraints then apply only at the ports of ``hvf_top``.
@@ -319,7 +328,7 @@ For ``hvf_top`` the final-report hook also takes the worst path to every
 endpoint at each corner and keeps the worst one between each two units,
 where a unit is the first level of the instance name. The run passes under
 the pass criteria of a unit, within 120 minutes, and fails as well if a
-corner gives no path between units. It took 30 to 72 minutes and about 9 GB of
+corner gives no path between units. It took 30 to 72 minutes and 8 to 11 GB of
 memory, and is part of neither ``make pnr`` nor ``make ci``.
 
 The figures below come from runs with ``JOBS=4`` and ``PNR_THREADS=4`` on a
@@ -330,7 +339,19 @@ RTL with the linear delay mode, and it failed on setup at WC on three paths
 through ports. The third and fourth were ``make pnr-whole`` on the RTL whose
 ports are registered (see Ports of the top in the microarchitecture): the
 third failed on setup at WC on paths through ports, and the fourth, after a
-second round of port fixes, passed. Cells, area and violations are counted
+second round of port fixes, passed. The last two were ``make pnr-whole`` on the RTL with
+the per-subband arrival and the port-ready flop. The first of them failed
+on setup at WC by 47 ps, on the forwarding selects of the integrator, each
+of which drove every bit of the state word (over 2,200) through a chain of 27
+buffers across the spread-out unit, and on hold at BC by 6.3 ps, at a write
+pin of a reorder-buffer macro of the fetch, where detailed routing took
+36 ps of the 30 ps hold margin. The second, with the integrator's one-hot
+selects, the register copies of the whole-top synthesis and a hold margin
+of 50 ps, passed; its smallest margin is the path from
+``m_axis_rec_tready`` to a reference count of ``hvf_cfg`` (4.3 ps at WC).
+A run before these two was stopped unfinished; after global routing it
+showed ``m_axi_rready`` 137 ps short at WC, because the port was driven
+from the end of the reset tree, which led to the port-ready flop. Cells, area and violations are counted
 as for the units, and the between-units slacks leave out the paths to and
 from ports.
 
@@ -342,68 +363,92 @@ from ports.
      - Linear delay mode
      - Ports, first round
      - Ports, second round
+     - Arrival, first run
+     - Arrival, second run
      - Target
    * - Cells after layout
      - 649,543
      - 737,050
      - 723,188
      - 687,853
+     - 907,177
+     - 989,486
      -
    * - Area (um\ :sup:`2`)
      - 137,519
      - 156,264
      - 154,769
      - 152,410
+     - 183,889
+     - 190,684
      -
    * - Setup WC, all paths (ps)
      - 38
      - -138
      - -115
      - 86
+     - -47
+     - 4.3
      - >= 0
    * - Setup BC, all paths (ps)
      - 657
      - 575
      - 728
      - 797
+     - 760
+     - 795
      - >= 0
    * - Hold WC, all paths (ps)
      - 27
      - 21
      - 19
      - 32
+     - 36
+     - 65
      - >= 0
    * - Hold BC, all paths (ps)
      - 6.3
      - 5.3
      - 13.8
      - 11.5
+     - -6.3
+     - 21.6
      - >= 0
    * - Setup WC, between units (ps)
      - 382
      - 387
      - 309
      - 438
+     - 371
+     - 299
      - >= 0
    * - Setup BC, between units (ps)
      - 1,416
      - 1,415
      - 1,320
      - 1,435
+     - 1,387
+     - 1,361
      - >= 0
    * - Hold WC, between units (ps)
      - 38
      - 43
      - 19
      - 39
+     - 50
+     - 86
      - >= 0
    * - Hold BC, between units (ps)
      - 13
      - 12
      - 17
      - 19
+     - 25
+     - 30
      - >= 0
    * - Router violations
+     - 0
+     - 0
      - 0
      - 0
      - 0
@@ -415,17 +460,23 @@ from ports.
      - 0
      - 0
      - 0
+     - 0
+     - 0
    * - Minutes of the flow
      - 59.0
      - 71.6
      - 44.0
      - 30.5
+     - 48.7
+     - 51.5
      -
    * - Peak memory of a flow step (GB)
      - 7.9
      - 9.0
      - 8.9
      - 8.6
+     - 10.8
+     - 11.1
      -
 
 In the run with the linear delay mode three paths through ports missed
