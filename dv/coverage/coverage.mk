@@ -64,7 +64,7 @@ define cov_top_test
 $(COV_DIR)/top/$(1)/status: RANDOM_INIT := $(call top_random,$(1))
 $(COV_DIR)/top/$(1)/status: $(COV_DIR)/model/$(call cov_model,$(1))/status FORCE
 	@rm -f $$(@D)/records.txt $$(@D)/done.txt $$(@D)/coverage.dat
-	@$(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && { \
+	@CHECK_TIMEOUT=$(call top_timeout,$(1)) $(RUN_CHECK) top-$(1) $$(@D) '$(call top_generate,$(1),$$(@D)) && { \
 	  $(COV_DIR)/model/$(call cov_model,$(1))/sim +verilator+seed+$(SEED) \
 	  $(if $(call top_tag,$(1)),$(VERILATOR_RANDOM_RUN)) +verilator+coverage+file+$$(@D)/coverage.dat \
 	  $$$$(cat $$(@D)/plusargs.txt); run=$$$$?; $(call top_compare,$(1),$$(@D)) && exit $$$$run; }' test
