@@ -365,10 +365,10 @@ average of about ten on eight cores: m55 took 135 s, m65 3 s and m27 649 s,
 each with its test, and all three were proved.
 
 The counts below are those of the ``make mutants`` step of a run of
-``.ci/run`` on the RTL with registered ports, before the proofs moved to
-induction; the moved proofs were then run again on their own. m27, m55 and
-m65 survived that run as known issues and were proved afterwards with
-``make mutant-ID``.
+``.ci/run`` on the RTL with the per-subband arrival, the port-ready flop and
+the integrator's one-hot selects, on a machine of eight cores that also ran
+a layout. The longest proofs took 712 s (m27), 482 s (m49), 416 s (m44),
+381 s (m63) and 234 s (m55).
 
 .. list-table::
    :header-rows: 1
