@@ -293,7 +293,9 @@ as ``snr_lowest`` and the number of bursts left out as
 
 The DM pull depends only on the exact sums, which the block must
 reproduce, so the model alone gives its float64 value before a run. The
-three survey cases pass on the RTL in the simulator with the figures below.
+three survey cases pass with the figures below: ``accuracy-survey`` in the
+simulator in ``make test``, and ``accuracy`` and ``accuracy-linear`` in
+Verilator in ``make top-long``, which took 68 and 73 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -685,7 +687,8 @@ The short cases take about two minutes each in the simulator and belong to
 ``make test`` and ``make top``. With ``TOP_SIM=verilator`` a case runs in
 Verilator instead, and ``make coverage`` runs the short cases of the default
 build (``traffic-mixed``, ``traffic-reset``, ``traffic-reset-b``,
-``traffic-stall`` and ``traffic-bump``) in Verilator with coverage.
+``traffic-stall``, ``traffic-bump`` and ``traffic-bump-b``) in Verilator
+with coverage.
 ``traffic-narrow`` and ``traffic-wide`` join them only with
 ``COVERAGE_ALL=1``.
 
