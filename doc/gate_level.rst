@@ -122,8 +122,8 @@ again on the RTL whose ports are registered, the gate-level runs on its
 alone, on its layout with the second hold repair. The routed netlists of
 ``hvf_cand``, ``hvf_fit``, ``hvf_ingest`` and ``hvf_fetch`` were checked
 again, each after its layout, on the RTL with the split fit multipliers and
-the port-ready flop, and that of ``hvf_integ`` on the RTL whose state update
-takes one-hot selects. Both gate-level runs were made last on the ``make synth``
+the port-ready flop, and those of ``hvf_integ``, ``hvf_out``, ``hvf_log`` and ``hvf_cfg`` on
+the RTL whose state update takes one-hot selects. Both gate-level runs were made last on the ``make synth``
 netlist of that RTL.
 
 .. list-table::
@@ -134,7 +134,7 @@ netlist of that RTL.
      - Time (s)
    * - ``hvf_out``
      - proved
-     - 7
+     - 5
    * - ``hvf_delay``
      - proved
      - 23
@@ -143,10 +143,10 @@ netlist of that RTL.
      - 52
    * - ``hvf_log``
      - proved
-     - 39
+     - 32
    * - ``hvf_cfg``
      - proved
-     - 29
+     - 77
    * - ``hvf_fetch``
      - proved
      - 23

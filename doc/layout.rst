@@ -153,7 +153,10 @@ while the whole top and long simulations ran, on the RTL whose intake keeps
 a refused candidate's reason, whose fit multipliers split their wider
 operand, and whose always-ready ports come from the ``port_rdy`` input, and
 ``hvf_integ`` after them on the RTL whose state update takes one-hot
-selects. The other five units have the same RTL as their rows. The
+selects. ``hvf_out``, ``hvf_log`` and ``hvf_cfg`` were laid out once more
+on that RTL, for the equivalence check of their routed netlists, and gave
+the figures of their rows again. ``hvf_delay`` and ``hvf_mask`` have the
+same RTL as their rows. The
 target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
