@@ -98,7 +98,8 @@ is the run on the RTL with the per-subband arrival, after the always-ready
 port handshakes were moved to a flop of their own in the reset synchronizer
 and the integrator's state update took one-hot selects, and the unit rows
 are those of the RTL before the arrival unless the text below says
-otherwise. The smallest margin of ``hvf_top`` is 30.6 ps, on a weighted
+otherwise. The ``hvf_cand`` row is that of the RTL whose intake keeps a
+refused candidate's reason. The smallest margin of ``hvf_top`` is 30.6 ps, on a weighted
 moment product of the spectral fit; the next is the integrator's forwarding
 select to its state word (48.6 ps). The run before the select change, with
 the port flop, gave 4.3 ps on a step of the arrival divider, whose four
