@@ -54,8 +54,8 @@ foreach dir $includes {
 set_design_rules -same_polarity
 # copies of registers with more readers than SYNTH_COPY_FANOUT, for a layout
 # that spreads their readers far (the whole top); the equivalence check
-# pairs registers one to one, so the unit layouts take none. Registers with a
-# reset stay single, as the constraints name their reset pins.
+# pairs registers one to one, so the unit layouts take none, and registers
+# with a reset stay single, as the constraints name their reset pins
 if {[info exists ::env(SYNTH_COPY_FANOUT)] && $::env(SYNTH_COPY_FANOUT) ne ""} {
   # registers without a reset may then be copied; their power-up is unknown
   set_register_policy -unreset free
