@@ -393,7 +393,9 @@ module hvf_integ (
   endgenerate
 
   // state words, one per channel group of the subband
-  wire int_ram_ren = int_valid_s4 & ~int_ctl_s4[CTL_TOKEN] & ~int_ctl_s4[CTL_FIRST];
+  // a first or token beat starts from zero and reads no state
+  wire int_zero_s4 = int_ctl_s4[CTL_FIRST] | int_ctl_s4[CTL_TOKEN];
+  wire int_ram_ren = int_valid_s4 & ~int_zero_s4;
   wire [HVF_WORD_W-1:0] int_ram_rdata;
   reg int_valid_s6;
   reg [CTL_W-1:0] int_ctl_s6;
@@ -421,7 +423,6 @@ module hvf_integ (
   // the base is one of three one-hot selects, none for a first or token beat;
   // they have no reset, like the stage's other control bits, so synthesis may
   // copy them across the word
-  wire int_zero_s4 = int_ctl_s4[CTL_FIRST] | int_ctl_s4[CTL_TOKEN];
   wire int_hit1_s4 = int_valid_s4 & int_wr_s5 & (int_group_s4 == int_group_s5);
   wire int_hit2_s4 = int_valid_s4 & int_wr_s6 & (int_group_s4 == int_group_s6);
 
