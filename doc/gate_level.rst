@@ -140,7 +140,7 @@ netlist of that RTL.
      - 23
    * - ``hvf_integ``
      - proved
-     - 52
+     - 59
    * - ``hvf_log``
      - proved
      - 32
