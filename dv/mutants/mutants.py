@@ -1207,8 +1207,14 @@ def summary(statuses):
     if not statuses:
         print("no mutant is marked for CI")
         failed = True
-    print(", ".join(f"{counts.get(k, 0)} {k.lower()}"
-                    for k in ("KILLED", "PROVED", "WAIVED", "SURVIVED", "KNOWN-SURVIVED", "FAIL")))
+    verdicts = ("KILLED", "PROVED", "WAIVED", "SURVIVED", "KNOWN-SURVIVED", "FAIL")
+    print(", ".join(f"{counts.get(k, 0)} {k.lower()}" for k in verdicts))
+
+    # counts for the figures of make ci
+    print(f"FIGURE mutant_rows {len(rows)}")
+    print(f"FIGURE mutant_rows_run {len(statuses)}")
+    for verdict in verdicts:
+        print(f"FIGURE mutant_{verdict.lower().replace('-', '_')} {counts.get(verdict, 0)}")
     if counts.get("SURVIVED") or counts.get("FAIL"):
         failed = True
     return 1 if failed else 0
