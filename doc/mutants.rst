@@ -6,8 +6,9 @@ A mutant is a deliberate test bug: one line of a unit's RTL is changed in a
 copy of the ``rtl`` tree under ``build/mutants/<id>``, and the unit test named
 for it is run on that copy. The files in ``rtl`` are never changed, and no
 mutant is a define or parameter of the product. The check holds three
-mutants in each of the ten units, half of them in control logic, and further
-rows drawn from the lines that a change added or modified.
+mutants in each of the ten units, half of them in control logic, further
+rows drawn from the lines that a change added or modified, and rows that
+bring back the faults of rows that had left the table.
 
 Every mutant is a row of ``dv/mutants/table.tsv``. The table is committed
 before any of its mutants is run, so the result of a run cannot steer the
@@ -52,6 +53,9 @@ with a summary of all of them.
        ``TEST PASSED``.
    * - ``SURVIVED``
      - The test passed with the mutant in place.
+   * - ``KNOWN-SURVIVED``
+     - The test passed, and ``dv/known_issues.txt`` lists the row as
+       ``mutant-ID``. The row is reported and does not fail the target.
    * - ``PROVED``
      - The test passed, and the proof named in the row's reason showed the
        mutated design equivalent to the unchanged one. A proved row is
@@ -67,8 +71,8 @@ with a summary of all of them.
 A target fails on any ``SURVIVED`` or ``FAIL`` verdict, when the table holds
 more than two waivers (rows whose reason does not claim equivalence), and
 when ``make mutants`` finds no row marked for CI. A build error or a
-time-out is never counted as a kill. The summary line gives the killed,
-proved, waived, survived and failed counts apart.
+time-out is never counted as a kill. The summary line gives the count of
+each verdict apart.
 
 When other edits move a line, the runner takes the copy of its old text
 nearest to the recorded line number and reports the new number. If the old
@@ -94,11 +98,11 @@ the line without its indentation.
    * - ``file``
      - RTL file of the line
    * - ``line``
-     - Line number when drawn
+     - Line number of the statement, moved with it when other edits move it
    * - ``operator``
      - Fault applied, from the list below
    * - ``old``
-     - Line as drawn
+     - Line as drawn, or as a rename of the same statement left it
    * - ``new``
      - Line with the fault
    * - ``test``
@@ -109,12 +113,16 @@ the line without its indentation.
      - Empty, the proof of an equivalent mutant, or the reason a surviving
        mutant is accepted
 
-Rows are only ever added. A row leaves the table only when its mutant does
-not build or its line is gone from the RTL, and a later draw then adds a row
-for the same unit. A mutant that survives gets a new or stronger test in the
-unit's own test folder, and the row then names that test. A survivor that no
-test can kill is either proved equivalent or waived, with its reason, and
-at most two rows carry a waiver.
+Rows are only ever added, and a row is kept while the logic it faults is in
+the design. When a change rewrites the line of a row, the row follows the
+line that now does the same job, with the same operator at the same place,
+and the results below name the row. A mutant that survives gets a new or
+stronger test in the unit's own test folder, and the row then names that
+test. A survivor that no test can kill is either proved equivalent or
+waived, with its reason, and at most two rows carry a waiver. Every row is
+marked for CI, so ``make mutants`` runs the whole table, and its summary
+gives the number of rows in the table and of rows run, with the count of
+each verdict, as figures of ``make ci``.
 
 A reason that begins with ``equivalent`` is a proof, not a waiver, and is
 proved again on every run. It ends with ``proved by eqy on MODULE``,
@@ -307,15 +315,14 @@ chooses from.
 Results
 -------
 
-The table holds 62 rows. Rows m17 and m24 left it because the linear delay
-mode rewrote their lines, and ``draw`` added m31 and m32 in their place.
-Row m01 left it when the address decode of the access phase of ``hvf_cfg``
-moved into the setup phase and its line went, and ``draw-changed`` added m48
-to m53, two each from the lines that the port registers changed in ``cfg``,
-``cand`` and ``ingest``.
-Rows m33 to m47 were drawn by ``draw-changed`` from the lines that the
-linear delay mode added or modified, two per unit where the unit had them
-(``out`` changed one candidate line, and ``fetch`` and ``ingest`` none).
+The table holds 65 rows, and every row is marked for CI. Rows m01 to m30
+were the first draw of three rows per unit, and m31 and m32 were drawn for
+``integ`` and ``log`` after m17 and m24 had left. Rows m33 to m47 were drawn by
+``draw-changed`` from the lines that the linear delay mode added or
+modified, two per unit where the unit had them (``out`` changed one
+candidate line, and ``fetch`` and ``ingest`` none). Rows m48 to m53 were
+drawn in the same way, two each from the lines that the registered APB
+decode and port registers changed in ``cfg``, ``cand`` and ``ingest``.
 Rows m54 to m65 were drawn by ``draw-changed`` from the lines that the
 per-subband arrival and the DM fit added or modified, two each in ``cfg``,
 ``integ``, ``mask``, ``log``, ``fit`` and ``out``. They cover the edge-table
@@ -332,14 +339,83 @@ decode unmatched, because the start state loads ``fit_few_q`` before
 are never used, and their eqy plans did not close. Both are proved by
 induction with a guard, m65 with the engine's state register as its guard.
 
-After that change, every row of the units whose RTL changed was run with
-``make mutant-ID``, seed 1, at most three at a time on eight cores shared
-with other work. These are m01 to m03, m07 to m12, m16, m18 to m23 and m25 to m47. The
-RTL of ``ingest`` and ``fetch`` did not change, so m04 to m06 and m13 to m15
-keep the verdicts of the earlier run of ``make mutants``. The eqy proof of
-m09 took about 29 minutes under that load, close to the 1,800 s limit, and
-the other proofs took 2 minutes (m30), 3 minutes (m44), 6 minutes (m12) and
-13 minutes (m39). Every test outside a proof took under 10 s.
+Rows m66 to m68 bring back three rows that had left the table. m17 and m24
+left it when the linear delay mode rewrote their lines, and ``draw`` added
+m31 and m32 for the same units, with other faults. The statements that did
+their jobs stayed in the design. m01 left it with the stated reason that
+its line went when the address decode of the access phase of ``hvf_cfg``
+moved into the setup phase. That reason did not hold, because the same
+change had moved m01 to the registered decode (``if (ap_depth_q) begin``),
+which is still in the design, and no draw replaced it (m48 to m53 come out
+the same with m01 kept). Each fault came back as an extra row with its
+original operator, on the line that now does its job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Brings back
+     - Fault
+     - Verdict
+   * - m66
+     - m01
+     - The ring-depth write enable of ``hvf_cfg`` is inverted
+     - Killed by ``tb_hvf_cfg``
+   * - m67
+     - m17
+     - The zero extension of a lane's delay entry in ``hvf_integ`` is
+       filled with ones
+     - Killed by ``tb_hvf_integ``
+   * - m68
+     - m24
+     - The sum of the integer part and the fraction in ``hvf_log2`` becomes
+       a difference
+     - Killed by ``tb_hvf_log2``
+
+m01, m17 and m24 had been killed in every run that held them, so no
+survivor had left the table. Some rows changed while they stayed in it.
+No row's unit, class or operator ever changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+   * - m01
+     - Moved from ``if (ap_depth) begin`` to ``if (ap_depth_q) begin`` when
+       the APB decode was registered, before it left the table.
+   * - m20
+     - Moved from ``sum_valid_e25`` to ``sum_valid_e26`` when the subband
+       sum of ``hvf_mask`` gained a stage, so it stays on the first
+       registered valid stage.
+   * - m44
+     - For one change, its line number pointed at the clear of the word
+       counter in ``ST_VEC_READ``, a copy of its text, when the reset of
+       ``hvf_fit`` was realigned. It was put back on the reset line, whose
+       text then differed only in spaces. No run was made while it pointed
+       at the clear.
+   * - m15
+     - Named ``tb_hvf_fetch_setup`` after it survived ``tb_hvf_fetch``.
+   * - m25, m26
+     - Named ``tb_hvf_fit_acc`` and ``tb_hvf_fit_fpmul``, new unit tests of
+       the fit's accumulator and multiplier, instead of ``tb_hvf_fit`` in
+       the change after the table was drawn. No record says whether they
+       had survived ``tb_hvf_fit``.
+   * - 32 rows
+     - Line numbers moved to where the statements now stand, each to the
+       copy of its text that the runner already took.
+
+The reasons of m09, m12, m13, m30, m39 and m49 changed only in how they are
+proved. After the linear delay mode, every row of the units whose RTL had
+changed was run with ``make mutant-ID``, seed 1, at most three at a time on
+eight cores shared with other work. These were m01 to m03, m07 to m12, m16,
+m18 to m23 and m25 to m47. The rows of ``ingest`` and ``fetch`` (m04 to m06
+and m13 to m15) were not run again then, although ``hvf_ingest_ring.v`` and
+``hvf_fetch_issue.v`` had changed since the earlier run of ``make mutants``.
+Every later run of ``make mutants`` ran them. The eqy proof of m09 took
+about 29 minutes under that load, close to the 1,800 s limit, and the other
+proofs took 2 minutes (m30), 3 minutes (m44), 6 minutes (m12) and 13 minutes
+(m39). Every test outside a proof took under 10 s.
 
 The proofs of m09, m12, m13, m30 and m39 were then moved to induction. Run
 again with ``make mutant-ID`` at a load average of five to six on eight
@@ -364,11 +440,11 @@ always-ready ports come from a flop of the reset synchronizer, at a load
 average of about ten on eight cores: m55 took 135 s, m65 3 s and m27 649 s,
 each with its test, and all three were proved.
 
-The counts below are those of the ``make mutants`` step of a run of
-``.ci/run`` on the RTL with the per-subband arrival, the port-ready flop and
-the integrator's one-hot selects, on a machine of eight cores that also ran
-a layout. The longest proofs took 712 s (m27), 482 s (m49), 416 s (m44),
-381 s (m63) and 234 s (m55).
+The counts below are those of ``make mutants``, six at a time, on a clean
+clone of the table with m66 to m68 and of the RTL with the per-subband
+arrival, the port-ready flop and the integrator's one-hot selects and shared
+beat decode, on eight otherwise idle cores. The longest proofs took 708 s
+(m27), 342 s (m49), 293 s (m44), 280 s (m63) and 170 s (m55).
 
 .. list-table::
    :header-rows: 1
@@ -377,10 +453,10 @@ a layout. The longest proofs took 712 s (m27), 482 s (m49), 416 s (m44),
      - Count
      - Rows
    * - ``KILLED``
-     - 48
+     - 51
      - m02 to m07, m10, m11, m15, m16, m18 to m23, m25, m26, m28, m29,
        m31 to m38, m40 to m43, m45 to m48, m50 to m54, m56 to m59, m61,
-       m62, m64
+       m62, m64, m66 to m68
    * - ``PROVED``
      - 12
      - m09, m12, m13, m27, m30, m39, m44, m49, m55, m60, m63, m65
@@ -388,7 +464,7 @@ a layout. The longest proofs took 712 s (m27), 482 s (m49), 416 s (m44),
      - 2
      - m08, m14
 
-No row is left as a known survivor. The rows that survived a first run are
+No row is left as a known survivor. Every row that passed its test is
 resolved as follows.
 
 .. list-table::
@@ -515,3 +591,23 @@ resolved as follows.
        on eight shared cores. It fails, as it must, against a gold whose
        ``ap_go_q`` also resets to 1, because an access then starts in the
        first cycle after reset and reads the reset value of ``ap_fwd_q``.
+   * - m12
+     - Proved by induction on ``hvf_delay``. ``<`` becomes ``<=`` in the
+       minimum of two accumulated delays, which differs only when the two
+       are equal, and then both arms give the same value.
+   * - m13
+     - Proved by induction on ``hvf_fetch_issue``. The fault sets the pad
+       bits above the sum in a difference of which only the low
+       ``HVF_SBGRP_W`` bits are used, and those do not depend on the pad.
+   * - m60
+     - Proved by eqy on ``hvf_log_div`` with the loop variable
+       ``num_bit`` unmatched. The leading-one search runs once more and
+       reads the numerator one bit past its top, which is never taken as
+       set, so the position it finds is unchanged.
+   * - m63
+     - Proved by eqy and pdr on ``hvf_fit`` with ``fit_few_q``,
+       ``fit_state_q`` and ``fit_pass_read`` unmatched. The changed line is
+       the reset value of ``fit_few_q``, which is read only in
+       ``ST_START``, and the job start that enters it loads the flag. The
+       state and its read decode are kept unmatched, because as cut points
+       they would be free inputs.

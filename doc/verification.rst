@@ -1303,7 +1303,9 @@ with the reason after a ``#``::
 A listed test still runs. If it fails, it is reported as ``KNOWN-FAIL`` and
 does not fail the run. If it passes, it is reported as ``KNOWN-PASS`` and
 should leave the list. Known issues are counted on their own line before the
-closing line.
+closing line. A planted fault that is known to survive is listed as
+``mutant-ID`` in the same way, and its row still runs and is reported as
+``KNOWN-SURVIVED``.
 
 Lint
 ----
