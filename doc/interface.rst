@@ -49,7 +49,7 @@ The block has one clock, ``clk`` (425 MHz target), and one active-low asynchrono
 
 While the block is in reset every port is idle: ``s_axis_spec_tready``, ``s_axis_cand_tready``, ``pready`` and ``pslverr`` are low, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready`` and ``m_axis_rec_tvalid`` are low, and ``irq`` is low. No transfer is accepted on any port. In the first cycle after reset ends, ``s_axis_spec_tready``, ``m_axi_bready`` and ``m_axi_rready`` are high, and an APB access that is in its access phase completes normally. A beat or access presented in that cycle is accepted. ``s_axis_cand_tready`` is registered and is still low in that cycle. It is high in the second cycle after reset ends, and a candidate beat presented in the first cycle is accepted in the second.
 
-Reset clears every register to the reset value given in the register map, marks both table banks unwritten, makes neither bank active, empties the queue, the ring pointers and the invalid-range table, and sets every generation to zero. The channel tables (delay constants, log-frequencies, gains and static masks) keep their contents, and the bank parameters, window entries, edge margins and REF_DELAY entries read 0. After reset the host must load a bank, switch to it and enable the block.
+Reset clears every register to the reset value given in the register map, marks both table banks unwritten, makes neither bank active, empties the queue, the ring pointers and the invalid-range table, and sets every generation to zero. The channel tables (delay constants, log-frequencies, gains and static masks) keep their contents, and the bank parameters, window entries, edge margins, tails, REF_DELAY and SCALE entries read 0. After reset the host must load a bank, switch to it and enable the block.
 
 A reset in mid-traffic abandons every job without a record, discards the partial spectrum packet and candidate in flight, and forgets the ring, so DRAM contents written before the reset are never used. The reset of this block must also reset the AXI interconnect and memory port attached to ``m_axi``, discarding open bursts, W beats not yet sent and pending responses. A system that resets only this block while its memory port holds an open write burst will see that burst completed with the first W beats of the next row. The testbench resets its memory model together with the block.
 
@@ -288,9 +288,18 @@ Candidate beat
 Window and row range
 ~~~~~~~~~~~~~~~~~~~~
 
-The width code selects a window entry of the active bank with four lengths: ``on`` (W), ``pre``, ``post`` and ``guard``. The entry is valid when ``1 <= on <= HVF_MAX_WINDOW``, ``pre <= HVF_MAX_WINDOW``, ``post <= HVF_MAX_WINDOW``, ``pre + post >= 2`` and ``guard <= 1023``. N denotes ``pre + post``.
+The width code selects a window entry of the active bank with five lengths: ``on``, ``pre``, ``post``, ``guard`` and ``tail``. The entry is valid when ``1 <= on <= HVF_MAX_WINDOW``, ``on + tail <= HVF_MAX_WINDOW``, ``pre <= HVF_MAX_WINDOW``, ``post <= HVF_MAX_WINDOW``, ``pre + post >= 2`` and ``guard <= 1023``. N denotes ``pre + post``.
 
-For a candidate at sequence s with DM code m, the largest delay D depends on the delay mode of the active bank (see Delays). In nearest mode ``D = (m * C_MAX + 2^19) >> 20``, and in linear mode ``D = D8 >> 8`` with ``D8 = (m * C_MAX + 2^11) >> 12``. With L = 0 in nearest mode and L = 1 in linear mode, the job needs rows ``first = s - pre - guard`` to ``last = s + D + on + L + guard + post - 1``. Every check below and in the queue uses this ``last``.
+The tail lengthens the on-pulse window of each subband after the pulse, by a number of rows that follows the bank's SCALE table. Subband j of a job has the tail and the on-pulse width
+
+::
+
+   X_j = (tail * SCALE_j + 2^16 - 1) >> 16
+   W_j = on + X_j
+
+so ``0 <= X_j <= tail`` and ``W_j <= HVF_MAX_WINDOW``. With ``SCALE_max`` the largest SCALE of the bank's subbands 0 to SUBBANDS - 1, the job's longest tail is ``X_max = (tail * SCALE_max + 2^16 - 1) >> 16``. A tail of 0, or a SCALE table of zeros, gives ``X_j = 0`` and ``W_j = on`` in every subband, and the block then behaves exactly as without tails.
+
+For a candidate at sequence s with DM code m, the largest delay D depends on the delay mode of the active bank (see Delays). In nearest mode ``D = (m * C_MAX + 2^19) >> 20``, and in linear mode ``D = D8 >> 8`` with ``D8 = (m * C_MAX + 2^11) >> 12``. With L = 0 in nearest mode and L = 1 in linear mode, the job needs rows ``first = s - pre - guard`` to ``last = s + D + on + X_max + L + guard + post - 1``. Every check below and in the queue uses this ``last``.
 
 Admission
 ~~~~~~~~~
@@ -367,7 +376,7 @@ A channel that meets the TABLE condition flags its subband TABLE. Nearest mode g
 Subband spans
 ~~~~~~~~~~~~~
 
-Subband j of the job's bank holds channels ``j*B`` to ``j*B + B - 1``. With ``dmin`` and ``dmax`` the least and greatest ``i_k`` of the subband, the subband reads rows ``s + dmin - pre - guard`` to ``s + dmax + on + L + guard + post - 1`` of its region, so a span has one more row in linear mode.
+Subband j of the job's bank holds channels ``j*B`` to ``j*B + B - 1``. With ``dmin`` and ``dmax`` the least and greatest ``i_k`` of the subband, the subband reads rows ``s + dmin - pre - guard`` to ``s + dmax + W_j + L + guard + post - 1`` of its region, so a span has one more row in linear mode and ``X_j`` more rows with a tail. Every span lies within the job's rows ``first`` to ``last``.
 
 Reading the ring
 ~~~~~~~~~~~~~~~~
@@ -408,15 +417,15 @@ The checks at burst return use the pointers as they are in the cycle the last be
 Integration
 ~~~~~~~~~~~
 
-For channel k, row r and ``p = (r - s) - i_k``, a sample is on-pulse when ``0 <= p < on + L``, off-pulse in the pre-flank when ``-(guard + pre) <= p < -guard``, and off-pulse in the post-flank when ``on + L + guard <= p < on + L + guard + post``. Each on-pulse sample x is weighted by ``a_k(p)``:
+In this section and in the sections that follow up to Records, W stands for the on-pulse width ``W_j`` of the channel's subband. For channel k, row r and ``p = (r - s) - i_k``, a sample is on-pulse when ``0 <= p < W + L``, off-pulse in the pre-flank when ``-(guard + pre) <= p < -guard``, and off-pulse in the post-flank when ``W + L + guard <= p < W + L + guard + post``. The pre-flank does not depend on the tail. Each on-pulse sample x is weighted by ``a_k(p)``:
 
 .. list-table::
    :header-rows: 1
 
    * - mode
      - ``p = 0``
-     - ``0 < p < on``
-     - ``p = on``
+     - ``0 < p < W``
+     - ``p = W``
    * - nearest
      - 256
      - 256
@@ -426,20 +435,20 @@ For channel k, row r and ``p = (r - s) - i_k``, a sample is on-pulse when ``0 <=
      - 256
      - ``f_k``
 
-With ``on = 1`` in linear mode the two edge weights are the only ones. Per channel the block forms the exact sums ``S_on`` of ``a_k(p) * x`` over on-pulse samples, which has 8 fractional bits in both modes, ``S_1`` of off-pulse samples and ``S_2`` of their squares, and the edge term ``h_k = f_k * (256 - f_k)`` (0 in nearest mode, at most 2^14). Rows of the span outside a channel's window are ignored.
+With ``W = 1`` in linear mode the two edge weights are the only ones. Per channel the block forms the exact sums ``S_on`` of ``a_k(p) * x`` over on-pulse samples, which has 8 fractional bits in both modes, ``S_1`` of off-pulse samples and ``S_2`` of their squares, and the edge term ``h_k = f_k * (256 - f_k)`` (0 in nearest mode, at most 2^14). Rows of the span outside a channel's window are ignored.
 
 Each channel also forms the centred moment ``M_k``, the exact signed sum of ``t_k(p) * x`` over its on-pulse samples, with
 
 ::
 
-   t_k(p) = a_k(p) * (2p - on + 1) - 2 * f_k * [p >= 1]
+   t_k(p) = a_k(p) * (2p - W + 1) - 2 * f_k * [p >= 1]
 
-which is ``256 * (2p - on + 1)`` in nearest mode. ``M_k`` has 8 fractional bits like ``S_on``, and ``|t_k(p)| <= 256 * (on - 1)``. Written over the interpolated samples ``y(q)`` of linear mode, where sample q covers the rows ``[d_k + q, d_k + q + 1)`` after s, it is ``M_k = sum over q of 256 * (2q - on + 1) * y(q)``. The weights ``t_k(p)`` of a channel sum to zero, so a constant background adds nothing to ``M_k``, and so does the sum of ``a_k(p) * t_k(p)``. With ``on = 1`` every weight is 0.
+which is ``256 * (2p - W + 1)`` in nearest mode. ``M_k`` has 8 fractional bits like ``S_on``, and ``|t_k(p)| <= 256 * (W - 1)``. Written over the interpolated samples ``y(q)`` of linear mode, where sample q covers the rows ``[d_k + q, d_k + q + 1)`` after s, it is ``M_k = sum over q of 256 * (2q - W + 1) * y(q)``. The weights ``t_k(p)`` of a channel sum to zero, so a constant background adds nothing to ``M_k``, and so does the sum of ``a_k(p) * t_k(p)``. With ``W = 1`` every weight is 0.
 
 What the delay modes measure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Linear mode is a first-order fractional-delay filter. Each channel's row series is shifted by its delay ``i_k + f_k / 256`` with linear interpolation between adjacent rows, and ``S_on / 256`` is the sum of W interpolated samples. The weights are each row's overlap with the window that starts ``i_k + f_k / 256`` rows after s and lasts ``on`` rows, so the window and the flanks follow the dispersion curve in steps of 1/256 row instead of whole rows. Its use is alignment finer than a row.
+Linear mode is a first-order fractional-delay filter. Each channel's row series is shifted by its delay ``i_k + f_k / 256`` with linear interpolation between adjacent rows, and ``S_on / 256`` is the sum of W interpolated samples. The weights are each row's overlap with the window that starts ``i_k + f_k / 256`` rows after s and lasts W rows, so the window and the flanks follow the dispersion curve in steps of 1/256 row instead of whole rows. Its use is alignment finer than a row.
 
 Linear mode does not make the captured fluence independent of where a pulse falls within a row, because every row is already integrated over its sample time. Over a sweep of the fractional phase the captured fluence spreads as much as in nearest mode: a Gaussian pulse with a FWHM of 2 rows in a window of 3 keeps 0.871 to 0.923 of its fluence in both modes, with a mean of 0.889 in linear mode and 0.906 in nearest mode. A box pulse exactly as wide as the window and placed exactly at the table's delay, with phase ``phi`` the fractional part of ``m * c_k / 2^20``, keeps ``W - h_k / 2^15`` rows of its signal in linear mode and ``W - min(phi, 1 - phi)`` in nearest mode. The on-pulse noise in linear mode is that of ``W - h_k / 2^15`` rows, which the weight takes into account through P. Window entries wider than the pulse are the intended use of either mode.
 
@@ -497,7 +506,7 @@ A subband is measured when it has F > 0, Q > 0 and none of the flags GAP, RACE, 
 
    tau = T / (2F)
 
-With W = on, U as above and ``U_T = 2^15 * W * Q - 3 * P``, which is positive for W >= 2 whenever Q is, the variance of the arrival for noise-dominated rows, its weight and its error are
+With U as above and ``U_T = 2^15 * W * Q - 3 * P``, which is positive for W >= 2 whenever Q is, the variance of the arrival for noise-dominated rows, its weight and its error are
 
 ::
 
@@ -548,7 +557,7 @@ Against a float64 weighted least-squares fit of the same subbands, using y and w
 DM fit
 ~~~~~~
 
-In linear mode the fit also fits the arrivals against each subband's delay constant. With ``r_j = REF_DELAY_j / 2^20``, in rows per DM code, it fits ``tau_j = a + b * r_j`` by weighted least squares with weights ``w_tau``, over the subbands that have no flag at all. As in the spectral fit, the moments are taken about the weighted mean of r, and a subband whose arrival weight is below 2^-31 of the job's largest arrival weight among these subbands adds nothing to the sums but is counted.
+In linear mode the fit also fits the arrivals against each subband's delay constant. Each subband's arrival is first moved to the middle of the window without its tail, ``tau'_j = tau_j + X_j / 2``, so that every subband's arrival is measured from ``d_k + on / 2``. With ``r_j = REF_DELAY_j / 2^20``, in rows per DM code, the fit fits ``tau'_j = a + b * r_j`` by weighted least squares with weights ``w_tau``, over the subbands that have no flag at all. Without tails ``tau'_j = tau_j``. As in the spectral fit, the moments are taken about the weighted mean of r, and a subband whose arrival weight is below 2^-31 of the job's largest arrival weight among these subbands adds nothing to the sums but is counted.
 
 .. list-table::
    :header-rows: 1
@@ -560,11 +569,11 @@ In linear mode the fit also fits the arrivals against each subband's delay const
    * - DM offset error
      - ``sqrt(1 / S_rr)`` with ``S_rr = sum w_tau (r - m_r)^2`` and ``m_r`` the weighted mean of r
    * - arrival offset
-     - ``W / 2 + a``, the arrival in rows after the candidate sequence s at the frequency where the delay constant is zero
+     - ``on / 2 + a``, the arrival in rows after the candidate sequence s at the frequency where the delay constant is zero
    * - arrival offset error
      - ``sqrt(1 / S_w + m_r^2 / S_rr)`` with ``S_w = sum w_tau``
    * - DM chi-square
-     - ``sum w_tau (tau - a - b r)^2``
+     - ``sum w_tau (tau' - a - b r)^2``
    * - DM subband count
      - number of subbands used
 
@@ -572,19 +581,26 @@ The DM fit is DM_SINGULAR, and nothing is divided, when fewer than 2 subbands ar
 
 In nearest mode there is no DM fit. The DM fields and the DM subband count are 0 and DM_SINGULAR is clear. A window in nearest mode starts at the channel's rounded delay, so a subband's arrival carries the fluence-weighted mean of its channels' rounding residuals, which grows with the delay constant and would bias the DM offset by up to the rounding of the delays (at DM code 1 with every delay below half a row, the offset would read 1 too large). The per-subband arrivals are still reported in nearest mode, with that bias.
 
-Against a float64 weighted fit of the same subbands, with tau and ``w_tau`` computed from the exact T, F, Q, P, N and W, the DM offset and the arrival offset are within 2% of their float64 errors, both errors within 2%, each of the four or within half a unit of its last place, whichever is larger, and the DM chi-square within 2% plus 0.01 while every arrival weight is below 2^17.
+Against a float64 weighted fit of the same subbands, with tau and ``w_tau`` computed from the exact T, F, Q, P, N and W and ``tau'`` from tau and ``X_j``, the DM offset and the arrival offset are within 2% of their float64 errors, both errors within 2%, each of the four or within half a unit of its last place, whichever is larger, and the DM chi-square within 2% plus 0.01 while every arrival weight is below 2^17.
 
 What the arrival and the DM offset measure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-tau is the fluence-weighted centroid of the subband's interpolated on-pulse series, relative to the middle of its window. In linear mode the edge rows of the window carry the weights ``256 - f_k`` and ``f_k``, so the centroid is exact only for signal inside ``[d_k + 1 - phi, d_k + on - phi)`` rows after s, which is ``on - 1`` rows, with ``phi`` the fraction of the delay. In nearest mode the whole window counts. A pulse partly outside this region pulls the centroid toward the middle, which the edge margin E catches for a pulse cut by at least E rows. The host sets E to about half the boxcar width, plus one row in linear mode. The arrival needs a window wider than the pulse, because a pulse that fills the window reaches its edges, and with such a margin every measured subband of a window no wider than the boxcar is flagged.
+tau is the fluence-weighted centroid of the subband's interpolated on-pulse series, relative to the middle of its window. In linear mode the edge rows of the window carry the weights ``256 - f_k`` and ``f_k``, so the centroid is exact only for signal inside ``[d_k + 1 - phi, d_k + W - phi)`` rows after s, which is ``W - 1`` rows, with ``phi`` the fraction of the delay. In nearest mode the whole window counts. A pulse partly outside this region pulls the centroid toward the middle, which the edge margin E catches for a pulse cut by at least E rows. The host sets E to about half the boxcar width, plus one row in linear mode. The arrival needs a window wider than the pulse, because a pulse that fills the window reaches its edges, and with such a margin every measured subband of a window no wider than the boxcar is flagged.
 
-A DM offset b moves subband j's pulse by ``b * r_j`` rows. The measurable offset is therefore limited to a shift of about ``(on - 2 - width) / 2`` rows at the subband with the largest delay constant in linear mode, and ``(on - width) / 2`` in nearest mode, for a pulse of the given width. The regressor is the table's constant ``REF_DELAY``, which the host sets to the mean of the subband's channel constants, not the fluence-weighted mean of the unmasked channels, and the difference scales the offset by under 1% for channels of equal weight within a subband. The variance ignores the burst's own noise, as the spectral weight does. The arrival and its weight are measured in every subband, but the offset is fitted only in linear mode, where each window is placed to 2^-9 row.
+A DM offset b moves subband j's pulse by ``b * r_j`` rows. The measurable offset is therefore limited to a shift of about ``(W - 2 - width) / 2`` rows at the subband with the largest delay constant in linear mode, and ``(W - width) / 2`` in nearest mode, for a pulse of the given width, W being that subband's on-pulse width. The regressor is the table's constant ``REF_DELAY``, which the host sets to the mean of the subband's channel constants, not the fluence-weighted mean of the unmasked channels, and the difference scales the offset by under 1% for channels of equal weight within a subband. The variance ignores the burst's own noise, as the spectral weight does. The arrival and its weight are measured in every subband, but the offset is fitted only in linear mode, where each window is placed to 2^-9 row.
+
+What the tail measures
+~~~~~~~~~~~~~~~~~~~~~~
+
+Scattering in the interstellar medium gives a burst a one-sided exponential tail whose time scale grows toward low frequencies, about as ``f^-4``. The tail lengthens each subband's on-pulse window after the pulse so that the window keeps the tail's fluence, and the host sets the SCALE table to its scattering law, ``SCALE_j = (f_low / f_j)^alpha`` with ``f_low`` the frequency of the lowest subband, and the tail of a window entry to about three scattering times at the lowest subband (a window of three time scales keeps 95% of an exponential tail). The block knows no law and no frequency, and it fits no scattering time.
+
+A tail longer than ``X_j`` still leaks into the post-flank and raises the subband's off-pulse baseline, which lowers F. A longer window admits more noise, which the weight takes into account through W. The arrival tau of a scattered burst lies late by up to its scattering time at the subband's frequency. That delay grows as ``f^-4`` while the DM regressor grows as ``f^-2``, so in linear mode the DM offset of a scattered burst absorbs part of the scattering: with scattering time ``tau_s(f) = tau_ref * (f_low / f)^4`` the fit sees an extra arrival ``tau_s(f_j)`` per subband, and its DM offset moves by the weighted regression slope of ``tau_s(f_j)`` on ``r_j``, ``sum w_tau (tau_s(f_j) - m_s) (r_j - m_r) / S_rr`` with ``m_s`` the weighted mean of ``tau_s``, which is positive. Its arrival offset moves with it. Jobs with tails read more rows and wait longer for their last row.
 
 Records
 -------
 
-Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word of each record. There are three kinds: a result (7 words), a drop (2 words) and a fluence vector (1 + 7 x subbands words), which follows its result at once when ``CTRL.VECTOR_EN`` is set when the job's solve ends. Words 0 and 1 have one format for all kinds.
+Records leave on ``m_axis_rec`` as 64-bit words with ``tlast`` on the last word of each record. A record carries no table value. The host reads it with the tables of its epoch, which it keeps for every epoch with records still to come: the window entries (on, N, E and the tail) and the SCALE table give W and ``X_j`` of each subband. There are three kinds: a result (7 words), a drop (2 words) and a fluence vector (1 + 7 x subbands words), which follows its result at once when ``CTRL.VECTOR_EN`` is set when the job's solve ends. Words 0 and 1 have one format for all kinds.
 
 .. list-table::
    :header-rows: 1
@@ -928,10 +944,14 @@ Each of the two banks holds its own tables and parameters in a 64 KiB window, ba
      - window entry w: [15:0] post, [31:16] guard
    * - 0xF100 + 4w
      - EDGE of window entry w, [15:0], edge margin E in rows, unsigned, 8 fractional bits
+   * - 0xF180 + 4w
+     - TAIL of window entry w, [15:0], tail in whole rows
    * - 0xF200 + 4j
      - REF_DELAY of subband j, [23:0], delay constant of the subband (the host writes the mean of its channels' constants), unsigned, 20 fractional bits
+   * - 0xF300 + 4j
+     - SCALE of subband j, [16:0], tail scale, unsigned, 16 fractional bits, from 0 to 0x10000 (1.0)
 
-Table and parameter entries beyond the build's channel count, and REF_DELAY entries from ``HVF_SUBBANDS`` up, are undefined addresses. A bank is consistent when SUBBANDS x SB_CHANNELS equals CHANNELS, CHANNELS is at most ``HVF_CHANNELS``, SUBBANDS is from 4 to ``HVF_SUBBANDS`` and SB_CHANNELS is a multiple of 32 from 32 to 1,024.
+Table and parameter entries beyond the build's channel count, and REF_DELAY and SCALE entries from ``HVF_SUBBANDS`` up, are undefined addresses. A write of SCALE with a value above 0x10000 is refused with ``pslverr`` and counted like any refused access, so no job meets a scale above 1.0. The block forms each bank's ``SCALE_max`` over its subbands 0 to SUBBANDS - 1 from the bank's SUBBANDS and SCALE entries, and the value is complete before a switch to the bank can be accepted. A bank is consistent when SUBBANDS x SB_CHANNELS equals CHANNELS, CHANNELS is at most ``HVF_CHANNELS``, SUBBANDS is from 4 to ``HVF_SUBBANDS`` and SB_CHANNELS is a multiple of 32 from 32 to 1,024.
 
 An access, read or write, to a bank's window is accepted only while that bank is not active and holds no reference. Any other access to a bank window is refused with ``pslverr`` and counted. A bank is marked written by its first accepted write after reset.
 
@@ -942,7 +962,7 @@ One bank is active, and new admissions reference it. Each bank holds a reference
 
 The previously active bank keeps serving the jobs that reference it. SWITCH_DONE is raised within 8 cycles of the later of the switch and the retirement of the last record referencing the old bank, and immediately after a switch that finds the old bank without references. The first switch after reset raises SWITCH_DONE too.
 
-Every record retires its reference in the cycle its last word is accepted by the sink. A candidate dropped at intake with DISABLED because no bank is active takes no reference, and its record has epoch 0.
+Every record retires its reference at the clock edge after the edge at which the sink accepts its last word. A candidate dropped at intake with DISABLED because no bank is active takes no reference, and its record has epoch 0.
 
 Interrupt
 ~~~~~~~~~
@@ -964,7 +984,7 @@ Same-cycle rules
    * - an APB read of a counter and a counter event
      - the value read includes every event of the counter that occurred 5 or more cycles before the edge at which ``pready`` is seen high; a later event may or may not be included
    * - a switch and a record retirement in the same cycle
-     - the retirement is applied first, so a switch whose target's last reference retires in that cycle is accepted
+     - the retirement is applied first, so a switch that takes effect at the edge at which its target's last reference retires is accepted; that edge is the one after the acceptance of the record's last word, so a switch that takes effect at the acceptance edge itself is refused
    * - an APB table write and a candidate intake in the same cycle
      - the intake cannot reference the written bank, because a bank is written only while inactive and without references
    * - a pointer change and a burst issue or return in the same cycle

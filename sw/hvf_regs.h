@@ -123,7 +123,9 @@
 #define HVF_TBL_DELAY_MODE       0xF01Cu
 #define HVF_TBL_WINDOW           0xF080u
 #define HVF_TBL_EDGE             0xF100u
+#define HVF_TBL_TAIL             0xF180u
 #define HVF_TBL_REF_DELAY        0xF200u
+#define HVF_TBL_SCALE            0xF300u
 
 /* addresses of table entries: channel k, word i, window entry w, subband j */
 #define HVF_DELAY_ADDR(b, k)     (HVF_BANK_BASE(b) + HVF_TBL_DELAY + 4u * (unsigned)(k))
@@ -133,6 +135,8 @@
 #define HVF_WINDOW_ADDR(b, w)    (HVF_BANK_BASE(b) + HVF_TBL_WINDOW + 8u * (unsigned)(w))
 #define HVF_EDGE_ADDR(b, w)      (HVF_BANK_BASE(b) + HVF_TBL_EDGE + 4u * (unsigned)(w))
 #define HVF_REF_DELAY_ADDR(b, j) (HVF_BANK_BASE(b) + HVF_TBL_REF_DELAY + 4u * (unsigned)(j))
+#define HVF_TAIL_ADDR(b, w)      (HVF_BANK_BASE(b) + HVF_TBL_TAIL + 4u * (unsigned)(w))
+#define HVF_SCALE_ADDR(b, j)     (HVF_BANK_BASE(b) + HVF_TBL_SCALE + 4u * (unsigned)(j))
 
 /* gain entry e covers beam e / G and channels 64 (e mod G) on, G = channels / 64 */
 #define HVF_GAIN_GROUP           64u
@@ -159,6 +163,10 @@
 #define HVF_EDGE_FRAC            8
 #define HVF_REF_DELAY_MASK       0x00FFFFFFu
 #define HVF_REF_DELAY_FRAC       20
+#define HVF_TAIL_MASK            0x0000FFFFu
+#define HVF_SCALE_MASK           0x0001FFFFu
+#define HVF_SCALE_FRAC           16
+#define HVF_SCALE_ONE            0x00010000u
 #define HVF_SB_CHANNELS_MIN      32u
 #define HVF_SB_CHANNELS_MAX      1024u
 #define HVF_SUBBANDS_MIN         4u

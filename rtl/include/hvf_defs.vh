@@ -68,12 +68,13 @@ localparam integer HVF_SPEC_BEAM_W = 6;
 localparam integer HVF_SPEC_TYPE_LSB = 28;
 localparam [3:0] HVF_SPEC_TYPE = 4'hA;
 
-// window entry: on, pre, post, guard
+// window entry: on, pre, post, guard, tail
 localparam integer HVF_WENT_ON_LSB = 0;
 localparam integer HVF_WENT_PRE_LSB = HVF_WENT_ON_LSB + HVF_WIN_W;
 localparam integer HVF_WENT_POST_LSB = HVF_WENT_PRE_LSB + HVF_WIN_W;
 localparam integer HVF_WENT_GUARD_LSB = HVF_WENT_POST_LSB + HVF_WIN_W;
-localparam integer HVF_WENT_W = HVF_WENT_GUARD_LSB + HVF_GUARD_W;
+localparam integer HVF_WENT_TAIL_LSB = HVF_WENT_GUARD_LSB + HVF_GUARD_W;
+localparam integer HVF_WENT_W = HVF_WENT_TAIL_LSB + HVF_WIN_W;
 
 // bank parameters, one bundle per bank
 localparam integer HVF_BP_VALID_LSB = 0;
@@ -86,7 +87,8 @@ localparam integer HVF_BP_MODE_LSB = HVF_BP_CMAX_LSB + HVF_CONST_W;
 localparam integer HVF_BP_DMODE_LSB = HVF_BP_MODE_LSB + 1;
 localparam integer HVF_BP_MULT_LSB = HVF_BP_DMODE_LSB + 1;
 localparam integer HVF_BP_DET_LSB = HVF_BP_MULT_LSB + HVF_MULT_W;
-localparam integer HVF_BP_W = HVF_BP_DET_LSB + HVF_DET_W;
+localparam integer HVF_BP_SMAX_LSB = HVF_BP_DET_LSB + HVF_DET_W;
+localparam integer HVF_BP_W = HVF_BP_SMAX_LSB + HVF_SCALE_W;
 
 // job descriptor
 localparam integer HVF_JOB_BEAM_LSB = 0;

@@ -53,5 +53,7 @@ localparam [15:0] HVF_TBL_DET_THRESH = 16'hF018;
 localparam [15:0] HVF_TBL_DELAY_MODE = 16'hF01C;
 localparam [15:0] HVF_TBL_WINDOW = 16'hF080;
 localparam [15:0] HVF_TBL_EDGE = 16'hF100;
+localparam [15:0] HVF_TBL_TAIL = 16'hF180;
 localparam [15:0] HVF_TBL_REF_DELAY = 16'hF200;
+localparam [15:0] HVF_TBL_SCALE = 16'hF300;
 /* verilator lint_on UNUSEDPARAM */
