@@ -693,3 +693,8 @@ SCENARIOS.update(TIMING_SCENARIOS)
 from scenarios_arrival import ARRIVAL_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(ARRIVAL_SCENARIOS)
+
+# window tails and the SCALE table
+from scenarios_tail import TAIL_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(TAIL_SCENARIOS)

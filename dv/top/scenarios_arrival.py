@@ -574,4 +574,6 @@ def main(outdir):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1]))
+    from scenarios_tail import check as check_tail
+    arrival_status = main(sys.argv[1])
+    sys.exit(check_tail(sys.argv[1]) or arrival_status)
