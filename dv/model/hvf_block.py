@@ -315,6 +315,8 @@ class Block:
             return True
         if not self.bank_free(index, "access to bank %d" % index):
             return True
+        if data is not None and bank.refuses(decoded[0], data):
+            return True
         if data is not None:
             bank.write(decoded[0], decoded[1], data)
             bank.written = True
@@ -912,6 +914,7 @@ class Block:
             if gap_a:
                 # a token: F = Q = n = x = 0 with its read flags
                 sb = m.SubbandResult()
+                sb.tail = m.bank_tail(bank, window, j)
                 sb.flags = m.FLAG_GAP
                 sb.free_flags = m.FLAG_TABLE
                 subbands.append(sb)
@@ -955,7 +958,8 @@ class Block:
                 sb.free_flags |= m.FLAG_GAP | m.FLAG_RACE
                 sb.values_free = True
             sb.settle_neg()
-            sb.settle_arrival(window.on, int(bank.edge[cand.wcode]), m.delay_mode_of(bank))
+            sb.settle_arrival(window.on + sb.tail, int(bank.edge[cand.wcode]),
+                              m.delay_mode_of(bank))
             subbands.append(sb)
         vector = None if job.vector_free else self.vector_enabled()
         return {
@@ -970,6 +974,7 @@ class Block:
             "delay_mode": m.delay_mode_of(bank),
             "det_thresh": bank.det_thresh,
             "on": window.on,
+            "tail": window.tail,
             "n_off": window.n_off,
             "edge": int(bank.edge[cand.wcode]),
             "ref_delay": [int(r) for r in bank.ref_delay[:bank.subbands]],

@@ -137,7 +137,9 @@ TBL_DET_THRESH = 0xF018
 TBL_DELAY_MODE = 0xF01C
 TBL_WINDOW = 0xF080
 TBL_EDGE = 0xF100
+TBL_TAIL = 0xF180
 TBL_REF_DELAY = 0xF200
+TBL_SCALE = 0xF300
 
 CONST_FRAC = 20
 DFRAC = 8
@@ -153,6 +155,9 @@ RES_FRAC = 16
 CHI_FRAC = 8
 BEAT_BYTES = 32
 BURST_BYTES = 256
+SCALE_BITS = 17
+SCALE_FRAC = 16
+SCALE_ONE = 1 << SCALE_FRAC
 
 
 def seq_diff(a, b):
@@ -191,14 +196,16 @@ class Build:
 
 
 class Window:
-    def __init__(self, on=0, pre=0, post=0, guard=0):
+    def __init__(self, on=0, pre=0, post=0, guard=0, tail=0):
         self.on = on
         self.pre = pre
         self.post = post
         self.guard = guard
+        self.tail = tail
 
     def valid(self, build):
-        return (1 <= self.on <= build.max_window and self.pre <= build.max_window
+        return (1 <= self.on <= build.max_window and self.on + self.tail <= build.max_window
+                and self.pre <= build.max_window
                 and self.post <= build.max_window and self.pre + self.post >= 2
                 and self.guard <= 1023)
 
@@ -228,18 +235,20 @@ class Bank:
         self.window = [Window() for _ in range(WINDOW_CODES)]
         self.edge = np.zeros(WINDOW_CODES, dtype=np.int64)
         self.ref_delay = np.zeros(build.subbands, dtype=np.int64)
+        self.scale = np.zeros(build.subbands, dtype=np.int64)
         self.written = False
         self.epoch = 0
         self.refs = 0
 
     def clear_parameters(self):
-        """Reset clears the parameters, window entries, EDGE and REF_DELAY;
-        the channel tables keep their contents."""
+        """Reset clears the parameters, window entries with their tails, EDGE,
+        REF_DELAY and SCALE; the channel tables keep their contents."""
         for name in self.PARAM_BITS:
             setattr(self, name, 0)
         self.window = [Window() for _ in range(WINDOW_CODES)]
         self.edge[:] = 0
         self.ref_delay[:] = 0
+        self.scale[:] = 0
 
     def consistent(self):
         b = self.build
@@ -252,6 +261,15 @@ class Bank:
     def layout(self):
         return (self.channels, self.subbands, self.sb_channels)
 
+    def scale_max(self):
+        """SCALE_max over subbands 0 to SUBBANDS - 1."""
+        used = min(int(self.subbands), len(self.scale))
+        return int(self.scale[:used].max()) if used else 0
+
+    def tails(self, window):
+        """X_j of every subband for a window entry."""
+        return [subband_tail(window.tail, int(s)) for s in self.scale[:self.subbands]]
+
     def tables(self):
         """A frozen copy for the jobs that reference this bank."""
         snap = copy.copy(self)
@@ -261,6 +279,7 @@ class Bank:
         snap.mask = self.mask.copy()
         snap.edge = self.edge.copy()
         snap.ref_delay = self.ref_delay.copy()
+        snap.scale = self.scale.copy()
         snap.window = [copy.copy(w) for w in self.window]
         return snap
 
@@ -294,9 +313,18 @@ class Bank:
             return ("window", (offset - TBL_WINDOW) >> 2)
         if TBL_EDGE <= offset < TBL_EDGE + 4 * WINDOW_CODES:
             return ("edge", (offset - TBL_EDGE) >> 2)
+        if TBL_TAIL <= offset < TBL_TAIL + 4 * WINDOW_CODES:
+            return ("tail", (offset - TBL_TAIL) >> 2)
         if TBL_REF_DELAY <= offset < TBL_REF_DELAY + 4 * b.subbands:
             return ("ref_delay", (offset - TBL_REF_DELAY) >> 2)
+        if TBL_SCALE <= offset < TBL_SCALE + 4 * b.subbands:
+            return ("scale", (offset - TBL_SCALE) >> 2)
         return None
+
+    @staticmethod
+    def refuses(kind, data):
+        """A write the bank refuses for its value: a SCALE above 1.0."""
+        return kind == "scale" and (data & 0xFFFFFFFF) > SCALE_ONE
 
     PARAM_BITS = {
         "channels": 16,
@@ -335,6 +363,10 @@ class Bank:
             self.edge[index] = data & 0xFFFF
         elif kind == "ref_delay":
             self.ref_delay[index] = data & 0xFFFFFF
+        elif kind == "tail":
+            self.window[index].tail = data & 0xFFFF
+        elif kind == "scale":
+            self.scale[index] = data & ((1 << SCALE_BITS) - 1)
 
     def read(self, kind, index):
         if kind == "delay":
@@ -360,6 +392,10 @@ class Bank:
             return int(self.edge[index])
         if kind == "ref_delay":
             return int(self.ref_delay[index])
+        if kind == "tail":
+            return self.window[index].tail
+        if kind == "scale":
+            return int(self.scale[index])
         raise ValueError(kind)
 
 
@@ -479,11 +515,23 @@ def extra_rows(mode):
     return 1 if mode == DELAY_LINEAR else 0
 
 
-def row_range(cand, window, c_max, mode=DELAY_NEAREST):
-    """First and last row of a candidate, and D."""
+def subband_tail(tail, scale):
+    """X_j = (tail * SCALE_j + 2^16 - 1) >> 16."""
+    return (int(tail) * int(scale) + SCALE_ONE - 1) >> SCALE_FRAC
+
+
+def longest_tail(bank, window):
+    """X_max of a window entry in a bank, from the bank's SCALE_max."""
+    if getattr(bank, "scale", None) is None:
+        return 0
+    return subband_tail(getattr(window, "tail", 0), bank.scale_max())
+
+
+def row_range(cand, window, c_max, mode=DELAY_NEAREST, x_max=0):
+    """First and last row of a candidate, and D; x_max is the job's X_max."""
     big_d = largest_delay(cand.dm, c_max, mode)
     first = seq_add(cand.seq, -(window.pre + window.guard))
-    last = seq_add(cand.seq, big_d + window.on + extra_rows(mode) + window.guard
+    last = seq_add(cand.seq, big_d + window.on + x_max + extra_rows(mode) + window.guard
                    + window.post - 1)
     return first, last, big_d
 
@@ -500,10 +548,11 @@ def admission(cand, enabled, bank, build, depth, margin, ring):
     if cand.beam >= BEAMS or not window.valid(build):
         return DROP_BAD_PARAM, 0, 0, 0
     mode = delay_mode_of(bank)
-    first, last, big_d = row_range(cand, window, bank.c_max, mode)
+    x_max = longest_tail(bank, window)
+    first, last, big_d = row_range(cand, window, bank.c_max, mode, x_max)
     if big_d >= depth or big_d >= 65536:
         return DROP_BAD_DM, first, last, big_d
-    length = (big_d + window.on + extra_rows(mode) + window.post + window.pre
+    length = (big_d + window.on + x_max + extra_rows(mode) + window.post + window.pre
               + 2 * window.guard)
     if length > depth - margin:
         return DROP_TOO_LONG, first, last, big_d
@@ -564,6 +613,14 @@ def channel_fractions(bank, dm):
     return np.zeros(bank.channels, dtype=np.int64)
 
 
+def bank_tail(bank, window, subband):
+    """X_j of one subband; a bank without a SCALE table has no tails."""
+    scale = getattr(bank, "scale", None)
+    if scale is None:
+        return 0
+    return subband_tail(getattr(window, "tail", 0), int(scale[subband]))
+
+
 def subband_spans(bank, cand, window, delays):
     """Per subband: (first row, last row) as signed offsets from the sequence."""
     spans = []
@@ -573,8 +630,9 @@ def subband_spans(bank, cand, window, delays):
         d = delays[j * width:(j + 1) * width]
         dmin = int(d.min())
         dmax = int(d.max())
+        w_on = window.on + bank_tail(bank, window, j)
         spans.append((dmin - window.pre - window.guard,
-                      dmax + window.on + extra + window.guard + window.post - 1))
+                      dmax + w_on + extra + window.guard + window.post - 1))
     return spans
 
 
@@ -654,6 +712,8 @@ class SubbandResult:
         self.t = 0
         self.n = 0
         self.x = 0
+        # X_j, so that W = on + tail
+        self.tail = 0
         self.flags = 0
         # flags the block may add or leave out, because timing decides them
         self.free_flags = 0
@@ -670,6 +730,7 @@ class SubbandResult:
             "t": str(self.t),
             "n": self.n,
             "x": self.x,
+            "tail": self.tail,
             "flags": self.flags,
             "free_flags": self.free_flags,
             "values_free": self.values_free,
@@ -699,24 +760,27 @@ class SubbandResult:
 
 
 def integrate_subband(bank, beam, cand, window, delays, sb, rows, fractions=None):
-    """Exact F, Q, P, n, x and MASKED of one subband from the ring rows.
+    """Exact F, Q, P, T, n, x and MASKED of one subband from the ring rows.
 
     rows(r) returns the samples of absolute row r as a uint8 array. F has 8
     fractional bits in both delay modes. fractions defaults to f_k of the
-    bank's delay mode at the candidate's DM.
+    bank's delay mode at the candidate's DM. The on-pulse width is W_j, the
+    entry's on plus the subband's tail.
     """
     width = bank.sb_channels
     ch0 = sb * width
     chans = np.arange(ch0, ch0 + width)
     d = delays[ch0:ch0 + width].astype(np.int64)
     big_n = window.n_off
-    on = window.on
+    tail = bank_tail(bank, window, sb)
+    on = window.on + tail
     mode = delay_mode_of(bank)
     extra = extra_rows(mode)
     if fractions is None:
         fractions = channel_fractions(bank, cand.dm)
     frac = np.asarray(fractions[ch0:ch0 + width], dtype=np.int64)
     res = SubbandResult()
+    res.tail = tail
 
     span_first = int(d.min()) - window.pre - window.guard
     span_last = int(d.max()) + on + extra + window.guard + window.post - 1
@@ -767,17 +831,23 @@ def integrate_subband(bank, beam, cand, window, delays, sb, rows, fractions=None
 
 # fit
 
-def variance_term(q, p, window):
-    """U = 2^15 W (N + W) Q - N P, exact."""
+def on_width(window, sb=None):
+    """W of a subband: the entry's on plus the subband's own tail X_j."""
+    return window.on + (int(getattr(sb, "tail", 0)) if sb is not None else 0)
+
+
+def variance_term(q, p, window, tail=0):
+    """U = 2^15 W (N + W) Q - N P, exact, with W = on + tail."""
     big_n = window.n_off
-    w_on = window.on
+    w_on = window.on + tail
     return (1 << 15) * w_on * (big_n + w_on) * int(q) - big_n * int(p)
 
 
 def log_domain(sb, window):
-    """y and w of a subband from its exact F, Q, P, N, W and n, in float64."""
+    """y and w of a subband from its exact F, Q, P, N, W and n, in float64;
+    W takes the subband's tail."""
     big_n = window.n_off
-    u = variance_term(sb.q, getattr(sb, "p", 0), window)
+    u = variance_term(sb.q, getattr(sb, "p", 0), window, int(getattr(sb, "tail", 0)))
     y = math.log2(sb.f) - DFRAC - math.log2(big_n) - math.log2(sb.n)
     # large integers lose nothing worth mentioning through float here
     w = (sb.f * math.log(2)) ** 2 * (big_n - 1) / (2.0 * u) if u > 0 else 0.0
@@ -902,9 +972,9 @@ def measured(flags, f, q):
     return not flags & FLAGS_UNMEASURED and f > 0 and q > 0
 
 
-def arrival_terms(f, q, p, window):
+def arrival_terms(f, q, p, window, tail=0):
     """U_T = 2^15 W Q - 3 P and A = N (W^2 - 1) U_T / 6, A in float64."""
-    on = window.on
+    on = window.on + tail
     big_n = window.n_off
     u_t = (1 << 15) * on * int(q) - 3 * int(p)
     return u_t, float(big_n * (on * on - 1) * u_t) / 6.0
@@ -914,14 +984,15 @@ def arrival(sb, window, flags=None):
     """(tau, w_tau, err_tau) in float64 from the exact T, F, Q, P, N and W.
 
     All three are 0 for W = 1 and for a subband that is not measured; flags
-    defaults to sb.flags."""
+    defaults to sb.flags. W takes the subband's tail."""
     flags = sb.flags if flags is None else flags
     f, q, p, t = int(sb.f), int(sb.q), int(getattr(sb, "p", 0)), int(sb.t)
-    if window.on < 2 or not measured(flags, f, q):
+    tail = int(getattr(sb, "tail", 0))
+    if window.on + tail < 2 or not measured(flags, f, q):
         return 0.0, 0.0, 0.0
     tau = t / (2 * f)
-    _, a_term = arrival_terms(f, q, p, window)
-    b_term = 2.0 * tau * tau * float(variance_term(q, p, window))
+    _, a_term = arrival_terms(f, q, p, window, tail)
+    b_term = 2.0 * tau * tau * float(variance_term(q, p, window, tail))
     weight = (window.n_off - 1) * float(f) ** 2 / (a_term + b_term)
     return tau, weight, 1.0 / math.sqrt(weight)
 
@@ -946,8 +1017,9 @@ class DmFitResult:
 def dm_fit(r, tau, w, on, det_thresh):
     """Weighted fit tau = a + b r in float64 with the DM_SINGULAR rule.
 
-    r in rows per DM code, w the arrival weights. Gives the DM offset b, its
-    error sqrt(1 / S_rr), the arrival offset W / 2 + a, its error
+    r in rows per DM code, tau the arrivals moved by half their tails, w the
+    arrival weights. Gives the DM offset b, its
+    error sqrt(1 / S_rr), the arrival offset on / 2 + a, its error
     sqrt(1 / S_w + m_r^2 / S_rr) and the chi-square."""
     res = DmFitResult()
     r = np.asarray(r, dtype=np.float64)
@@ -989,8 +1061,8 @@ def dm_fit_subbands(subbands, window, ref_delay, delay_mode, det_thresh, flags=N
 
     ref_delay holds the bank's REF_DELAY per subband (20 fractional bits).
     flags, when given, overrides the flags of each subband (for example
-    those a record shows). Nearest mode gives zeros, count 0 and DM_SINGULAR
-    clear."""
+    those a record shows). Each arrival is fitted as tau + X_j / 2. Nearest
+    mode gives zeros, count 0 and DM_SINGULAR clear."""
     if delay_mode != DELAY_LINEAR:
         return DmFitResult()
     r, tau, w = [], [], []
@@ -1000,7 +1072,7 @@ def dm_fit_subbands(subbands, window, ref_delay, delay_mode, det_thresh, flags=N
             continue
         t, weight, _ = arrival(sb, window, sb_flags)
         r.append(int(ref_delay[j]) / float(1 << CONST_FRAC))
-        tau.append(t)
+        tau.append(t + 0.5 * int(getattr(sb, "tail", 0)))
         w.append(weight)
     return dm_fit(r, tau, w, window.on, det_thresh)
 

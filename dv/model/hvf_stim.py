@@ -4,7 +4,7 @@ and spectrum packets."""
 import math
 
 import numpy as np
-from scipy.special import ndtr
+from scipy.special import log_ndtr, ndtr
 
 import hvf_model as m
 
@@ -51,6 +51,10 @@ class Tables:
         self.widths = [None] * m.WINDOW_CODES
         self.edges = [None] * m.WINDOW_CODES
         self.ref_delay = None
+        self.tails = [0] * m.WINDOW_CODES
+        self.scale = [0] * subbands
+        # TAIL and SCALE are loaded only once a test sets them, so older cases write what they did
+        self.tails_loaded = False
 
     def set_window(self, code, on, pre, post, guard, width=None, edge=None):
         """width is the boxcar the entry serves (on when not given), edge the
@@ -58,6 +62,25 @@ class Tables:
         self.windows[code] = (on, pre, post, guard)
         self.widths[code] = width
         self.edges[code] = edge
+
+    def set_tails(self, tails=None, scale=None):
+        """TAIL per window entry and SCALE per subband (16 fractional bits)."""
+        if tails is not None:
+            self.tails = [int(t) for t in tails]
+        if scale is not None:
+            self.scale = [int(v) for v in scale]
+        self.tails_loaded = True
+
+    def scatter_scale(self, alpha=4.0):
+        """SCALE of a scattering law f^-alpha, (f_low / f_j)^alpha at the mean
+        frequency of each subband, rounded."""
+        centres = self.freq.reshape(-1, self.sb_channels).mean(axis=1)
+        ratio = (centres.min() / centres) ** alpha
+        return [min(m.SCALE_ONE, int(round(v * m.SCALE_ONE))) for v in ratio]
+
+    def subband_tails(self, code):
+        """X_j of every subband for window entry code."""
+        return [m.subband_tail(self.tails[code], s) for s in self.scale]
 
     def edge(self, code):
         """EDGE of an entry: half the boxcar width, plus a row in linear mode."""
@@ -113,6 +136,11 @@ class Tables:
             out.append((base + m.TBL_EDGE + 4 * code, self.edge(code)))
         for j, ref in enumerate(self.ref_delays()):
             out.append((base + m.TBL_REF_DELAY + 4 * j, ref))
+        if self.tails_loaded:
+            for code, tail in enumerate(self.tails):
+                out.append((base + m.TBL_TAIL + 4 * code, tail))
+            for j, scale in enumerate(self.scale):
+                out.append((base + m.TBL_SCALE + 4 * j, scale))
         return out
 
     def set_constants(self, constants):
@@ -140,10 +168,13 @@ class Burst:
     at whole-row delays.  The box and gauss placements put the pulse at the
     channel's exact arrival and integrate it over each row: a box of on rows,
     or a Gaussian of the given FWHM centred on the middle of those on rows.
-    Here on is the pulse's own width, which may be less than the window's."""
+    Here on is the pulse's own width, which may be less than the window's.
+
+    scattering, when given, holds a time scale in rows per channel: the box
+    or Gaussian is convolved with a one-sided exponential of that scale."""
 
     def __init__(self, beam, seq, dm, window_code, amplitude, delays, on, placement="row",
-                 arrivals=None, fwhm=None):
+                 arrivals=None, fwhm=None, scattering=None):
         self.beam = beam
         self.seq = seq
         self.dm = dm
@@ -154,13 +185,21 @@ class Burst:
         self.placement = placement
         self.arrivals = arrivals
         self.fwhm = fwhm
+        self.scattering = None
+        if scattering is not None:
+            if placement == "row":
+                raise ValueError("a scattered burst needs the box or gauss placement")
+            self.scattering = np.broadcast_to(np.asarray(scattering, dtype=np.float64),
+                                              np.shape(arrivals)).copy()
         # true DM minus the candidate's DM code, and the start at zero delay
         self.dm_offset = 0.0
         self.lead = 0.0
 
     def centres(self):
-        """Middle of the pulse in every channel, in rows after the burst's sequence."""
-        return self.arrivals + 0.5 * self.on
+        """Centroid of the pulse in every channel, in rows after the burst's sequence."""
+        if self.scattering is None:
+            return self.arrivals + 0.5 * self.on
+        return self.arrivals + 0.5 * self.on + self.scattering
 
     def truth(self, tables):
         """The injected DM offset, the arrival after s at zero delay constant,
@@ -194,6 +233,8 @@ class Burst:
             p = lag - self.delays
             return np.where((p >= 0) & (p < self.on), self.amplitude, 0.0)
         start = self.arrivals
+        if self.scattering is not None:
+            return self.scattered(lag)
         if self.placement == "box":
             overlap = np.minimum(lag + 1.0, start + self.on) - np.maximum(float(lag), start)
             return self.amplitude * np.clip(overlap, 0.0, 1.0)
@@ -201,6 +242,51 @@ class Burst:
         centre = start + 0.5 * self.on
         share = ndtr((lag + 1.0 - centre) / sigma) - ndtr((lag - centre) / sigma)
         return self.fluence() * share
+
+    def scattered(self, lag):
+        """Row lag of the pulse convolved with the exponential, integrated
+        exactly over the row."""
+        scale = self.scattering
+        if self.placement == "box":
+            start = self.arrivals
+            rows = (box_integral(lag + 1.0 - start, scale) - box_integral(lag - start, scale)
+                    - box_integral(lag + 1.0 - start - self.on, scale)
+                    + box_integral(lag - start - self.on, scale))
+            return self.amplitude * rows
+        sigma = self.fwhm / FWHM_SIGMA
+        centre = self.arrivals + 0.5 * self.on
+        share = (exgauss_cdf(lag + 1.0 - centre, sigma, scale)
+                 - exgauss_cdf(lag - centre, sigma, scale))
+        return self.fluence() * share
+
+
+def box_integral(x, scale):
+    """Integral from 0 to x of a unit step convolved with a unit-area
+    exponential of this time scale: x - scale (1 - e^(-x / scale)) for x > 0."""
+    x = np.asarray(x, dtype=np.float64)
+    scale = np.asarray(scale, dtype=np.float64)
+    pos = np.maximum(x, 0.0)
+    safe = np.where(scale > 0, scale, 1.0)
+    decayed = pos - safe * -np.expm1(-pos / safe)
+    return np.where(scale > 0, decayed, pos)
+
+
+def exgauss_cdf(x, sigma, scale):
+    """CDF at x of a zero-mean Gaussian convolved with a one-sided
+    exponential, taken in the log domain so that the far side does not overflow."""
+    x = np.asarray(x, dtype=np.float64)
+    scale = np.asarray(scale, dtype=np.float64)
+    plain = ndtr(x / sigma)
+    safe = np.where(scale > 0, scale, 1.0)
+    tail = np.exp(-x / safe + sigma * sigma / (2.0 * safe * safe)
+                  + log_ndtr(x / sigma - sigma / safe))
+    return np.where(scale > 0, plain - tail, plain)
+
+
+def scattering_times(tables, tau_ref):
+    """Scattering time of every channel, tau_ref (f_low / f)^4 rows, with
+    f_low the lowest channel frequency."""
+    return tau_ref * (tables.freq.min() / tables.freq) ** 4
 
 
 def offset_limit(tables, window, width, clearance=1.0):
@@ -217,17 +303,19 @@ def offset_limit(tables, window, width, clearance=1.0):
 
 
 def offset_burst(tables, beam, seq, dm, wcode, amplitude, width, offset=0.0, placement="box",
-                 fwhm=None, lead=None):
+                 fwhm=None, lead=None, tau_ref=None):
     """A burst at DM dm + offset, centred in the window of entry wcode at the
     candidate's DM code unless lead (rows from the delay to the pulse start)
-    places it elsewhere, for example on an edge."""
+    places it elsewhere, for example on an edge. tau_ref, when given,
+    scatters it with that time scale at the lowest frequency."""
     on = tables.windows[wcode][0]
     if lead is None:
         lead = 0.5 * (on - width)
     delays, _ = tables.delays(dm)
     arrivals = (dm + offset) * tables.delay / float(1 << m.CONST_FRAC) + lead
+    scattering = None if tau_ref is None else scattering_times(tables, tau_ref)
     burst = Burst(beam, seq, dm, wcode, amplitude, delays, width, placement=placement,
-                  arrivals=arrivals, fwhm=fwhm)
+                  arrivals=arrivals, fwhm=fwhm, scattering=scattering)
     burst.dm_offset = offset
     burst.lead = lead
     return burst

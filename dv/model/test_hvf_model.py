@@ -611,6 +611,321 @@ def test_delay_mode_register():
     check(bank.read("param", "delay_mode") == 1, "DELAY_MODE holds one bit")
 
 
+# tails
+
+def test_tail_formula():
+    for tail, scale, want in ((0, m.SCALE_ONE, 0), (37, 0, 0), (37, m.SCALE_ONE, 37),
+                              (4, 0x4000, 1), (4, 0x4001, 2), (3, 0x5555, 1), (3, 0x5556, 2),
+                              (1023, 1, 1), (1023, m.SCALE_ONE - 1, 1023)):
+        check(m.subband_tail(tail, scale) == want,
+              "X of tail %d scale 0x%x is %d" % (tail, scale, m.subband_tail(tail, scale)))
+    rng = np.random.default_rng(11)
+    for tail, scale in zip(rng.integers(0, 1024, 200), rng.integers(0, m.SCALE_ONE + 1, 200)):
+        want = math.ceil(int(tail) * int(scale) / 65536.0)
+        check(m.subband_tail(tail, scale) == want, "X rounds up at tail %d scale %d" % (tail, scale))
+
+
+def tail_bank(mode=m.DELAY_NEAREST, f=0):
+    bank = hand_bank(mode, f)
+    bank.scale[:4] = [m.SCALE_ONE, 0x8000, 0x2000, 0]
+    return bank
+
+
+def test_tail_registers():
+    from hvf_block import Block
+    build = m.Build("hvf")
+    bank = m.Bank(build)
+    check(bank.decode(0xF180) == ("tail", 0) and bank.decode(0xF1BC) == ("tail", 15)
+          and bank.decode(0xF1C0) is None, "TAIL of 16 entries at 0xF180")
+    check(bank.decode(0xF300) == ("scale", 0) and bank.decode(0xF33C) == ("scale", 15)
+          and bank.decode(0xF340) is None, "SCALE up to HVF_SUBBANDS only")
+    check(m.Bank(m.Build("hvf_narrow")).decode(0xF37C) == ("scale", 31), "32 scales narrow")
+    bank.write("tail", 3, 0xABCD1234)
+    check(bank.window[3].tail == 0x1234 and bank.read("tail", 3) == 0x1234, "TAIL holds [15:0]")
+
+    block = Block(build)
+    base = m.BANK_BASE[1]
+    refused = block.counters[m.CNT_APB_REFUSED].lo
+    check(block.apb_write(base + m.TBL_SCALE + 8, m.SCALE_ONE + 1), "SCALE 0x10001 refused")
+    check(block.apb_write(base + m.TBL_SCALE + 8, 0x1FFFF), "SCALE 0x1FFFF refused")
+    check(block.counters[m.CNT_APB_REFUSED].lo == refused + 2 and not block.banks[1].written,
+          "refused SCALE writes counted, bank not marked written")
+    check(not block.apb_write(base + m.TBL_SCALE + 8, m.SCALE_ONE), "SCALE 1.0 taken")
+    check(block.apb_read(base + m.TBL_SCALE + 8)["value"] == m.SCALE_ONE, "SCALE reads back")
+    check(not block.apb_write(base + m.TBL_TAIL + 4, 500), "TAIL write")
+    block.reset()
+    reads = [block.apb_read(base + off)["value"] for off in (m.TBL_SCALE + 8, m.TBL_TAIL + 4)]
+    check(reads == [0, 0], "reset clears SCALE and TAIL: %s" % reads)
+
+    bank = tail_bank()
+    bank.scale[5] = m.SCALE_ONE
+    check(bank.scale_max() == m.SCALE_ONE, "SCALE_max of the active subbands")
+    bank.scale[0] = 0x9000
+    check(bank.scale_max() == 0x9000, "a scale beyond SUBBANDS is not counted")
+    bank.subbands = 6
+    check(bank.scale_max() == m.SCALE_ONE, "SCALE_max follows SUBBANDS")
+
+
+def test_tail_validity():
+    for name, width in (("hvf", 1024), ("hvf_narrow", 32)):
+        build = m.Build(name)
+        check(m.Window(8, 2, 2, 0, width - 8).valid(build), "on + tail at the maximum, %s" % name)
+        check(not m.Window(8, 2, 2, 0, width - 7).valid(build), "one row over, %s" % name)
+    bank = tail_bank()
+    bank.window[1] = m.Window(4, 2, 2, 0, 1021)
+    ring = m.RingState()
+    ring.beams[0].start(1000)
+    cand = m.Candidate(1010, 0, 1, 0, 100, 1)
+    check(m.admission(cand, True, bank, m.Build("hvf"), 4096, 16, ring)[0] == m.DROP_BAD_PARAM,
+          "on + tail above the maximum window is BAD_PARAM")
+
+
+def test_tail_row_range():
+    build = m.Build("hvf")
+    bank = tail_bank()
+    bank.window[0] = m.Window(4, 16, 16, 2, 100)
+    bank.c_max = (11 << 20) // 4
+    cand = m.Candidate(1050, 1, 0, 0, 100, 1)
+    window = bank.window[0]
+    check(m.longest_tail(bank, window) == 100, "X_max at SCALE_max 1.0")
+    first, last, big_d = m.row_range(cand, window, bank.c_max, m.DELAY_NEAREST,
+                                     m.longest_tail(bank, window))
+    check((first, last, big_d) == (1032, 1174, 3), "row range with the whole tail")
+    # every scale below 1.0: X_max = ceil(100 * 0.75) = 75, not TAIL
+    bank.scale[:4] = [0xC000, 0x8000, 0x2000, 0]
+    check(m.longest_tail(bank, window) == 75, "X_max from SCALE_max below 1.0")
+    ring = m.RingState()
+    ring.beams[0].start(1000)
+    ring.beams[0].expected = ring.beams[0].issued = ring.beams[0].committed = 1300
+    # 3 + 4 + 75 + 32 + 4 = 118 rows
+    check(m.admission(cand, True, bank, build, 134, 16, ring) == (m.DROP_NONE, 1032, 1149, 3),
+          "118 rows admitted")
+    check(m.admission(cand, True, bank, build, 133, 16, ring)[0] == m.DROP_TOO_LONG,
+          "TOO_LONG from the tail alone")
+    ring.beams[0].committed = 1149 - 140
+    check(m.admission(cand, True, bank, build, 140, 0, ring)[0] == m.DROP_FUTURE,
+          "FUTURE on the last tail row")
+    bank.scale[:] = 0
+    ring.beams[0].committed = 1300
+    check(m.admission(cand, True, bank, build, 60, 16, ring)[0] == m.DROP_NONE
+          and m.row_range(cand, window, bank.c_max, m.DELAY_NEAREST,
+                          m.longest_tail(bank, window))[1] == 1074,
+          "a tail that no subband gets changes nothing")
+
+
+def test_tail_spans():
+    bank = tail_bank(m.DELAY_LINEAR, 0)
+    bank.window[0] = m.Window(4, 16, 16, 2, 10)
+    cand = m.Candidate(1050, 1, 0, 0, 100, 1)
+    delays = np.repeat(np.arange(4, dtype=np.int64), 32)
+    spans = m.subband_spans(bank, cand, bank.window[0], delays)
+    # X = 10, 5, 2, 0; last = dmax + on + X + 1 + 2 + 16 - 1
+    check(spans == [(-18, 32), (-17, 28), (-16, 26), (-15, 25)], "spans with tails %s" % spans)
+    check(bank.tails(bank.window[0]) == [10, 5, 2, 0], "X_j of the bank")
+
+
+def brute_subband(bank, window, cand, delays, fractions, sb, rows):
+    """F, Q, P, T, n and x of a subband by a loop over channels and rows,
+    weights from the formulas of the specification, every channel unmasked."""
+    mode = bank.delay_mode
+    tail = m.subband_tail(window.tail, int(bank.scale[sb]))
+    w_on = window.on + tail
+    extra = 1 if mode == m.DELAY_LINEAR else 0
+    big_n = window.pre + window.post
+    total = {"f": 0, "q": 0, "p": 0, "t": 0}
+    for k in range(sb * bank.sb_channels, (sb + 1) * bank.sb_channels):
+        f = int(fractions[k]) if mode == m.DELAY_LINEAR else 0
+        s_on = s_1 = s_2 = moment = 0
+        for p in range(-(window.guard + window.pre), w_on + extra + window.guard + window.post):
+            x = int(rows(cand.seq + int(delays[k]) + p)[k])
+            if 0 <= p < w_on + extra:
+                if mode == m.DELAY_LINEAR and p == 0:
+                    a = 256 - f
+                elif p == w_on:
+                    a = f
+                else:
+                    a = 256
+                s_on += a * x
+                moment += (a * (2 * p - w_on + 1) - 2 * f * (p >= 1)) * x
+            elif p < -window.guard or p >= w_on + extra + window.guard:
+                s_1 += x
+                s_2 += x * x
+        g = int(bank.gain[cand.beam * bank.build.gain_groups + k // m.GAIN_GROUP])
+        v = big_n * s_2 - s_1 * s_1
+        total["f"] += g * (big_n * s_on - 256 * w_on * s_1)
+        total["q"] += g * g * v
+        total["p"] += g * g * v * f * (256 - f)
+        total["t"] += big_n * g * moment
+    return total, tail
+
+
+def test_tail_integration():
+    rng = np.random.default_rng(5)
+    cand = m.Candidate(2000, 3, 0, 0, 1, 1)
+    table = {r: rng.integers(0, 256, 4096).astype(np.uint8) for r in range(1900, 2100)}
+    for mode in (m.DELAY_NEAREST, m.DELAY_LINEAR):
+        bank = tail_bank(mode, 0)
+        bank.mask_mult = 0xFFFF
+        bank.delay[:128] = rng.integers(0, 6 << 20, 128)
+        bank.c_max = int(bank.delay[:128].max())
+        bank.gain[:] = rng.integers(1, 600, len(bank.gain))
+        window = m.Window(3, 5, 4, 2, 9)
+        big_d = m.largest_delay(cand.dm, bank.c_max, mode)
+        delays, _ = m.channel_delays(bank, cand.dm, big_d)
+        fractions = m.channel_fractions(bank, cand.dm)
+        for j in range(4):
+            res = m.integrate_subband(bank, 0, cand, window, delays, j, lambda r: table[r])
+            want, tail = brute_subband(bank, window, cand, delays, fractions, j,
+                                       lambda r: table[r])
+            check(res.n == 32 and res.tail == tail
+                  and (res.f, res.q, res.p, res.t) == (want["f"], want["q"], want["p"], want["t"]),
+                  "mode %d subband %d tail %d: F %d Q %d T %d, loop F %d Q %d T %d"
+                  % (mode, j, tail, res.f, res.q, res.t, want["f"], want["q"], want["t"]))
+
+
+def test_tail_zero():
+    """Tail 0, or every SCALE 0, gives the sums, spans and ranges of a bank without tails."""
+    rng = np.random.default_rng(8)
+    cand = m.Candidate(2000, 2, 0, 0, 1, 1)
+    table = {r: (rng.integers(0, 100, 4096) + 100 * (2000 <= r < 2020)).astype(np.uint8)
+             for r in range(1900, 2100)}
+    ring = m.RingState()
+    ring.beams[0].start(1900)
+    ring.beams[0].expected = ring.beams[0].issued = ring.beams[0].committed = 2100
+    for mode in (m.DELAY_NEAREST, m.DELAY_LINEAR):
+        plain = hand_bank(mode, 0)
+        plain.delay[:128] = rng.integers(0, 5 << 20, 128)
+        plain.c_max = int(plain.delay[:128].max())
+        plain.mask_mult = 3 * 256
+        plain.edge[0] = 300
+        del plain.scale
+        base = m.Window(4, 6, 6, 1)
+        big_d = m.largest_delay(cand.dm, plain.c_max, mode)
+        delays, _ = m.channel_delays(plain, cand.dm, big_d)
+        before = [m.integrate_subband(plain, 0, cand, base, delays, j, lambda r: table[r])
+                  for j in range(4)]
+        for tail, scales in ((0, [m.SCALE_ONE, 0x8000, 3, 0x10000]), (200, [0, 0, 0, 0])):
+            bank = hand_bank(mode, 0)
+            bank.delay[:] = plain.delay
+            bank.c_max, bank.mask_mult = plain.c_max, plain.mask_mult
+            bank.scale[:4] = scales
+            window = m.Window(4, 6, 6, 1, tail)
+            bank.window[0] = window
+            plain.window[0] = base
+            check(m.admission(cand, True, bank, bank.build, 4096, 16, ring)
+                  == m.admission(cand, True, plain, plain.build, 4096, 16, ring),
+                  "admission unchanged, tail %d" % tail)
+            check(m.subband_spans(bank, cand, window, delays)
+                  == m.subband_spans(plain, cand, base, delays), "spans unchanged")
+            after = []
+            for j in range(4):
+                res = m.integrate_subband(bank, 0, cand, window, delays, j, lambda r: table[r])
+                after.append(res)
+                old = before[j]
+                res.settle_arrival(window.on + res.tail, 300, mode)
+                old.settle_arrival(base.on, 300, mode)
+                check(res.to_json() == old.to_json(), "subband %d unchanged, tail %d" % (j, tail))
+                if res.f > 0 and res.q > 0:
+                    check(m.log_domain(res, window) == m.log_domain(old, base),
+                          "weight unchanged")
+                check(m.arrival(res, window) == m.arrival(old, base)
+                      and m.arrival(res, window)[1] > 0, "arrival unchanged")
+            refs = [100 << 20, 300 << 20, 500 << 20, 700 << 20]
+            new = m.dm_fit_subbands(after, window, refs, m.DELAY_LINEAR, 1)
+            check(new.count == 4 and new.to_json()
+                  == m.dm_fit_subbands(before, base, refs, m.DELAY_LINEAR, 1).to_json(),
+                  "DM fit unchanged")
+
+
+def test_tail_widths_downstream():
+    """U, U_T, A, the ARRIVAL compare and the DM fit take W_j."""
+    window = m.Window(4, 6, 6, 1)
+    sb = m.SubbandResult()
+    sb.f, sb.q, sb.p, sb.t, sb.n = 5000 << 8, 1 << 20, 3 << 30, 40000 << 8, 32
+    sb.tail = 6
+    wide = m.Window(10, 6, 6, 1)
+    check(m.variance_term(sb.q, sb.p, window, 6) == m.variance_term(sb.q, sb.p, wide),
+          "U of W_j")
+    check(m.arrival_terms(sb.f, sb.q, sb.p, window, 6) == m.arrival_terms(sb.f, sb.q, sb.p, wide),
+          "U_T and A of W_j")
+    u = (1 << 15) * 10 * 22 * sb.q - 12 * sb.p
+    y, w = m.log_domain(sb, window)
+    check(abs(w - (sb.f * math.log(2)) ** 2 * 11 / (2 * u)) < 1e-12 * w, "weight with W_j = 10")
+    tau, weight, _ = m.arrival(sb, window)
+    u_t = (1 << 15) * 10 * sb.q - 3 * sb.p
+    a = 12 * 99 * u_t / 6.0
+    want = 11 * float(sb.f) ** 2 / (a + 2 * tau * tau * u)
+    check(tau == 4.0 and abs(weight - want) < 1e-12 * want, "arrival weight with W_j = 10")
+    # 256 |T| > (256 W - 2 E) F: 256 * 40000 against (2560 - 2E) * 5000 at W = 10, and at W = 4
+    check(not m.arrival_rule(sb.f, sb.q, sb.t, 10, 256, m.DELAY_NEAREST)
+          and m.arrival_rule(sb.f, sb.q, sb.t, 10, 257, m.DELAY_NEAREST)
+          and m.arrival_rule(sb.f, sb.q, sb.t, 4, 0, m.DELAY_NEAREST), "ARRIVAL compare at W_j")
+    # a subband of on = 1 with a tail is not W = 1
+    one = m.Window(1, 6, 6, 1)
+    check(m.arrival(sb, one)[1] > 0 and not m.arrival_rule(sb.f, sb.q, 0, 7, 0, m.DELAY_LINEAR),
+          "on = 1 with a tail of 6 has an arrival")
+    sb.tail = 1
+    check(m.arrival_rule(sb.f, sb.q, 0, 2, 0, m.DELAY_LINEAR)
+          and m.arrival(sb, one)[1] > 0, "W_j = 2 is ARRIVAL in linear mode")
+    sb.tail = 0
+    check(m.arrival(sb, one) == (0.0, 0.0, 0.0), "W_j = 1 has no arrival")
+
+
+def test_tail_dm_fit():
+    """tau' = tau + X_j / 2: tau 0.5 in both subbands, tails 4 and 0."""
+    window = m.Window(6, 4, 4, 0)
+    subbands = []
+    for tail in (4, 0):
+        sb = m.SubbandResult()
+        sb.f, sb.q, sb.t, sb.n = 256, 1000, 256, 32
+        sb.tail = tail
+        subbands.append(sb)
+    res = m.dm_fit_subbands(subbands, window, [1 << 20, 3 << 20], m.DELAY_LINEAR, 1)
+    # tau' = 2.5 at r = 1 and 0.5 at r = 3: b = -1, a = 3.5, arrival on / 2 + a
+    check(abs(res.offset + 1.0) < 1e-12 and abs(res.arrival - 6.5) < 1e-12
+          and abs(res.chi2) < 1e-12, "DM fit on tau + X / 2: %s" % res.to_json())
+
+
+def test_scattered_burst():
+    from scipy.integrate import quad
+    tables = hvf_stim.Tables(m.Build("hvf"), 4, 32, delay_mode=m.DELAY_LINEAR)
+    times = hvf_stim.scattering_times(tables, 3.0)
+    check(abs(times.max() - 3.0) < 1e-12 and times.min() < 3.0 * 0.5, "tau_s grows toward f_low")
+    arrivals = np.full(128, 10.3)
+    amplitude = np.full(128, 7.0)
+    for placement, fwhm in (("box", None), ("gauss", 1.5)):
+        plain = Burst(0, 0, 1, 0, amplitude, None, 2, placement=placement, arrivals=arrivals,
+                      fwhm=fwhm)
+        cold = Burst(0, 0, 1, 0, amplitude, None, 2, placement=placement, arrivals=arrivals,
+                     fwhm=fwhm, scattering=np.zeros(128))
+        hot = Burst(0, 0, 1, 0, amplitude, None, 2, placement=placement, arrivals=arrivals,
+                    fwhm=fwhm, scattering=times)
+        lags = range(-20, 200)
+        check(max(np.abs(plain.signal(r) - cold.signal(r)).max() for r in lags) < 1e-12,
+              "%s: no scattering is the plain pulse" % placement)
+        total = sum(hot.signal(r) for r in lags)
+        check(np.abs(total - 14.0).max() < 1e-9, "%s: scattering keeps the fluence" % placement)
+        centroid = sum((r + 0.5) * hot.signal(r) for r in lags) / total
+        check(np.abs(centroid - hot.centres()).max() < 0.02,
+              "%s: centroid late by tau_s" % placement)
+        scale = times[-1]
+        sigma = (fwhm or 1.0) / hvf_stim.FWHM_SIGMA
+
+        def profile(t):
+            if placement == "box":
+                inner = lambda u: 0.0 if u < 0 else math.exp(-u / scale) / scale
+                lo, hi = max(0.0, t - 12.3), max(0.0, t - 10.3)
+                return 7.0 * quad(inner, lo, hi)[0] if hi > lo else 0.0
+            centre = 11.3
+            return 14.0 * quad(lambda u: math.exp(-u / scale) / scale * math.exp(
+                -0.5 * ((t - u - centre) / sigma) ** 2) / (sigma * math.sqrt(2 * math.pi)),
+                0.0, 60.0, limit=200)[0]
+        for r in (9, 10, 11, 13, 18):
+            want = quad(profile, r, r + 1, limit=200)[0]
+            check(abs(hot.signal(r)[-1] - want) < 1e-6,
+                  "%s: row %d %.9f, integral %.9f" % (placement, r, hot.signal(r)[-1], want))
+
+
 def main():
     for name, fn in sorted(globals().items()):
         if name.startswith("test_"):

@@ -63,6 +63,7 @@ class SubbandView:
         self.t = int(exp.get("t", 0))
         self.n = exp["n"]
         self.x = exp["x"]
+        self.tail = exp.get("tail", 0)
         self.flags = exp["flags"]
         self.free = exp["free_flags"]
         self.values_free = exp["values_free"]
@@ -299,7 +300,7 @@ def match_result(words, vector, alt, accuracy, arrivals=None):
                                  check_arrival(got, sb, got["flags"], alt, tau_figures)]
                     # with the values known, ARRIVAL follows from them and the other flags
                     want = (not got["flags"] & m.FLAGS_UNMEASURED and m.arrival_rule(
-                        sb.f, sb.q, sb.t, alt["on"], alt.get("edge", 0),
+                        sb.f, sb.q, sb.t, alt["on"] + sb.tail, alt.get("edge", 0),
                         alt.get("delay_mode", m.DELAY_NEAREST)))
                     if bool(got["flags"] & m.FLAG_ARRIVAL) != want:
                         problems.append("subband %d flags %02x: ARRIVAL %s" % (
