@@ -768,7 +768,8 @@ def check_tag(tag, want, seen, verdict, totals):
         if key in want and flagged(subbands, bit) != sorted(want[key]):
             verdict.error("%s: %s on subbands %s, the tails reach %s"
                           % (name, key.upper(), flagged(subbands, bit), sorted(want[key])))
-        totals[key] = totals.get(key, 0) + len(want.get(key, []))
+        if key in want:
+            totals[key] = totals.get(key, 0) + len(want[key])
     if "widths" in want:
         check_widths(name, want, w1, ta.unpack_result(words), subbands, verdict, totals)
     if "scatter" in want:
