@@ -9,6 +9,7 @@ import hvf_model as m
 from hvf_session import ScenarioError
 from hvf_stim import Sky, offset_burst, offset_limit, power_law, snr_level
 from scenarios import SIGMA, START, fill, inject, tables_for
+from scenarios_tail import longest_tail, scatter_scales, set_entry, set_scales
 
 WINDOW_CODE = 7
 DM_WINDOW_CODE = 8
@@ -68,6 +69,8 @@ def accuracy_survey(s, p):
     pull_range = p.get("dm_pull_range", (0.8, 1.25))
     # bursts per phase when they are not shared equally
     phase_counts = p.get("phase_counts")
+    # TAIL of entries 7 and 8, with SCALE following f^-4
+    tails = p.get("tails", (0, 0))
 
     phases = []
     for mode in delay_modes:
@@ -77,8 +80,10 @@ def accuracy_survey(s, p):
     t0 = phases[0]
     for t in phases:
         t.gain = t0.gain.copy()
-        t.set_window(WINDOW_CODE, 2, 4, 4, 1)
-        t.set_window(DM_WINDOW_CODE, *dm_window, width=dm_width)
+        set_entry(t, WINDOW_CODE, 2, 4, 4, 1, tails[0])
+        set_entry(t, DM_WINDOW_CODE, *dm_window, tail=tails[1], width=dm_width)
+        if any(tails):
+            set_scales(t, scatter_scales(t))
     # a pulse at its exact arrival reaches one row past its whole-row delay
     largest = max(m.largest_delay(dm_max, t0.c_max, mode) for mode in delay_modes) + 1
 
@@ -106,7 +111,7 @@ def accuracy_survey(s, p):
         wcode = DM_WINDOW_CODE if linear else WINDOW_CODE
         on, pre, post, guard = t.windows[wcode]
         # neighbours on one beam keep their on-pulses out of each other's off-pulse rows
-        spacing = on + guard + max(pre, post) + largest
+        spacing = on + longest_tail(t, wcode) + guard + max(pre, post) + largest
         lead = pre + guard + 2
         # every burst of a fill must still be in the ring, MARGIN rows clear of its oldest row
         chunk = min(per_beam_max, (depth - MARGIN - lead - largest) // spacing)
