@@ -158,7 +158,10 @@ between two read requests has no read outstanding (``integ_stall_cycles``)
 or when a ring row differs in DRAM at the end (``lost_spectra``).
 ``throughput-short`` checks only the last. ``throughput-linear`` is
 ``throughput`` in linear delay mode, with every pulse placed at its exact
-arrival.
+arrival. ``throughput-tail`` is ``throughput`` with a tail of 512 rows on
+entry 6, so that ``on + TAIL`` is the largest window, and every SCALE 1.0,
+so that every subband reads the longest span. Its DM code is the largest
+whose row range with the tail fits the ring less the margin.
 
 .. list-table::
    :header-rows: 1
@@ -182,6 +185,13 @@ arrival.
      - 16 x 256
      - 512, 512, 512, 64
      - 1,221 (2,415)
+     - 4,096
+     - 640
+   * - ``throughput-tail``
+     - ``make top-long``
+     - 16 x 256
+     - 512, 512, 512, 64, TAIL 512
+     - 962 (1,903)
      - 4,096
      - 640
    * - ``throughput-full``
@@ -233,6 +243,14 @@ At zero offset the box is centred in the window. The half-width of that
 range is reported as ``dm_offset_limit`` (0.505 DM code at the survey
 configuration). The other accuracy cases place bursts on whole rows at the
 nearest-mode delays in window entry 7, without an offset.
+
+The three survey cases give entries 7 and 8 a tail of 2 rows (parameter
+``tails``) and the bank a SCALE table that follows f^-4, from 0.41 at the
+top subband to 1.0 at the lowest, so ``X_j`` is 1 or 2 and every subband
+of a job has its own ``W_j``. The bursts themselves are not scattered, so
+the tail adds noise and no signal, and more bursts fall below the S/N
+floor than without it. Bursts on one beam are spaced further apart by
+``X_max``.
 
 Every result is compared with a float64 fit of the subbands as described
 in the specification, and in linear mode also with a float64 DM fit of the
@@ -532,6 +550,93 @@ On the block the sweep gives a residual rms of 0.0026 DM codes against a
 mean error of 0.0033 (a pull rms of 0.79), a largest residual of 0.0067, a
 slope of 1.001, and a nearest-mode arrival bias of 0.12 row at most against
 0.022 in linear mode.
+
+Tail cases
+----------
+
+The cases below run in ``make test`` and hold the window tail and the SCALE
+table to the model. Like the arrival cases, each writes the property it is
+about to ``tail_checks.json``, and ``dv/top/scenarios_tail.py`` checks it on
+the records the testbench saw before ``compare.py`` runs. The expected drop
+reasons, the widths ``W_j`` and the subbands that a missing or lapped row
+reaches are worked out there from the row range and spans of the interface
+specification, independently of the model. Every case runs on the default
+build with vectors enabled, except ``tail-window``, which runs on the narrow
+build so that an entry as long as the largest window stays short. Window
+entry 9 holds the tail and entry 10 the same lengths without it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - content
+     - own checks
+   * - ``tail-window``
+     - entries with on 8 and on 1 whose ``on + TAIL`` is 32, and on 32 with
+       TAIL 0, each beside the same entry one row longer, with SCALE
+       following f^-4 up to 1.0
+     - BAD_PARAM for the three longer entries, a result with a vector for
+       the others, and ``W_j`` up to 32 in their subbands
+   * - ``tail-admission``
+     - a row range exactly ``RING_DEPTH - MARGIN`` long without the tail,
+       with ``X_max`` one row past that bound and one row within it (largest
+       SCALE 0.5); a candidate whose ``last - committed`` is
+       ``RING_DEPTH - 1`` without the tail and with ``X_max`` of 1
+     - TOO_LONG and FUTURE for the candidates with the longer tails, a
+       result for the same candidates without a tail and for the tail that
+       ends at the bound
+   * - ``tail-wait``
+     - every row of a candidate but the last of its longest tail is
+       written, the candidate waits 4,000 cycles, then the row is sent
+     - no subband flagged GAP; the dispatch counter, read before and after
+       the last row, counts only the candidate without the tail before it
+   * - ``tail-scale``
+     - linear mode, 8 subbands of 64 with SCALE entries 8 to 15 at 1.0, an
+       entry with TAIL 100 and a largest active SCALE of 0.5 at a DM whose
+       range from TAIL would exceed the ring less the margin, and rows
+       written only up to the last row from ``X_max``; then a bank of zero
+       SCALEs with ``on + TAIL`` of 1,024 and 1,025 for on 1 and on 16
+     - a result without GAP within 200,000 cycles, BAD_PARAM for the two
+       longer entries and ``W_j = on`` for the others
+   * - ``tail-wrap``
+     - a burst whose tail rows alone lie past the ring wrap, one whose spans
+       cross the wrap with their tails after it, and one ending 30 rows past
+       it, in both delay modes
+     - none beyond the model
+   * - ``tail-gap``
+     - subband j delayed by 16 j rows, TAIL 6 with X_j of 0, 1, 2, 3 and 6
+       (a SCALE of 1 gives one row), a row missing just past the tail-free
+       span of every even subband on beam 0 and two rows past it on beam 1
+     - GAP on exactly the subbands whose span reaches a missing row, in both
+       delay modes, and on none of the entry without a tail in nearest mode
+   * - ``tail-race``, ``tail-race-linear``
+     - 4 subbands of 256, subband j delayed by 8 j rows, X_j of 0, 2, 1 and
+       6; memory holds the read of the last tail row of subband 3 while
+       ingest laps exactly that row, after a run without the lap
+     - RACE on subband 3 alone after the lap, none without it
+   * - ``tail-linear-w2``
+     - on 1, TAIL 1, SCALE 0 on half the subbands and 1.0 or the smallest
+       step on the others, so ``W_j`` is 1 or 2, E = 0, in both modes
+     - W = 1 subbands ARRIVAL with tau and ``err_tau`` 0, W = 2 subbands
+       with their arrival error reported, ARRIVAL in linear mode and not in
+       nearest mode, and in linear mode DM_SINGULAR with count 0
+
+Scattered bursts
+~~~~~~~~~~~~~~~~
+
+``tail-scatter`` injects 32 box bursts 2 rows wide, with an index from -3 to
++3 and an S/N of 40, each scattered by the spectrometer model with a time
+scale ``tau_ref (f_low / f)^4`` of 0.5, 1, 2 or 4 rows at the lowest channel.
+The same rows are read first through entries without a tail (on 4, pre 8,
+post 8, guard 2) and then through a bank whose entries have a tail of three
+scattering times, rounded up, with SCALE following f^-4. ``make
+top-tail-scatter`` prints the fluence kept in the lowest subband, F over the
+injected fluence, and the fitted index minus the injected one, both without
+the tail (``off``) and with it (``on``), as the figures
+``scatter_kept_lowest_T_off`` and ``_on`` and ``scatter_index_offset_T_off``
+and ``_on`` for each time T (``0p5``, ``1``, ``2``, ``4``), with their means
+over all times. The case fails when the tail does not keep more of the
+lowest subband's fluence than the entry without it.
 
 Port timing cases
 -----------------
