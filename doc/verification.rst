@@ -576,7 +576,9 @@ entry 9 holds the tail and entry 10 the same lengths without it.
        TAIL 0, each beside the same entry one row longer, with SCALE
        following f^-4 up to 1.0
      - BAD_PARAM for the three longer entries, a result with a vector for
-       the others, and ``W_j`` up to 32 in their subbands
+       the others, and ``W_j`` up to 32 in their subbands; in the idle bank
+       a SCALE write of 0x10001 and one past the build's subbands refused
+       with ``pslverr``, and 0x10000 and a TAIL of 32 read back
    * - ``tail-admission``
      - a row range exactly ``RING_DEPTH - MARGIN`` long without the tail,
        with ``X_max`` one row past that bound and one row within it (largest

@@ -175,6 +175,16 @@ def window_limit(s, p):
     s.candidates(cands)
     s.wait_records()
     s.counters([m.CNT_DROP_REASON0 + m.DROP_BAD_PARAM])
+
+    # SCALE above 1.0 and past the build's subbands is refused in the idle bank
+    idle = m.BANK_BASE[1]
+    s.write(idle + m.TBL_SCALE, SCALE_ONE + 1)
+    s.write(idle + m.TBL_SCALE + 4, SCALE_ONE)
+    s.write(idle + m.TBL_SCALE + 4 * s.build.subbands, 0)
+    s.write(idle + m.TBL_TAIL + 4 * TAIL_CODE, largest)
+    for offset in (m.TBL_SCALE, m.TBL_SCALE + 4, m.TBL_TAIL + 4 * TAIL_CODE):
+        s.read(idle + offset)
+    s.counters([m.CNT_APB_REFUSED])
     checks.write()
 
 
