@@ -1,10 +1,7 @@
 """Directed top-level cases of the window tail and the SCALE table.
 
-The model gives every record its expected value. Each case also writes what
-it is about to tail_checks.json: drop reasons and subband flags worked out
-here from the specification's row range and spans, the W = 1 and W = 2
-arrival rules, and the figures of the scattered-burst sweep. check() holds
-the records the testbench saw to them."""
+Besides the model's expected records, each case writes its own property to
+tail_checks.json, and check() holds the records seen to it."""
 
 import json
 import math
