@@ -50,6 +50,11 @@ DELAY_MODE_BIT = 1 << 22
 DM_SINGULAR_BIT = 1 << 21
 # edge margin of window entry 0 in rows with 8 fractional bits, nearest and linear
 EDGE = {m.DELAY_NEAREST: 0x180, m.DELAY_LINEAR: 0x140}
+# window entry 2 of the linear bank is entry 0 with a tail, scaled per subband to 3, 2, 0, 1
+TAIL_CODE = 2
+TAIL = 3
+SCALES = [0x10000, 0x8000, 0, 0x5555]
+SCALE_REFUSED = 0x10001
 
 
 def spectral_view(sb):
@@ -90,6 +95,8 @@ class Emulator:
         self.job_lines = {}
         self.unclipped = {}
         self.dm_fits = {}
+        self.untailed = {}
+        self.result_ends = {}
 
     def count(self, index, n=1):
         self.counters[index] = self.counters.get(index, 0) + n
@@ -107,7 +114,7 @@ class Emulator:
             self.t += 3
 
     def load_bank(self, index, det_thresh, delay_mode=m.DELAY_NEAREST, c_max=C_MAX,
-                  channels=CHANNELS, sb_channels=SB_CHANNELS, current=True):
+                  channels=CHANNELS, sb_channels=SB_CHANNELS, current=True, tails=False):
         base = m.BANK_BASE[index]
         bank = m.Bank(m.Build("hvf"))
         for k in range(channels):
@@ -131,17 +138,31 @@ class Emulator:
                   m.TBL_DELAY_MODE: delay_mode}
         for offset, value in params.items():
             self.write(base + offset, value)
-        self.write(base + m.TBL_WINDOW, WINDOW.on | (WINDOW.pre << 16))
-        self.write(base + m.TBL_WINDOW + 4, WINDOW.post | (WINDOW.guard << 16))
+        codes = (0, TAIL_CODE) if tails else (0,)
+        for code in codes:
+            self.write(base + m.TBL_WINDOW + 8 * code, WINDOW.on | (WINDOW.pre << 16))
+            self.write(base + m.TBL_WINDOW + 8 * code + 4, WINDOW.post | (WINDOW.guard << 16))
         refs = ta.mean_constants(bank.delay, subbands, sb_channels)
-        for addr, data in ta.table_writes(base, [EDGE[delay_mode]], refs):
-            self.write(addr, data)
+        edges = [EDGE[delay_mode], 0, EDGE[delay_mode]] if tails else [EDGE[delay_mode]]
+        writes = ta.table_writes(base, edges, refs, [0, 0, TAIL] if tails else None,
+                                 SCALES if tails else None, {1: SCALE_REFUSED} if tails else None)
+        for addr, data in writes:
             found = ta.decode(bank.build, addr - base)
+            if ta.refused_value(found[0], data):
+                self.scale_refused = self.t
+                self.write(addr, data, err=1)
+                self.count(m.CNT_APB_REFUSED)
+                continue
+            self.write(addr, data)
             ta.write(bank, found[0], found[1], data)
         bank.channels, bank.subbands, bank.sb_channels = channels, subbands, sb_channels
         bank.c_max, bank.mask_mult, bank.det_thresh = c_max, 16 * 256, det_thresh
         bank.delay_mode = delay_mode
         bank.window[0] = m.Window(WINDOW.on, WINDOW.pre, WINDOW.post, WINDOW.guard)
+        if tails:
+            bank.window[TAIL_CODE] = m.Window(WINDOW.on, WINDOW.pre, WINDOW.post, WINDOW.guard,
+                                              TAIL)
+            bank.scale[:len(SCALES)] = SCALES
         if current:
             self.bank = bank
         return bank
@@ -279,9 +300,12 @@ class Emulator:
     def job(self, cand, epoch, start, latency=30, returns_after=0, record_after=0):
         bank = self.bank
         mode = m.delay_mode_of(bank)
-        first, last, big_d = m.row_range(cand, WINDOW, bank.c_max, mode)
+        window = bank.window[cand.wcode]
+        first, last, big_d = m.row_range(cand, window, bank.c_max, mode,
+                                         m.longest_tail(bank, window))
         delays, clipped = m.channel_delays(bank, cand.dm, big_d)
-        spans = m.subband_spans(bank, cand, WINDOW, delays)
+        spans = m.subband_spans(bank, cand, window, delays)
+        tails = m.Bank.tails(bank, window)
         t = start
         r_time = max(t, returns_after)
         subbands = []
@@ -325,8 +349,13 @@ class Emulator:
                 if self.issued(cand.beam, r_time) - oldest > DEPTH:
                     race = True
                 t += 1
-            sb = m.integrate_subband(bank, cand.beam, cand, WINDOW, delays, j,
+            sb = m.integrate_subband(bank, cand.beam, cand, window, delays, j,
                                      lambda r, beam=cand.beam: self.rows[(beam, r)])
+            if tails[j]:
+                # F as a block that ignores the tail would find it
+                plain = m.integrate_subband(bank, cand.beam, cand, WINDOW, delays, j,
+                                            lambda r, beam=cand.beam: self.rows[(beam, r)])
+                self.untailed.setdefault(cand.tag, {})[j] = plain.f
             if clipped[j * SB_CHANNELS:(j + 1) * SB_CHANNELS].any():
                 sb.flags |= m.FLAG_TABLE
                 if not race and mode == m.DELAY_NEAREST:
@@ -338,17 +367,21 @@ class Emulator:
             if race:
                 sb.flags |= m.FLAG_RACE
             sb.settle_neg()
-            self.arrival(sb, cand, delays, j)
+            self.arrival(sb, cand, delays, j, window, tails[j])
             subbands.append(sb)
         self.files["dram"] += lines
         self.reads_of[cand.tag] = (first_read, self.reads)
         self.last_issue = t - 1
         self.last_return = r_time
-        fit = m.fit_subbands([spectral_view(sb) for sb in subbands], WINDOW, bank.fit_mode,
+        fit = m.fit_subbands([spectral_view(sb) for sb in subbands], window, bank.fit_mode,
                              bank.det_thresh)
-        dm_fit = ta.job_dm_fit([(sb.flags, sb.f, sb.q, sb.p, sb.t) for sb in subbands], bank,
-                               WINDOW)
+        dm_rows = [(sb.flags, sb.f, sb.q, sb.p, sb.t) for sb in subbands]
+        dm_fit = ta.job_dm_fit(dm_rows, bank, window, tails)
         self.dm_fits[cand.tag] = dm_fit
+        if any(tails):
+            # the DM words of a block that fits tau without the half tails
+            self.untailed.setdefault(cand.tag, {})["dm"] = ta.pack_dm(
+                ta.job_dm_fit(dm_rows, bank, window), mode)
         dm_low, word5, word6, dm_singular = ta.pack_dm(dm_fit, mode)
         flags = 0
         for sb in subbands:
@@ -376,23 +409,24 @@ class Emulator:
             vector += ta.pack_subband(sb.f, sb.q, sb.p, sb.t, sb.n, sb.x, sb.flags,
                                       sb.arrival.tau, sb.arrival.error)
         end = self.emit(head + words, max(r_time + 40, record_after))
+        self.result_ends[cand.tag] = end - 1
         self.count(m.CNT_RESULT)
         self.count(m.CNT_ADMIT)
         self.count(m.CNT_DISPATCH)
         return self.emit(vector, end)
 
-    def arrival(self, sb, cand, delays, j):
+    def arrival(self, sb, cand, delays, j, window, tail):
         """T, ARRIVAL, tau and err_tau of a read subband."""
         bank = self.bank
         fractions = m.channel_fractions(bank, cand.dm)
-        sums = ta.subband_sums(bank, cand.beam, cand, WINDOW, delays, fractions, j,
-                               lambda r, beam=cand.beam: self.rows[(beam, r)])
+        sums = ta.subband_sums(bank, cand.beam, cand, window, delays, fractions, j,
+                               lambda r, beam=cand.beam: self.rows[(beam, r)], tail)
         sb.t = sums.t
         mode = m.delay_mode_of(bank)
         edge = ta.edges_of(bank)[cand.wcode]
-        if ta.arrival_flag(sb.f, sb.q, sb.t, sb.flags, WINDOW.on, mode, edge):
+        if ta.arrival_flag(sb.f, sb.q, sb.t, sb.flags, window.on + tail, mode, edge):
             sb.flags |= ta.FLAG_ARRIVAL
-        sb.arrival = ta.arrival(sb.f, sb.q, sb.p, sb.t, sb.flags, WINDOW)
+        sb.arrival = ta.arrival(sb.f, sb.q, sb.p, sb.t, sb.flags, window, tail)
 
     def plan(self, cand):
         first, last, big_d = m.row_range(cand, WINDOW, self.bank.c_max,
@@ -449,17 +483,29 @@ class Emulator:
         apb_start = self.t + 30
         end = self.job(c1, 1, self.t + 20)
         end = self.job(c2, 1, end + 5)
-        end = self.job(c3, 1, end + 5)
+        # the last record on bank 0 leaves once bank 1 is loaded
+        end = self.job(c3, 1, end + 5, record_after=apb_start + 1100)
         last_old = end - 1
 
         # bank 1 is loaded and a switch requested while bank 0 may still be referenced
         self.t = apb_start
         self.write(m.BANK_BASE[0] + m.TBL_C_MAX, 5, err=1)
         self.count(m.CNT_APB_REFUSED)
-        self.load_bank(1, 2, m.DELAY_LINEAR, c_max=LINEAR_C_MAX)
+        self.load_bank(1, 2, m.DELAY_LINEAR, c_max=LINEAR_C_MAX, tails=True)
         self.write(m.REG_SWITCH, 1)
         self.count(m.CNT_SWITCH_DONE)
+        self.status(1, 2, 1, 3)
         cycle = self.t
+        if cycle + 8 > self.result_ends[3]:
+            raise AssertionError("bank 1 is loaded after the last record of bank 0")
+        # a switch back to bank 0 that takes effect at the edge that accepts the last word of
+        # its last record, one edge before the reference retires, so it is refused
+        self.t = last_old + 1
+        self.late_switch = self.t
+        self.write(m.REG_SWITCH, 1)
+        self.count(m.CNT_SWITCH_REFUSED)
+        self.status(1, 2, 1, 3)
+        cycle = max(cycle, self.t)
         while True:
             self.t = cycle
             draining = int(cycle <= last_old + 8)
@@ -501,6 +547,10 @@ class Emulator:
         _, last, _ = m.row_range(c14, WINDOW, self.bank.c_max, m.delay_mode_of(self.bank))
         self.spectra(range(PHASE_A_ROWS + PHASE_B_ROWS, m.seq_diff(last, self.gen_start) + 1), {})
         self.t = self.job(c14, 2, self.t + 30) + 50
+
+        # a job of the entry with a tail, on the second pulse of beam 0
+        c16 = self.candidate(0, FIRST_SEQ + 49, 3, TAIL_CODE, 320, 16)
+        self.t = self.job(c16, 2, self.t + 10) + 50
 
         self.read_counters()
 
@@ -1013,6 +1063,50 @@ def result_word(tag, word, change_word):
     return change
 
 
+def untailed_fluence(run):
+    """F of the subband with the longest tail as the window without its tail gives it."""
+    def change(lines):
+        j = max((k for k in run.untailed[16] if k != "dm"), key=lambda k: SCALES[k])
+        return rewrite_word(lines, subband_word(lines, 16, j, 0),
+                            lambda w: run.untailed[16][j] & WORD_MASK)
+    return change
+
+
+def untailed_dm(run):
+    """DM words of a fit of tau without the half tails."""
+    def change(lines):
+        low, word5, word6, singular = run.untailed[16]["dm"]
+        result = record_lines(lines, 16, m.REC_RESULT)[0]
+        rewrite_word(lines, result[4], lambda w: (w & ~0xFFFFFFFF) | low)
+        rewrite_word(lines, result[5], lambda w: word5)
+        rewrite_word(lines, result[6], lambda w: word6)
+        return rewrite_word(lines, result[1], lambda w: w | (DM_SINGULAR_BIT if singular else 0))
+    return change
+
+
+def apb_line(lines, cycle):
+    return next(i for i, line in enumerate(lines) if line.startswith("W %d " % cycle))
+
+
+def scale_accepted(run):
+    def change(lines):
+        i = apb_line(lines, run.scale_refused)
+        lines[i] = lines[i][:-1] + "0"
+        return lines
+    return change
+
+
+def late_switch(run):
+    """The refused switch one edge later, when the reference has retired."""
+    def change(lines):
+        i = apb_line(lines, run.late_switch)
+        fields = lines[i].split()
+        fields[1] = str(run.late_switch + 1)
+        lines[i] = " ".join(fields)
+        return lines
+    return change
+
+
 def drop_dm_singular(lines):
     drop = record_lines(lines, 5)[0]
     return rewrite_word(lines, drop[1], lambda w: w | DM_SINGULAR_BIT)
@@ -1027,6 +1121,19 @@ def vectors_off(lines):
             fields[3] = "%08x" % (int(fields[3], 16) & ~m.CTRL_VECTOR_EN)
         out.append(" ".join(fields))
     return out
+
+
+def vectors_off_late(run):
+    """VECTOR_EN clear, and the refused switch moved to the last word of its target's last
+    result, which is then the last word of the record."""
+    def change(lines):
+        lines = vectors_off(lines)
+        i = apb_line(lines, run.late_switch)
+        fields = lines[i].split()
+        fields[1] = str(run.result_ends[3] + 1)
+        lines[i] = " ".join(fields)
+        return sorted(lines, key=lambda line: int(line.split()[1]))
+    return change
 
 
 def no_vectors(lines):
@@ -1144,6 +1251,10 @@ def faults(run):
          counter_at(run.read_long, m.CNT_INVALID_RANGE, -1)),
         ("reads of a job dropped from the queue", "dram_log.txt", read_twice(run)),
         ("row refused before a bump with a place free", "dram_log.txt", held_row_freed(run)),
+        ("F of a tail subband with W = on", "rec_log.txt", untailed_fluence(run)),
+        ("DM fit of tau without the half tails", "rec_log.txt", untailed_dm(run)),
+        ("SCALE above 1.0 accepted", "apb_log.txt", scale_accepted(run)),
+        ("switch refused after its target's last retirement", "apb_log.txt", late_switch(run)),
     ] + arrival_faults(run)
 
 
@@ -1172,7 +1283,11 @@ REPORTS = {"overlapping jobs' bursts interleaved": "not the next burst of any jo
            "DM_SINGULAR cleared on a singular DM fit": "DM_SINGULAR 0, expected 1",
            "DM offset in a DM_SINGULAR result": "DM_SINGULAR result with DM fields",
            "DM offset in a nearest-mode result": "nearest-mode result with DM fields",
-           "DM_SINGULAR in a nearest-mode result": "nearest-mode result with DM fields"}
+           "DM_SINGULAR in a nearest-mode result": "nearest-mode result with DM fields",
+           "F of a tail subband with W = on": "reference model F",
+           "DM fit of tau without the half tails": "DM fit",
+           "SCALE above 1.0 accepted": "must be refused",
+           "switch refused after its target's last retirement": "refused at edge"}
 
 
 def scoreboard(case_dir):
@@ -1191,6 +1306,12 @@ def main():
         if not run.overlap:
             failures += 1
             print("Error: the reads of the two overlapping jobs do not overlap")
+        untailed = run.untailed.get(16, {})
+        if len(untailed) < 2 or untailed.get("dm") == ta.pack_dm(run.dm_fits[16],
+                                                                 m.DELAY_LINEAR):
+            failures += 1
+            print("Error: the job with a tail has no tail subband, or a DM fit the half tails "
+                  "do not move")
         if code or "TEST PASSED" not in text:
             failures += 1
             print("Error: the clean run fails the scoreboard:")
@@ -1211,7 +1332,8 @@ def main():
                  ("vector of the last result cut by the reset", "rec_log.txt", vector_cut),
                  ("DM offset off by 1% of its error", "rec_log.txt",
                   dm_share(11, 5, 0.01, "error")),
-                 ("no vectors", ("apb_log.txt", "rec_log.txt"), (vectors_off, no_vectors)),
+                 ("no vectors", ("apb_log.txt", "rec_log.txt"), (vectors_off_late(run),
+                                                                no_vectors)),
                  ("reads returning 40 cycles before a bump that drops a queued job on their rows",
                   "dram_log.txt", reads_before_bump(run))]
         checks = faults(run) + legal

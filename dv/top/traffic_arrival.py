@@ -10,8 +10,12 @@ import hvf_model as m
 
 FLAG_ARRIVAL = 1 << 7
 TBL_EDGE = 0xF100
+TBL_TAIL = 0xF180
 TBL_REF_DELAY = 0xF200
+TBL_SCALE = 0xF300
 EDGE_ENTRIES = 16
+SCALE_ONE = 0x10000
+SCALE_SHIFT = 16
 RESULT_WORDS = 7
 VEC_SB_WORDS = 7
 T_BITS = 80
@@ -56,15 +60,49 @@ def ref_delays_of(tables):
     return list(getattr(tables, "arrival_ref", None) or [0] * tables.build.subbands)
 
 
+def tail_entries_of(tables):
+    return list(getattr(tables, "arrival_tail", None) or [0] * EDGE_ENTRIES)
+
+
+def scales_of(tables):
+    return list(getattr(tables, "arrival_scale", None) or [0] * tables.build.subbands)
+
+
+def subband_tail(tail, scale):
+    """X_j, TAIL * SCALE_j / 2^16 rounded up."""
+    return -((-tail * scale) >> SCALE_SHIFT)
+
+
+def tails_of(tables, wcode):
+    """X_j of every subband of the bank for window entry wcode."""
+    tail = tail_entries_of(tables)[wcode]
+    return [subband_tail(tail, s) for s in scales_of(tables)[:tables.subbands]]
+
+
+def longest_tail(tables, wcode):
+    """X_max, from the largest SCALE of the bank's subbands."""
+    scales = scales_of(tables)[:tables.subbands]
+    return subband_tail(tail_entries_of(tables)[wcode], max(scales) if scales else 0)
+
+
 def decode(build, offset):
-    """(kind, index) of an EDGE or REF_DELAY offset in a bank, or None."""
+    """(kind, index) of an EDGE, TAIL, REF_DELAY or SCALE offset in a bank, or None."""
     if offset & 3:
         return None
     if TBL_EDGE <= offset < TBL_EDGE + 4 * EDGE_ENTRIES:
         return ("edge", (offset - TBL_EDGE) >> 2)
+    if TBL_TAIL <= offset < TBL_TAIL + 4 * EDGE_ENTRIES:
+        return ("tail", (offset - TBL_TAIL) >> 2)
     if TBL_REF_DELAY <= offset < TBL_REF_DELAY + 4 * build.subbands:
         return ("ref", (offset - TBL_REF_DELAY) >> 2)
+    if TBL_SCALE <= offset < TBL_SCALE + 4 * build.subbands:
+        return ("scale", (offset - TBL_SCALE) >> 2)
     return None
+
+
+def refused_value(kind, data):
+    """A write that must be refused for its value alone: a SCALE above 1.0."""
+    return kind == "scale" and data > SCALE_ONE
 
 
 def write(bank, kind, index, data):
@@ -73,15 +111,32 @@ def write(bank, kind, index, data):
         values = edges_of(bank)
         values[index] = data & 0xFFFF
         bank.arrival_edge = values
+    elif kind == "tail":
+        values = tail_entries_of(bank)
+        values[index] = data & 0xFFFF
+        bank.arrival_tail = values
+    elif kind == "scale":
+        values = scales_of(bank)
+        values[index] = data & 0x1FFFF
+        bank.arrival_scale = values
     else:
         values = ref_delays_of(bank)
         values[index] = data & 0xFFFFFF
         bank.arrival_ref = values
 
 
-def table_writes(base, edges, ref_delays):
+def table_writes(base, edges, ref_delays, tails=None, scales=None, refused=None):
+    """Bank words of the arrival and tail tables; refused maps a subband to a SCALE
+    above 1.0 written just before its own value."""
     out = [(base + TBL_EDGE + 4 * w, int(e) & 0xFFFF) for w, e in enumerate(edges)]
     out += [(base + TBL_REF_DELAY + 4 * j, int(r) & 0xFFFFFF) for j, r in enumerate(ref_delays)]
+    if tails is not None:
+        out += [(base + TBL_TAIL + 4 * w, int(t) & 0xFFFF) for w, t in enumerate(tails)]
+    if scales is not None:
+        for j, value in enumerate(scales):
+            if refused and j in refused:
+                out.append((base + TBL_SCALE + 4 * j, int(refused[j])))
+            out.append((base + TBL_SCALE + 4 * j, int(value)))
     return out
 
 
@@ -126,13 +181,14 @@ class Sums:
         self.n = n
 
 
-def subband_sums(tables, beam, cand, window, delays, fractions, sb, rows):
-    """F, Q, P, T and n of subband sb, from the ring rows (rows(r) gives absolute row r)."""
+def subband_sums(tables, beam, cand, window, delays, fractions, sb, rows, tail=0):
+    """F, Q, P, T and n of subband sb, from the ring rows (rows(r) gives absolute row r),
+    with the on-pulse width on + tail."""
     width = tables.sb_channels
     ch0 = sb * width
     d = np.asarray(delays[ch0:ch0 + width], dtype=np.int64)
     frac = np.asarray(fractions[ch0:ch0 + width], dtype=np.int64)
-    on = window.on
+    on = window.on + tail
     big_n = window.pre + window.post
     mode = m.delay_mode_of(tables)
     extra = 1 if mode == m.DELAY_LINEAR else 0
@@ -201,9 +257,9 @@ class Arrival:
         self.error = error
 
 
-def arrival(f, q, p, t, flags, window):
+def arrival(f, q, p, t, flags, window, tail=0):
     """float64 tau, w_tau and err_tau from the exact sums; zeros where none is reported."""
-    on = window.on
+    on = window.on + tail
     big_n = window.pre + window.post
     if on < 2 or not measured(f, q, flags):
         return Arrival()
@@ -294,16 +350,18 @@ def dm_fit(r, tau, weight, on, det_thresh):
     return fit
 
 
-def job_dm_fit(subbands, tables, window):
-    """The DM fit of a job from (flags, f, q, p, t) of each subband, in subband order."""
+def job_dm_fit(subbands, tables, window, tails=None):
+    """The DM fit of a job from (flags, f, q, p, t) of each subband, in subband order.
+    Each arrival is fitted from the middle of the window without its tail."""
     refs = ref_delays_of(tables)
+    tails = tails or [0] * len(subbands)
     r, tau, weight = [], [], []
     for j, (flags, f, q, p, t) in enumerate(subbands):
         if flags:
             continue
-        got = arrival(f, q, p, t, flags, window)
+        got = arrival(f, q, p, t, flags, window, tails[j])
         r.append(refs[j] / float(1 << m.CONST_FRAC))
-        tau.append(got.tau)
+        tau.append(got.tau + tails[j] / 2.0)
         weight.append(got.weight)
     if any(w <= 0 for w in weight):
         # W = 1: every arrival weight is 0, and a fit of zero weights is singular

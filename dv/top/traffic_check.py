@@ -16,7 +16,7 @@ sys.path.insert(0, HERE)
 import hvf_model as m  # noqa: E402
 import compare  # noqa: E402
 import traffic_arrival as ta  # noqa: E402
-from traffic_config import Config, STATUS_DRAINING, STATUS_BUMP_BUSY  # noqa: E402
+from traffic_config import Config, RETIRE_LAG, STATUS_DRAINING, STATUS_BUMP_BUSY  # noqa: E402
 from traffic_logs import Logs, LogError  # noqa: E402
 from traffic_order import ReadOrder  # noqa: E402
 from traffic_irq import IrqCheck  # noqa: E402
@@ -31,7 +31,8 @@ HOLD_MIN = 35
 # completes at most 4 cycles after that phase, so an event is surely in a counter read only
 # when it came this many cycles before the read completed
 READ_SAMPLE = 5
-MODE_FIGURES = ("records_checked", "result_records", "subbands_exact", "clipped_jobs",
+MODE_FIGURES = ("records_checked", "result_records", "subbands_exact", "tail_subbands_exact",
+                "clipped_jobs",
                 "clipped_subbands", "clipped_exact", "arrivals_checked", "arrival_flags",
                 "dm_fields_checked", "dm_fits", "dm_singular")
 INTAKE_REASONS = (m.DROP_DISABLED, m.DROP_BAD_PARAM, m.DROP_BAD_DM, m.DROP_TOO_LONG,
@@ -63,7 +64,7 @@ class Record:
         self.words = words
         self.vector = None
         self.cut = False
-        self.retire = cycle
+        self.retire = cycle + RETIRE_LAG
         head = m.unpack_word0(words[0])
         self.kind = head["type"]
         self.tag = head["tag"]
@@ -111,7 +112,7 @@ def group_records(logs, report):
             if out and out[-1].kind == m.REC_RESULT and out[-1].vector is None and (
                     out[-1].era == record.era):
                 out[-1].vector = record.words
-                out[-1].retire = record.cycle
+                out[-1].retire = record.cycle + RETIRE_LAG
             else:
                 report.error("fluence vector for tag %d at cycle %d does not follow its result"
                              % (record.tag, record.cycle))
@@ -246,7 +247,8 @@ class Scoreboard:
         window = tables.window[cand.wcode]
         if cand.beam >= m.BEAMS or not window.valid(self.build):
             return m.DROP_BAD_PARAM
-        first, last, big_d = m.row_range(cand, window, tables.c_max, m.delay_mode_of(tables))
+        first, last, big_d = m.row_range(cand, window, tables.c_max, m.delay_mode_of(tables),
+                                         ta.longest_tail(tables, cand.wcode))
         job.first, job.last, job.big_d = first, last, big_d
         layout = config.layout_at(at)
         depth = layout.depth if layout else config.depth_register.at(at)
@@ -397,7 +399,16 @@ class Scoreboard:
             if not access.err and (active or surely):
                 self.report.error("%s accepted while the bank is %s; expected pslverr"
                                   % (what, "active" if active else "referenced by a queued job"))
-            legal = decoded is not None and access.strobe == 0xF
+            arrival = ta.decode(self.build, offset)
+            too_large = access.write and arrival is not None and ta.refused_value(arrival[0],
+                                                                                 access.data)
+            if too_large:
+                self.figures["scale_writes_above_one"] = self.figures.get(
+                    "scale_writes_above_one", 0) + 1
+                if not access.err:
+                    self.report.error("%s of %08x accepted; a SCALE above 1.0 must be refused"
+                                      % (what, access.data))
+            legal = decoded is not None and access.strobe == 0xF and not too_large
             if access.err and legal and not active and not possibly:
                 self.report.error("%s refused while the bank is inactive and unreferenced" % what)
 
@@ -417,6 +428,34 @@ class Scoreboard:
                 self.report.error("STATUS read at cycle %d shows BUMP_BUSY with no bump in the "
                                   "previous %d cycles" % (cycle, 80 + SETTLE))
         self.check_switches(config, jobs)
+        self.check_switch_references(config, jobs)
+
+    def check_switch_references(self, config, jobs):
+        """A switch is accepted exactly when its target holds no reference at the edge it
+        takes effect. A retirement at that edge is applied first."""
+        checked = self.figures.get("switches_checked_against_references", 0)
+        close = self.figures.get("switches_near_retirement", 0)
+        requests = [(s, True) for s in config.switches if s.old_bank is not None]
+        requests += [(s, False) for s in config.refused_switches if s.contested]
+        for switch, taken in requests:
+            held = [j for j in jobs if j.bank == switch.target and j.cycle <= switch.effect]
+            ends = [j.record.retire if j.record else NEVER for j in held]
+            busy = [e for e in ends if e > switch.effect]
+            if any(abs(e - switch.effect) <= 2 for e in ends):
+                close += 1
+            if taken and busy:
+                self.report.error("switch to epoch %d at cycle %d accepted at edge %d while bank %d "
+                                  "still held %d references, the first retiring at edge %s"
+                                  % (switch.epoch, switch.cycle, switch.effect, switch.target,
+                                     len(busy), min(busy)))
+            elif not taken and not busy and not any(
+                    b.cycle <= switch.effect <= b.cycle + 80 + SETTLE for b in config.bumps):
+                self.report.error("switch at cycle %d refused at edge %d although bank %d was "
+                                  "written, consistent and free of references, with no bump in "
+                                  "progress" % (switch.cycle, switch.effect, switch.target))
+            checked += 1
+        self.figures["switches_checked_against_references"] = checked
+        self.figures["switches_near_retirement"] = close
 
     def check_switches(self, config, jobs):
         worst = self.figures.get("switch_completion_worst", 0)
@@ -593,6 +632,9 @@ class Scoreboard:
         figures["records_checked"] = len(self.records)
         figures.setdefault("result_records", 0)
         figures.setdefault("generation_drops_dispatched", 0)
+        figures.setdefault("scale_writes_above_one", 0)
+        figures.setdefault("switches_checked_against_references", 0)
+        figures.setdefault("switches_near_retirement", 0)
         figures["subbands_exact"] = self.exact
         figures["epochs_matched"] = self.epochs_matched
         for name in MODE_FIGURES:

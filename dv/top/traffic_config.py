@@ -10,6 +10,8 @@ STATUS_ACTIVE_BANK = 1 << 1
 STATUS_DRAINING = 1 << 2
 STATUS_BUMP_BUSY = 1 << 3
 NEVER = float("inf")
+# a record retires its bank reference at the edge after the one that accepts its last word
+RETIRE_LAG = 1
 GEOMETRY = (m.REG_RING_BASE_LO, m.REG_RING_BASE_HI, m.REG_BEAM_STRIDE_LO, m.REG_BEAM_STRIDE_HI,
             m.REG_RING_DEPTH)
 
@@ -45,6 +47,8 @@ class Switch:
         self.old_bank = old_bank
         self.old_epoch = old_epoch
         self.bump = False
+        # refused although the target was written and consistent
+        self.contested = False
 
 
 class Bump:
@@ -194,6 +198,7 @@ class Config:
                     self.refused_switches.append(switch)
                     continue
                 if not self.switch_taken(switch, position, apb, reads, record_epochs):
+                    switch.contested = True
                     self.refused_switches.append(switch)
                     continue
                 self.switches.append(switch)

@@ -14,7 +14,8 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
 import hvf_model as m  # noqa: E402
 import traffic_arrival as ta  # noqa: E402
-from hvf_stim import Burst, Packet, Sky, Tables, power_law, snr_level  # noqa: E402
+from hvf_stim import (Burst, Packet, Sky, Tables, power_law, scattering_times,  # noqa: E402
+                      snr_level)
 
 SIGMA = 4.0
 HEADER_BEATS = 2
@@ -96,7 +97,20 @@ DEFAULTS = {
     # the fewest linear-mode DM fits that must be checked
     "ref_off_share": 0.3,
     "min_dm_fits": 0,
+    # table files by the SCALE table they hold: a scattering law, random scales, every scale
+    # 0, and random scales with every TAIL 0
+    "tail_profiles": [0.35, 0.35, 0.15, 0.15],
+    # share of the table files with an entry whose on + TAIL is the maximum window, with a
+    # SCALE write above 1.0, and with SCALE 1.0 written beyond the bank's subbands
+    "tail_max_share": 0.3,
+    "scale_refused_share": 0.3,
+    "scale_beyond_share": 0.3,
+    # share of the bursts scattered, and the range of their scattering time at the lowest
+    # frequency in rows
+    "scatter_share": 0.4,
+    "scatter_rows": [0.5, 4.0],
 }
+TAIL_PROFILES = ("law", "random", "zero_scale", "zero_tail")
 
 
 class Plan:
@@ -112,6 +126,7 @@ class Plan:
         self.mode_rng = np.random.default_rng([self.seed, 1])
         self.clip_rng = np.random.default_rng([self.seed, 2])
         self.arrival_rng = np.random.default_rng([self.seed, 3])
+        self.tail_rng = np.random.default_rng([self.seed, 4])
         self.channels = self.p["channels"]
         if self.channels > self.build.channels:
             raise SystemExit("channels %d exceed the build" % self.channels)
@@ -169,6 +184,7 @@ class Plan:
             if position >= 2 * count:
                 t.c_max = int(int(t.delay.max()) * self.clip_shares[position - 2 * count])
             self.arrival_tables(t)
+            self.tail_tables(t)
             out.append(t)
         self.files = out
         return out
@@ -200,11 +216,58 @@ class Plan:
                                       (1 << 24) - 1))
         t.arrival_ref = refs
 
+    def tail_tables(self, t):
+        """TAIL of every window entry and SCALE of every subband of one table file."""
+        rng = self.tail_rng
+        p = self.p
+        largest = self.build.max_window
+        profile = TAIL_PROFILES[int(rng.choice(len(TAIL_PROFILES), p=p["tail_profiles"]))]
+        if profile == "law":
+            scales = t.scatter_scale(float(rng.uniform(2.0, 4.4)))
+        elif profile == "zero_scale":
+            scales = [0] * t.subbands
+        else:
+            scales = [int(v) for v in rng.integers(0, m.SCALE_ONE + 1, t.subbands)]
+            for j in range(t.subbands):
+                draw = rng.random()
+                if draw < 0.2:
+                    scales[j] = m.SCALE_ONE
+                elif draw < 0.35:
+                    scales[j] = 0
+        t.windows = list(t.windows)
+        tails = [int(v) for v in rng.integers(0, 4, m.WINDOW_CODES)]
+        for code in range(len(WINDOWS)):
+            room = max(0, self.depth - self.margin - self.fixed_rows(code))
+            tails[code] = int(rng.integers(0, room // 3 + 2))
+        if profile == "zero_tail":
+            tails = [0] * m.WINDOW_CODES
+        elif profile == "zero_scale" or rng.random() < p["tail_max_share"]:
+            # on + TAIL at the maximum window; with large scales the entry's jobs are TOO_LONG
+            code = int(rng.integers(0, len(WINDOWS)))
+            tails[code] = largest - t.windows[code][0]
+            # an entry valid but for its tail
+            t.windows[INVALID_WINDOW] = (4, 4, 4, 0)
+            tails[INVALID_WINDOW] = largest - 3
+        refused = {}
+        if rng.random() < p["scale_refused_share"]:
+            j = int(rng.integers(0, t.subbands))
+            refused[j] = m.SCALE_ONE + 1 if rng.random() < 0.3 else int(
+                rng.integers(m.SCALE_ONE + 1, 1 << m.SCALE_BITS))
+        if rng.random() < p["scale_beyond_share"]:
+            scales = scales + [m.SCALE_ONE] * (self.build.subbands - t.subbands)
+        t.tails = tails
+        t.scale_writes = scales
+        t.scale = scales[:t.subbands]
+        t.scale_refused = refused
+        t.tail_profile = profile
+        t.tails_loaded = True
+
     def bank_writes(self, t):
         """The bank load of a table file, offsets within the bank."""
         base = m.BANK_BASE[0]
         ours = [w for w in t.apb_writes(0) if ta.decode(self.build, w[0] - base) is None]
-        return ours + ta.table_writes(base, t.arrival_edge, t.arrival_ref)
+        return ours + ta.table_writes(base, t.arrival_edge, t.arrival_ref, t.tails,
+                                      t.scale_writes, t.scale_refused)
 
     # spectra
     def spectra(self):
@@ -356,7 +419,14 @@ class Plan:
         snr = float(self.rng.uniform(8.0, 40.0))
         level = snr_level(t, (on, pre, post, guard), SIGMA, index, curvature, snr, t.sb_channels)
         amplitude = power_law(t, level, index, curvature)
-        self.sky.add_burst(Burst(beam, seq, dm, code, amplitude, delays, on))
+        if self.tail_rng.random() < self.p["scatter_share"]:
+            # a box at the whole-row delays, as the plain burst, convolved with the exponential
+            scale = scattering_times(t, float(self.tail_rng.uniform(*self.p["scatter_rows"])))
+            burst = Burst(beam, seq, dm, code, amplitude, delays, on, placement="box",
+                          arrivals=delays.astype(np.float64), scattering=scale)
+        else:
+            burst = Burst(beam, seq, dm, code, amplitude, delays, on)
+        self.sky.add_burst(burst)
         return seq, dm, int(snr * 10)
 
     def pick(self, cycle, kind, before=NEVER):
@@ -621,7 +691,9 @@ class Plan:
             "candidates": len(self.cands),
             "tables": [{"subbands": t.subbands, "sb_channels": t.sb_channels,
                         "fit_mode": t.fit_mode, "delay_mode": t.delay_mode, "c_max": t.c_max,
-                        "edge": t.arrival_edge, "ref_delay": t.arrival_ref}
+                        "edge": t.arrival_edge, "ref_delay": t.arrival_ref,
+                        "tail_profile": t.tail_profile, "tail": t.tails, "scale": t.scale,
+                        "scale_refused": {str(k): v for k, v in t.scale_refused.items()}}
                        for t in self.table_files()],
             "quiet_beams": {str(b): list(r) for b, r in self.quiet.items()},
             "restarts": [list(k) for k in self.restarts],

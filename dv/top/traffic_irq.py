@@ -3,6 +3,7 @@
 import bisect
 
 import hvf_model as m
+from traffic_config import RETIRE_LAG
 from traffic_ring import SETTLE, NEVER
 
 # cycles from an APB write that clears a cause or an enable to irq going low
@@ -70,7 +71,7 @@ class IrqCheck:
                     failed.discard(rid)
                     errors.append(cycle)
         self.errors = sorted(errors)
-        self.retired = sorted(c for _, c, _, last in logs.rec
+        self.retired = sorted(c + RETIRE_LAG for _, c, _, last in logs.rec
                               if last and self.start <= c < self.end)
         self.done = []
         for switch in config.switches:

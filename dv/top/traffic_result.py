@@ -58,6 +58,14 @@ class ResultCheck:
         self.generation = generation
         window = tables.window[cand.wcode]
         self.window = window
+        self.tails = ta.tails_of(tables, cand.wcode)
+        if self.tails != m.Bank.tails(tables, window):
+            self.fail("tails %s from the bank's TAIL and SCALE writes, the reference model has "
+                      "%s" % (self.tails, m.Bank.tails(tables, window)))
+            return
+        if ta.longest_tail(tables, cand.wcode) != max(self.tails + [0]):
+            self.fail("X_max %d is not the largest tail of %s"
+                      % (ta.longest_tail(tables, cand.wcode), self.tails))
         delays, clipped = m.channel_delays(tables, cand.dm, job.big_d)
         self.delays = delays
         spans = m.subband_spans(tables, cand, window, delays)
@@ -154,8 +162,9 @@ class ResultCheck:
         cand = self.job.cand
         if not hasattr(self, "fractions"):
             self.fractions = m.channel_fractions(tables, cand.dm)
+        tail = self.tails[sb.index]
         sums = ta.subband_sums(tables, cand.beam, cand, self.window, self.delays, self.fractions,
-                               sb.index, self.row_samples)
+                               sb.index, self.row_samples, tail)
         ours = (sums.f, sums.q, sums.p, sums.t, sums.n)
         theirs = (model.f, model.q, model.p, getattr(model, "t", sums.t), model.n)
         if ours != theirs:
@@ -163,10 +172,11 @@ class ResultCheck:
                       "reference model F %d Q %d P %d T %d n %d" % ((sb.index,) + ours + theirs))
         model.t = sums.t
         edge = ta.edges_of(tables)[cand.wcode]
-        if ta.arrival_flag(model.f, model.q, model.t, model.flags, self.window.on, self.mode,
-                           edge):
+        if ta.arrival_flag(model.f, model.q, model.t, model.flags, self.window.on + tail,
+                           self.mode, edge):
             model.flags |= ta.FLAG_ARRIVAL
-        sb.arrival = ta.arrival(model.f, model.q, model.p, model.t, model.flags, self.window)
+        sb.arrival = ta.arrival(model.f, model.q, model.p, model.t, model.flags, self.window,
+                                tail)
 
     def row_samples(self, seq):
         row = self.generation.rows.get(seq)
@@ -301,6 +311,8 @@ class ResultCheck:
             self.board.tally("arrival_flags", self.mode)
         self.board.exact += 1
         self.board.tally("subbands_exact", self.mode)
+        if self.tails[sb.index]:
+            self.board.tally("tail_subbands_exact", self.mode)
         if sb.clipped:
             self.board.tally("clipped_exact", self.mode)
 
@@ -318,7 +330,7 @@ class ResultCheck:
         res = ta.unpack_result(self.record.words)
         fit = None
         if self.mode == m.DELAY_LINEAR:
-            fit = ta.job_dm_fit(rows, self.job.tables, self.window)
+            fit = ta.job_dm_fit(rows, self.job.tables, self.window, self.tails)
         problems = ta.check_dm(res, fit, self.mode)
         if problems and not quiet:
             self.fail("DM fit: " + "; ".join(problems))
@@ -352,7 +364,8 @@ class ResultCheck:
                 self.fail("subband count %d, %d subbands without a flag other than ARRIVAL"
                           % (self.w1["count"], sum(used)))
                 return
-            views = [View(g["f"], g["q"], g["n"], g["x"], g["p"]) for g in results]
+            views = [View(g["f"], g["q"], g["n"], g["x"], g["p"], tail)
+                     for g, tail in zip(results, self.tails)]
             self.judge(res, views, used, alt)
             self.check_dm([(g["flags"], g["f"], g["q"], g["p"], g["t"]) for g in results])
             return
@@ -378,7 +391,8 @@ class ResultCheck:
             # a read flag would take ARRIVAL away with the measurement
             need |= model.flags & ~(m.FLAG_TABLE | (ta.FLAG_ARRIVAL if sb.allow else 0))
             allow |= model.flags
-            views.append(View(model.f, model.q, model.n, model.x, model.p))
+            views.append(View(model.f, model.q, model.n, model.x, model.p,
+                              self.tails[sb.index]))
             views[-1].dm_row = (model.flags, model.f, model.q, model.p, model.t)
             usable = not model.flags & ~ta.FLAG_ARRIVAL
             options = [True] if usable else []
@@ -428,12 +442,13 @@ class ResultCheck:
 
 
 class View:
-    def __init__(self, f, q, n, x, p=0):
+    def __init__(self, f, q, n, x, p=0, tail=0):
         self.f = f
         self.q = q
         self.n = n
         self.x = x
         self.p = p
+        self.tail = tail
 
 
 def flag_names(flags):
