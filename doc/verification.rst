@@ -740,7 +740,57 @@ ten takes 0, and the rest take a margin from 0 to a quarter of the window
 plus half a row in linear mode. REF_DELAY is the rounded mean of the
 subband's delay constants, and in 30% of the table sets (``ref_off_share``)
 each entry is moved off the mean by up to half the spread of the subband's
-constants. The memory has a latency of 120 to 200
+constants.
+
+Every table set also loads TAIL and SCALE, from a fifth random stream, so
+that tail changes ride on the switches with jobs of both tables in flight.
+The draws leave the spectra, candidates and host program of a seed
+unchanged. A table set takes one of four SCALE profiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - profile
+     - share
+     - SCALE
+     - TAIL
+   * - scattering law
+     - 35%
+     - ``(f_low / f_j)^alpha`` at the mean frequency of each subband, with
+       alpha from 2 to 4.4, so the lowest subband has exactly 1.0
+     - drawn
+   * - random
+     - 35%
+     - uniform from 0 to 1.0, with a fifth of the subbands at exactly 1.0
+       and 15% at 0
+     - drawn
+   * - zero scales
+     - 15%
+     - 0 in every subband
+     - drawn
+   * - zero tails
+     - 15%
+     - as random
+     - 0 in every entry
+
+A drawn TAIL of a used window entry lies from 0 to a third of the rows that
+the ring depth leaves after ``MARGIN``, ``on``, ``pre``, ``post`` and twice
+``guard``, plus one. In every set with zero scales and in 30% of the others
+(``tail_max_share``) one used entry takes ``on + TAIL`` equal to the
+maximum window, whose jobs are TOO_LONG unless the scales keep X_max small,
+and the invalid window entry becomes valid in all but its tail
+(``on`` 4 and ``on + TAIL`` three rows over the maximum). In 30% of the sets
+(``scale_refused_share``) one SCALE is first written with a value from
+0x10001 to 0x1FFFF, which must be refused, and then with its own value. In
+30% of the sets (``scale_beyond_share``) every SCALE from the set's subband
+count up to the build's is written 1.0, which ``SCALE_max`` must ignore.
+Entries beyond the subband count otherwise keep what an earlier load left.
+A share of the bursts (``scatter_share``, 40%) is scattered: the pulse is a
+box at the channel's whole-row delay convolved with a one-sided exponential
+of time scale ``tau_ref * (f_low / f)^4``, with ``tau_ref`` from 0.5 to 4
+rows (``scatter_rows``), integrated exactly over each row.
+
+The memory has a latency of 120 to 200
 cycles with 5% of bursts up to 420, reorders between IDs, interleaves beats,
 and stalls every channel at random (as gaps in valid on R and B, whose ready
 the block holds high). It answers 2 in 1,000 read bursts and 1 in 1,000
@@ -989,8 +1039,12 @@ the result must leave after its last burst returned. A subband that read a
 wrong beat must carry RACE or GAP, and one with an error response must carry
 RDERR. A subband without GAP, RACE or RDERR must equal the model exactly in
 F, Q, P, n, x and its flags, computed from the packets as sent in the delay
-mode of the job's bank and with every delay clipped to D of the bank's
-``C_MAX``. TABLE must be set exactly on the subbands with a channel that
+mode of the job's bank, with every delay clipped to D of the bank's
+``C_MAX`` and with the subband's on-pulse width ``W_j = on + X_j``. X_j is
+formed twice, by the reference model and by ``dv/top/traffic_arrival.py``
+from its own decode of the TAIL and SCALE writes, and the two must agree.
+The admission checks and the spans take the job's ``X_max`` from the
+largest SCALE of the bank's subbands. TABLE must be set exactly on the subbands with a channel that
 meets the TABLE condition, whatever their other flags, except on a token,
 for which the specification does not say whether TABLE is kept. Without a
 vector, TABLE in the result flags is required when a clipped subband cannot
@@ -1004,12 +1058,13 @@ in ``dv/top/traffic_arrival.py``, which also sums F, Q, P and n beside T and
 must agree with the reference model on all five. On a subband compared
 exactly, T and ARRIVAL are part of that comparison, and tau and ``err_tau``
 must lie within the bounds of the Arrival section of the specification
-around their float64 values from the exact sums. They must be 0 for W = 1
+around their float64 values from the exact sums and W_j. They must be 0 for W = 1
 and on a subband that is not measured, and a subband with GAP, RACE or
 RDERR must carry neither ARRIVAL, tau nor ``err_tau``. A token must have T
 0. The spectral fit uses the subbands whose only flag is ARRIVAL. In linear
 mode the DM fields are compared with a float64 weighted fit of the
-vector's arrivals over the subbands without a flag (DM count and
+vector's arrivals, each moved by half its subband's tail, over the subbands
+without a flag (DM count and
 DM_SINGULAR exactly, the offsets within 2% of their errors and the errors
 within 2%, each or within half a unit of the last place, and the DM
 chi-square within 2% plus 0.01 while every arrival weight is below 2^17),
@@ -1031,10 +1086,18 @@ was before the bump, admit it and drop it with GENERATION after the hold. Bit 22
 of the job's bank in a result, and bits 22 and 21 (DM_SINGULAR) must be 0 in
 a drop.
 
-A switch must complete within 2,000 cycles of the last record of the old
-epoch. A job's bank reference is taken to retire with the last word of its
-vector when it has one, which is when the block raised SWITCH_DONE in every
-run. When a job of the old epoch is abandoned by a reset, the old bank
+A job's bank reference retires at the edge after the one that accepts the
+last word of its vector when it has one, or else of its record
+(``RETIRE_LAG``). Every switch request to a written and consistent bank is
+checked against the references of its target at the edge at which the
+switch takes effect. It must be refused when a job of the target retires
+later, and accepted when none does and no generation bump began within the
+160 cycles before, which cover the admission hold. A switch that takes
+effect at the edge accepting the last word of its target's last record is
+therefore refused, and one edge later accepted. A switch must complete
+within 2,000 cycles of the retirement of the last record of the old epoch.
+A write of SCALE above 1.0 must be refused, and it is the only refusal of
+an access to an inactive bank without references that is legal. When a job of the old epoch is abandoned by a reset, the old bank
 stays referenced until the reset, and every STATUS read after the switch
 must then show DRAINING. Each counter read must lie between the events
 that surely happened since the last clear and those that possibly did. A
@@ -1106,12 +1169,19 @@ figures below, which it also appends to ``figures.txt``.
      - GENERATION drops of jobs that had issued reads
    * - ``subbands_exact``
      - subbands compared exactly with the reference model
+   * - ``tail_subbands_exact_MODE``
+     - subbands with a nonzero tail X_j compared exactly, per delay mode
+   * - ``scale_writes_above_one``
+     - SCALE writes above 1.0 seen, each of which must be refused
+   * - ``switches_checked_against_references``, ``switches_near_retirement``
+     - switch requests checked against the references of their target, and
+       those within 2 edges of the retirement of one of them
    * - ``epochs_matched``
      - records whose epoch is that of the bank active at intake
    * - ``rows_lost``, ``rows_refused``
      - rows neither written nor legally refused, and rows refused for lack of row-buffer space
    * - ``switch_completion_worst``
-     - cycles from the last record of the old epoch to the first STATUS read with DRAINING clear (an upper bound)
+     - cycles from the retirement of the last record of the old epoch to the first STATUS read with DRAINING clear (an upper bound)
    * - ``read_bursts_outstanding_worst``
      - largest number of read bursts outstanding
    * - ``read_bursts_attributed``
@@ -1146,7 +1216,13 @@ fault below, and must accept 32 read bursts outstanding, the vector of the
 last result cut by the reset, the reads of the job ahead of the queued one
 moved to return 40 cycles before the layout change, a DM offset moved by 1%
 of its error, and the whole run with ``VECTOR_EN`` clear in every CTRL
-write and no vector records. The clean run has a linear-mode DM fit of
+write and no vector records, in which the refused switch below moves to
+the last word of the result. The linear bank of the first era has a window
+entry with a tail of 3 rows and the scales 1.0, 0.5, 0 and 1/3, so its
+subbands have tails of 3, 2, 0 and 1 rows, and one job uses that entry. Its
+load writes one SCALE of 0x10001, which is refused. A switch back to the
+first bank takes effect at the edge that accepts the last word of that
+bank's last record, so it is refused. The clean run has a linear-mode DM fit of
 three subbands, DM_SINGULAR results in linear mode and a subband whose only
 flag is ARRIVAL. The faults marked with an asterisk must be reported by the
 check they target (a burst that is not the next burst of any job, a TABLE
@@ -1234,6 +1310,17 @@ and each arrival fault must be reported by the field it changed.
    * - in the run without vectors, the DM offset moved by 3% of its error, the
        DM count one high, and ARRIVAL cleared or set in the result flags
      - APB and records
+   * - F of the subband with the longest tail as the window without its tail
+       gives it (*)
+     - records
+   * - the DM words of the job with a tail as a fit of tau without the half
+       tails gives them
+     - records
+   * - the SCALE write of 0x10001 accepted (*)
+     - APB
+   * - the refused switch moved one edge later, when the reference has
+       retired (*)
+     - APB
 
 Ring pointer unit timing
 ------------------------
