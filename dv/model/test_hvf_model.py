@@ -622,7 +622,8 @@ def test_tail_formula():
     rng = np.random.default_rng(11)
     for tail, scale in zip(rng.integers(0, 1024, 200), rng.integers(0, m.SCALE_ONE + 1, 200)):
         want = math.ceil(int(tail) * int(scale) / 65536.0)
-        check(m.subband_tail(tail, scale) == want, "X rounds up at tail %d scale %d" % (tail, scale))
+        check(m.subband_tail(tail, scale) == want,
+              "X rounds up at tail %d scale %d" % (tail, scale))
 
 
 def tail_bank(mode=m.DELAY_NEAREST, f=0):

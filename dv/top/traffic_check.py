@@ -444,8 +444,8 @@ class Scoreboard:
             if any(abs(e - switch.effect) <= 2 for e in ends):
                 close += 1
             if taken and busy:
-                self.report.error("switch to epoch %d at cycle %d accepted at edge %d while bank %d "
-                                  "still held %d references, the first retiring at edge %s"
+                self.report.error("switch to epoch %d at cycle %d accepted at edge %d while bank "
+                                  "%d still held %d references, the first retiring at edge %s"
                                   % (switch.epoch, switch.cycle, switch.effect, switch.target,
                                      len(busy), min(busy)))
             elif not taken and not busy and not any(
