@@ -93,6 +93,7 @@ module hvf_top (
   wire [ 2*HVF_WCODES*HVF_WENT_W-1:0] cfg_bank_win;
   wire [ 2*HVF_WCODES*HVF_EDGE_W-1:0] cfg_bank_edge;
   wire [2*HVF_SB_MAX*HVF_CONST_W-1:0] cfg_bank_ref;
+  wire [2*HVF_SB_MAX*HVF_SCALE_W-1:0] cfg_bank_scale;
   wire                                cfg_gen_bump;
   wire                                cfg_intake_hold;
   wire [           4*HVF_CONST_W-1:0] cfg_const_rd_data;
@@ -148,6 +149,7 @@ module hvf_top (
   wire [                HVF_SB_W-1:0] dly_span_sb;
   wire [            HVF_ROWOFF_W-1:0] dly_span_first;
   wire [            HVF_ROWOFF_W-1:0] dly_span_last;
+  wire [               HVF_WIN_W-1:0] dly_span_tail;
   wire [             HVF_FLAGS_W-1:0] dly_span_flags;
   wire                                dly_span_sb_last;
   wire [               HVF_JOB_W-1:0] dly_span_job;
@@ -164,6 +166,7 @@ module hvf_top (
   wire                                fch_bt_sb_end;
   wire                                fch_bt_token;
   wire [             HVF_FLAGS_W-1:0] fch_bt_flags;
+  wire [               HVF_WIN_W-1:0] fch_bt_tail;
   wire [            HVF_REASON_W-1:0] fch_bt_drop;
   wire                                fch_bt_job_end;
   wire [              HVF_BEAT_W-1:0] fch_bt_data;
@@ -182,6 +185,7 @@ module hvf_top (
   wire                                int_fw_sb_end;
   wire                                int_fw_token;
   wire [             HVF_FLAGS_W-1:0] int_fw_flags;
+  wire [               HVF_WIN_W-1:0] int_fw_tail;
   wire [            HVF_REASON_W-1:0] int_fw_drop;
   wire                                int_fw_job_end;
   wire [               HVF_JOB_W-1:0] int_fw_job;
@@ -202,6 +206,7 @@ module hvf_top (
   wire [                HVF_LF_W-1:0] msk_sb_x;
   wire [              HVF_SBCH_W-1:0] msk_sb_count;
   wire [             HVF_FLAGS_W-1:0] msk_sb_flags;
+  wire [               HVF_WIN_W-1:0] msk_sb_tail;
   wire [            HVF_REASON_W-1:0] msk_sb_drop;
   wire [                HVF_SB_W-1:0] msk_sb_idx;
   wire                                msk_sb_last;
@@ -224,6 +229,7 @@ module hvf_top (
   wire [                HVF_LF_W-1:0] log_sb_x;
   wire [              HVF_SBCH_W-1:0] log_sb_count;
   wire [             HVF_FLAGS_W-1:0] log_sb_flags;
+  wire [               HVF_WIN_W-1:0] log_sb_tail;
   wire [            HVF_REASON_W-1:0] log_sb_drop;
   wire [                HVF_SB_W-1:0] log_sb_idx;
   wire                                log_sb_last;
@@ -306,6 +312,7 @@ module hvf_top (
       .cfg_bank_win     (cfg_bank_win),
       .cfg_bank_edge    (cfg_bank_edge),
       .cfg_bank_ref     (cfg_bank_ref),
+      .cfg_bank_scale   (cfg_bank_scale),
       .cfg_gen_bump     (cfg_gen_bump),
       .cfg_intake_hold  (cfg_intake_hold),
       .ing_bump_busy    (ing_bump_busy),
@@ -434,6 +441,7 @@ module hvf_top (
       .ing_bc_gen       (ing_bc_gen),
       .cfg_gen_bump     (cfg_gen_bump),
       .cfg_bank_param   (cfg_bank_param),
+      .cfg_bank_scale   (cfg_bank_scale),
       .dly_const_rd_en  (dly_const_rd_en),
       .dly_const_rd_bank(dly_const_rd_bank),
       .dly_const_rd_addr(dly_const_rd_addr),
@@ -452,6 +460,7 @@ module hvf_top (
       .dly_span_sb      (dly_span_sb),
       .dly_span_first   (dly_span_first),
       .dly_span_last    (dly_span_last),
+      .dly_span_tail    (dly_span_tail),
       .dly_span_flags   (dly_span_flags),
       .dly_span_sb_last (dly_span_sb_last),
       .dly_span_job     (dly_span_job)
@@ -467,6 +476,7 @@ module hvf_top (
       .dly_span_sb       (dly_span_sb),
       .dly_span_first    (dly_span_first),
       .dly_span_last     (dly_span_last),
+      .dly_span_tail     (dly_span_tail),
       .dly_span_flags    (dly_span_flags),
       .dly_span_sb_last  (dly_span_sb_last),
       .dly_span_job      (dly_span_job),
@@ -516,6 +526,7 @@ module hvf_top (
       .fch_bt_sb_end     (fch_bt_sb_end),
       .fch_bt_token      (fch_bt_token),
       .fch_bt_flags      (fch_bt_flags),
+      .fch_bt_tail       (fch_bt_tail),
       .fch_bt_drop       (fch_bt_drop),
       .fch_bt_job_end    (fch_bt_job_end),
       .fch_bt_data       (fch_bt_data),
@@ -536,6 +547,7 @@ module hvf_top (
       .fch_bt_sb_end   (fch_bt_sb_end),
       .fch_bt_token    (fch_bt_token),
       .fch_bt_flags    (fch_bt_flags),
+      .fch_bt_tail     (fch_bt_tail),
       .fch_bt_drop     (fch_bt_drop),
       .fch_bt_job_end  (fch_bt_job_end),
       .fch_bt_data     (fch_bt_data),
@@ -553,6 +565,7 @@ module hvf_top (
       .int_fw_sb_end   (int_fw_sb_end),
       .int_fw_token    (int_fw_token),
       .int_fw_flags    (int_fw_flags),
+      .int_fw_tail     (int_fw_tail),
       .int_fw_drop     (int_fw_drop),
       .int_fw_job_end  (int_fw_job_end),
       .int_fw_job      (int_fw_job)
@@ -568,6 +581,7 @@ module hvf_top (
       .int_fw_sb_end   (int_fw_sb_end),
       .int_fw_token    (int_fw_token),
       .int_fw_flags    (int_fw_flags),
+      .int_fw_tail     (int_fw_tail),
       .int_fw_drop     (int_fw_drop),
       .int_fw_job_end  (int_fw_job_end),
       .int_fw_job      (int_fw_job),
@@ -591,6 +605,7 @@ module hvf_top (
       .msk_sb_x        (msk_sb_x),
       .msk_sb_count    (msk_sb_count),
       .msk_sb_flags    (msk_sb_flags),
+      .msk_sb_tail     (msk_sb_tail),
       .msk_sb_drop     (msk_sb_drop),
       .msk_sb_idx      (msk_sb_idx),
       .msk_sb_last     (msk_sb_last),
@@ -609,6 +624,7 @@ module hvf_top (
       .msk_sb_x    (msk_sb_x),
       .msk_sb_count(msk_sb_count),
       .msk_sb_flags(msk_sb_flags),
+      .msk_sb_tail (msk_sb_tail),
       .msk_sb_drop (msk_sb_drop),
       .msk_sb_idx  (msk_sb_idx),
       .msk_sb_last (msk_sb_last),
@@ -629,6 +645,7 @@ module hvf_top (
       .log_sb_x    (log_sb_x),
       .log_sb_count(log_sb_count),
       .log_sb_flags(log_sb_flags),
+      .log_sb_tail (log_sb_tail),
       .log_sb_drop (log_sb_drop),
       .log_sb_idx  (log_sb_idx),
       .log_sb_last (log_sb_last),
@@ -654,6 +671,7 @@ module hvf_top (
       .log_sb_x           (log_sb_x),
       .log_sb_count       (log_sb_count),
       .log_sb_flags       (log_sb_flags),
+      .log_sb_tail        (log_sb_tail),
       .log_sb_drop        (log_sb_drop),
       .log_sb_idx         (log_sb_idx),
       .log_sb_last        (log_sb_last),
