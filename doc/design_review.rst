@@ -298,4 +298,44 @@ The plan of the per-subband arrival and the DM fit was reviewed before its desig
      - tau within ``2^-18 |tau| + 2^-16`` rows, from a pipelined divider on normalized 24-bit operands with 28 quotient bits.
      - ``test-tb_hvf_log`` (tau and its weight against float64 at the largest S/N); the fixed-point chapter
 
+Asymmetric windows
+------------------
+
+The plan of the scattering tail was reviewed before its design by a reviewer who had no part in it, with the requirements, the whole plan and the released specification and microarchitecture. The tail bounds, the widths at the widest build, the per-subband variance formulas, the reference point of the DM fit, the spans within the job's rows and the integrator's forwarding with different tails were worked through and held. No finding was high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - Every tail 0 and SCALE of subband 3 written as 0x10001, a float 1.0 rounded up. The tail of subband 3 is still 0, but the planned TABLE flag for a scale above 1.0 took subband 3 out of both fits, so a bank without tails changed the index, the count and the flags against the release before.
+     - medium
+     - A SCALE write above 1.0 is refused with ``pslverr`` and counted, so no job meets one, and no subband flag depends on SCALE.
+     - ``test-tb_hvf_cfg`` (0x10001 and 0xFFFFFFFF refused and counted, 0x10000 taken); the full-traffic seeds draw scales up to exactly 1.0 and some refused writes
+   * - S2
+     - Nearest mode, ring depth 1,024, margin 16, on 16, pre 8, post 8, guard 4, tail 100 and every SCALE 0, largest delay 880. No subband reads a tail row, yet a row range built from the tail is 1,020 rows and the candidate is dropped TOO_LONG, where 920 rows would admit it. With a largest SCALE of 0.97 and a tail of 300 every job waited 9 rows longer than it needs.
+     - medium
+     - The row range takes ``X_max`` from the bank's largest SCALE over its active subbands, which the configuration unit forms before the bank can become active. The claim that a bank without tails gives the records of the release before is made for a tail of 0 or a SCALE table of zeros.
+     - ``top-tail-admission`` (TOO_LONG and FUTURE caused by the tail alone), ``top-tail-scale`` (a bank whose scales are all below 1.0); ``test-tb_hvf_cand``, ``test-tb_hvf_cfg`` (SCALE_max over the active subbands only)
+   * - S3
+     - A run with every tail zero compared against the records of the release before would need the earlier RTL or its saved output as expected values, so the design would check itself.
+     - medium
+     - Every existing test runs with tails zero against the reference model, whose zero-tail path is the earlier formulas with no other change.
+     - ``make test`` and ``make top-long``, every case without tails checked against the model; the model's self-tests of the zero-tail path
+   * - S4
+     - The plan had the fluence vector carry ``X_j`` so that a record could be read without its epoch's tables. The variance of F also needs W and N, and placing tau in time needs ``on``, which only the window entry holds, and the vector's first word is full.
+     - medium
+     - Records and the vector are unchanged. The specification states that the host keeps each epoch's window entries and SCALE table, as it already must for ``on``, N and E.
+     - The record section of the specification; no test
+   * - S5
+     - The fit's cycles per job on the narrow build's mixed stream of four-subband jobs rose from 269 to 281 (4.5%) and on the wide build from 233 to 246 (5.6%) when the DM fit was added, where the plan of the arrival allowed 2%.
+     - low
+     - No change. The rise is one job in twenty, a running power law with two usable subbands, which the spectral fit ends at once and which now runs its DM fit in about 240 cycles, the work of any job that runs both fits. Every README throughput figure and every stream whose jobs run both fits is unchanged. The microarchitecture and the README state the figure.
+     - ``test-tb_hvf_fit`` (cycles per job); the README's throughput figures
+
 Fixed-point sizing is derived in the fixed-point chapter.
