@@ -26,6 +26,7 @@ module hvf_cfg (
     cfg_bank_win,
     cfg_bank_edge,
     cfg_bank_ref,
+    cfg_bank_scale,
     cfg_gen_bump,
     cfg_intake_hold,
     ing_bump_busy,
@@ -82,7 +83,10 @@ module hvf_cfg (
   localparam [31:0] MASK_END = {16'd0, HVF_TBL_MASK} + HVF_CH_MAX / 8;
   localparam [31:0] WINDOW_END = {16'd0, HVF_TBL_WINDOW} + 8 * HVF_WCODES;
   localparam [31:0] EDGE_END = {16'd0, HVF_TBL_EDGE} + 4 * HVF_WCODES;
+  localparam [31:0] TAIL_END = {16'd0, HVF_TBL_TAIL} + 4 * HVF_WCODES;
   localparam [31:0] REF_END = {16'd0, HVF_TBL_REF_DELAY} + 4 * HVF_SB_MAX;
+  localparam [31:0] SCALE_END = {16'd0, HVF_TBL_SCALE} + 4 * HVF_SB_MAX;
+  localparam [31:0] SCALE_LIMIT = {15'd0, HVF_SCALE_ONE};
 
   // build registers
   localparam [15:0] BUILD_CHANNELS = HVF_CH_MAX[15:0];
@@ -120,6 +124,7 @@ module hvf_cfg (
   output wire [BANKS*HVF_WCODES*HVF_WENT_W-1:0] cfg_bank_win;
   output wire [BANKS*HVF_WCODES*HVF_EDGE_W-1:0] cfg_bank_edge;
   output wire [BANKS*HVF_SB_MAX*HVF_CONST_W-1:0] cfg_bank_ref;
+  output wire [BANKS*HVF_SB_MAX*HVF_SCALE_W-1:0] cfg_bank_scale;
   output wire cfg_gen_bump;
   output wire cfg_intake_hold;
   input wire ing_bump_busy;
@@ -170,6 +175,8 @@ module hvf_cfg (
   reg ap_window_q;
   reg ap_edge_q;
   reg ap_ref_q;
+  reg ap_tail_q;
+  reg ap_scale_q;
   reg ap_tbl_delay_q;
   reg ap_tbl_logfreq_q;
   reg ap_tbl_gain_q;
@@ -205,6 +212,7 @@ module hvf_cfg (
 
   wire [BANKS-1:0] bk_written;
   wire [BANKS-1:0] bk_consistent;
+  wire [BANKS-1:0] bk_settling;
   wire [BANKS*LAYOUT_W-1:0] bk_layout;
   wire [HVF_APB_DW-1:0] bk_rd_data;
 
@@ -258,8 +266,10 @@ module hvf_cfg (
   wire ap_t_window = (ap_offset >= HVF_TBL_WINDOW) && (ap_offset < WINDOW_END);
   wire ap_t_edge = (ap_offset >= HVF_TBL_EDGE) && (ap_offset < EDGE_END);
   wire ap_t_ref = (ap_offset >= HVF_TBL_REF_DELAY) && (ap_offset < REF_END);
+  wire ap_t_tail = (ap_offset >= HVF_TBL_TAIL) && (ap_offset < TAIL_END);
+  wire ap_t_scale = (ap_offset >= HVF_TBL_SCALE) && (ap_offset < SCALE_END);
   wire ap_t_table = ap_t_delay | ap_t_logfreq | ap_t_gain | ap_t_mask;
-  wire ap_t_flops = ap_t_param | ap_t_window | ap_t_edge | ap_t_ref;
+  wire ap_t_flops = ap_t_param | ap_t_window | ap_t_edge | ap_t_ref | ap_t_tail | ap_t_scale;
   wire ap_t_any = ap_t_table | ap_t_flops;
 
   wire [HVF_CH_W-1:0] ap_tbl_index = ap_t_delay ? paddr[HVF_CH_W+1:2] :
@@ -298,6 +308,8 @@ module hvf_cfg (
       ap_window_q      <= 1'b0;
       ap_edge_q        <= 1'b0;
       ap_ref_q         <= 1'b0;
+      ap_tail_q        <= 1'b0;
+      ap_scale_q       <= 1'b0;
       ap_tbl_delay_q   <= 1'b0;
       ap_tbl_logfreq_q <= 1'b0;
       ap_tbl_gain_q    <= 1'b0;
@@ -329,6 +341,8 @@ module hvf_cfg (
         ap_window_q      <= ap_t_window;
         ap_edge_q        <= ap_t_edge;
         ap_ref_q         <= ap_t_ref;
+        ap_tail_q        <= ap_t_tail;
+        ap_scale_q       <= ap_t_scale;
         ap_tbl_delay_q   <= ap_in_bank & ap_t_delay;
         ap_tbl_logfreq_q <= ap_in_bank & ap_t_logfreq;
         ap_tbl_gain_q    <= ap_in_bank & ap_t_gain;
@@ -348,7 +362,8 @@ module hvf_cfg (
   // of pwdata in the setup phase missed the input budget of the port
   wire ap_depth_bad = ap_write_q & ap_depth_q & ((ap_wdata_q[2:0] != 3'd0) ||
       (ap_wdata_q < DEPTH_MIN) || (ap_wdata_q > DEPTH_LIMIT));
-  wire ap_error = ap_bad_q | ap_depth_bad | ap_bank_busy | ap_geo_busy;
+  wire ap_scale_bad = ap_write_q & ap_bank_reg_q & ap_scale_q & (ap_wdata_q > SCALE_LIMIT);
+  wire ap_error = ap_bad_q | ap_depth_bad | ap_scale_bad | ap_bank_busy | ap_geo_busy;
 
   wire ap_accept = ap_start & ~ap_error;
   wire ap_accept_wr = ap_accept & ap_write_q;
@@ -508,6 +523,8 @@ module hvf_cfg (
       .bank_wr_window (ap_window_q),
       .bank_wr_edge   (ap_edge_q),
       .bank_wr_ref    (ap_ref_q),
+      .bank_wr_tail   (ap_tail_q),
+      .bank_wr_scale  (ap_scale_q),
       .bank_wr_index  (ap_word_q[BANK_INDEX_W-1:0]),
       .bank_wr_data   (ap_wdata_q),
       .bank_mark      (ap_accept_wr & ap_in_bank_q),
@@ -516,16 +533,20 @@ module hvf_cfg (
       .bank_rd_window (ap_window_q),
       .bank_rd_edge   (ap_edge_q),
       .bank_rd_ref    (ap_ref_q),
+      .bank_rd_tail   (ap_tail_q),
+      .bank_rd_scale  (ap_scale_q),
       .bank_rd_index  (ap_word_q[BANK_INDEX_W-1:0]),
       .bank_rd_data   (bk_rd_data),
       .bank_epoch     (ep_bank_epoch),
       .bank_written   (bk_written),
       .bank_consistent(bk_consistent),
       .bank_layout    (bk_layout),
+      .bank_settling  (bk_settling),
       .cfg_bank_param (cfg_bank_param),
       .cfg_bank_win   (cfg_bank_win),
       .cfg_bank_edge  (cfg_bank_edge),
-      .cfg_bank_ref   (cfg_bank_ref)
+      .cfg_bank_ref   (cfg_bank_ref),
+      .cfg_bank_scale (cfg_bank_scale)
   );
 
   // epochs, references and generation bumps
@@ -536,6 +557,7 @@ module hvf_cfg (
       .bank_written(bk_written),
       .bank_consistent(bk_consistent),
       .bank_layout(bk_layout),
+      .bank_settling(bk_settling),
       .geo_written(ap_accept_wr & ap_geo_q),
       .ingest_rise       (ap_accept_wr & ap_ctrl_q & ap_wdata_q[HVF_CTRL_INGEST_EN] &
           ~rg_ctrl_q[HVF_CTRL_INGEST_EN]),

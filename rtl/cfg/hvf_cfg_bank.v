@@ -6,6 +6,8 @@ module hvf_cfg_bank (
     bank_wr_window,
     bank_wr_edge,
     bank_wr_ref,
+    bank_wr_tail,
+    bank_wr_scale,
     bank_wr_index,
     bank_wr_data,
     bank_mark,
@@ -14,16 +16,20 @@ module hvf_cfg_bank (
     bank_rd_window,
     bank_rd_edge,
     bank_rd_ref,
+    bank_rd_tail,
+    bank_rd_scale,
     bank_rd_index,
     bank_rd_data,
     bank_epoch,
     bank_written,
     bank_consistent,
     bank_layout,
+    bank_settling,
     cfg_bank_param,
     cfg_bank_win,
     cfg_bank_edge,
-    cfg_bank_ref
+    cfg_bank_ref,
+    cfg_bank_scale
 );
 
   `include "hvf_params.vh"
@@ -66,6 +72,8 @@ module hvf_cfg_bank (
   input wire bank_wr_window;
   input wire bank_wr_edge;
   input wire bank_wr_ref;
+  input wire bank_wr_tail;
+  input wire bank_wr_scale;
   input wire [INDEX_W-1:0] bank_wr_index;
   input wire [HVF_APB_DW-1:0] bank_wr_data;
   input wire bank_mark;
@@ -74,16 +82,20 @@ module hvf_cfg_bank (
   input wire bank_rd_window;
   input wire bank_rd_edge;
   input wire bank_rd_ref;
+  input wire bank_rd_tail;
+  input wire bank_rd_scale;
   input wire [INDEX_W-1:0] bank_rd_index;
   output reg [HVF_APB_DW-1:0] bank_rd_data;
   input wire [BANKS*HVF_EPOCH_W-1:0] bank_epoch;
   output wire [BANKS-1:0] bank_written;
   output wire [BANKS-1:0] bank_consistent;
   output wire [BANKS*LAYOUT_W-1:0] bank_layout;
+  output wire [BANKS-1:0] bank_settling;
   output wire [BANKS*HVF_BP_W-1:0] cfg_bank_param;
   output wire [ENTRIES*HVF_WENT_W-1:0] cfg_bank_win;
   output wire [ENTRIES*HVF_EDGE_W-1:0] cfg_bank_edge;
   output wire [REFS*HVF_CONST_W-1:0] cfg_bank_ref;
+  output wire [REFS*HVF_SCALE_W-1:0] cfg_bank_scale;
 
   reg [15:0] bk_channels_q[0:BANKS-1];
   reg [7:0] bk_subbands_q[0:BANKS-1];
@@ -101,9 +113,17 @@ module hvf_cfg_bank (
   reg [HVF_APB_DW-1:0] bk_win_hi_q[0:ENTRIES-1];
   reg [ENTRIES-1:0] bk_win_bad_q;
 
-  // edge margins and subband reference delays
+  // edge margins, tails, subband reference delays and scales
   reg [HVF_EDGE_W-1:0] bk_edge_q[0:ENTRIES-1];
+  reg [15:0] bk_tail_q[0:ENTRIES-1];
   reg [HVF_CONST_W-1:0] bk_ref_q[0:REFS-1];
+  reg [HVF_SCALE_W-1:0] bk_scale_q[0:REFS-1];
+
+  // subbands below SUBBANDS, and the SCALE_max tree feed
+  reg [BANKS*HVF_SB_MAX-1:0] bk_sb_enable_q;
+  reg bk_smax_bank_q;
+  reg [BANKS-1:0] bk_settle_s1;
+  reg [BANKS-1:0] bk_settle_s2;
 
   wire [ENTRY_W-1:0] bk_wr_entry = {bank_wr_bank, bank_wr_index[ENTRY_W-1:1]};
   wire [ENTRY_W-1:0] bk_rd_entry = {bank_rd_bank, bank_rd_index[ENTRY_W-1:1]};
@@ -138,15 +158,21 @@ module hvf_cfg_bank (
         bk_win_lo_q[entry] <= {HVF_APB_DW{1'b0}};
         bk_win_hi_q[entry] <= {HVF_APB_DW{1'b0}};
         bk_edge_q[entry]   <= {HVF_EDGE_W{1'b0}};
+        bk_tail_q[entry]   <= 16'd0;
       end
       for (entry = 0; entry < REFS; entry = entry + 1) begin
-        bk_ref_q[entry] <= {HVF_CONST_W{1'b0}};
+        bk_ref_q[entry]   <= {HVF_CONST_W{1'b0}};
+        bk_scale_q[entry] <= {HVF_SCALE_W{1'b0}};
       end
     end else if (bank_wr) begin
       if (bank_wr_edge) begin
         bk_edge_q[bk_wr_edge_entry] <= bank_wr_data[HVF_EDGE_W-1:0];
       end else if (bank_wr_ref) begin
         bk_ref_q[bk_wr_ref_entry] <= bank_wr_data[HVF_CONST_W-1:0];
+      end else if (bank_wr_tail) begin
+        bk_tail_q[bk_wr_edge_entry] <= bank_wr_data[15:0];
+      end else if (bank_wr_scale) begin
+        bk_scale_q[bk_wr_ref_entry] <= bank_wr_data[HVF_SCALE_W-1:0];
       end else if (bank_wr_window) begin
         if (bank_wr_index[0]) begin
           bk_win_hi_q[bk_wr_entry] <= bank_wr_data;
@@ -167,6 +193,47 @@ module hvf_cfg_bank (
       end
     end
   end
+
+  // SUBBANDS and SCALE writes restart the SCALE_max tree on their bank, and a
+  // switch to the bank waits for the two cuts of the tree
+  wire bk_wr_param_page = ~(bank_wr_edge | bank_wr_ref | bank_wr_window | bank_wr_tail |
+      bank_wr_scale);
+  wire bk_wr_subbands = bank_wr & bk_wr_param_page & (bk_wr_param == PAR_SUBBANDS);
+  wire bk_wr_smax = bk_wr_subbands | (bank_wr & bank_wr_scale);
+
+  integer subband;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bk_sb_enable_q <= {(BANKS * HVF_SB_MAX) {1'b0}};
+      bk_smax_bank_q <= 1'b0;
+      bk_settle_s1   <= {BANKS{1'b0}};
+      bk_settle_s2   <= {BANKS{1'b0}};
+    end else begin
+      bk_settle_s1 <= {BANKS{1'b0}};
+      bk_settle_s2 <= bk_settle_s1;
+      if (bk_wr_smax) begin
+        bk_smax_bank_q <= bank_wr_bank;
+        bk_settle_s1[bank_wr_bank] <= 1'b1;
+      end
+      if (bk_wr_subbands) begin
+        for (subband = 0; subband < HVF_SB_MAX; subband = subband + 1) begin
+          bk_sb_enable_q[(bank_wr_bank?HVF_SB_MAX:0)+subband] <= (subband < bank_wr_data[7:0]);
+        end
+      end
+    end
+  end
+
+  wire [REFS*HVF_SCALE_W-1:0] bk_scale_flat;
+  wire [BANKS*HVF_SCALE_W-1:0] bk_smax;
+
+  hvf_cfg_smax u_smax (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .smax_bank  (bk_smax_bank_q),
+      .smax_scale (bk_scale_flat),
+      .smax_enable(bk_sb_enable_q),
+      .smax_value (bk_smax)
+  );
 
   // written flags and derived checks
   reg [23:0] bk_product;
@@ -195,7 +262,8 @@ module hvf_cfg_bank (
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         bk_win_bad_q[entry] <= (bk_win_lo_q[entry][15:0] == 16'd0) ||
             (bk_win_lo_q[entry][15:0] > WIN_LIMIT) || (bk_win_lo_q[entry][31:16] > WIN_LIMIT) ||
-            (bk_win_hi_q[entry][15:0] > WIN_LIMIT) || (bk_win_hi_q[entry][31:16] > GUARD_LIMIT);
+            (bk_win_hi_q[entry][15:0] > WIN_LIMIT) || (bk_win_hi_q[entry][31:16] > GUARD_LIMIT) ||
+            ({1'b0, bk_win_lo_q[entry][15:0]} + {1'b0, bk_tail_q[entry]} > {1'b0, WIN_LIMIT});
       end
     end
   end
@@ -207,6 +275,10 @@ module hvf_cfg_bank (
       bank_rd_data[HVF_EDGE_W-1:0] = bk_edge_q[bk_rd_edge_entry];
     end else if (bank_rd_ref) begin
       bank_rd_data[HVF_CONST_W-1:0] = bk_ref_q[bk_rd_ref_entry];
+    end else if (bank_rd_tail) begin
+      bank_rd_data[15:0] = bk_tail_q[bk_rd_edge_entry];
+    end else if (bank_rd_scale) begin
+      bank_rd_data[HVF_SCALE_W-1:0] = bk_scale_q[bk_rd_ref_entry];
     end else if (bank_rd_window) begin
       bank_rd_data = bank_rd_index[0] ? bk_win_hi_q[bk_rd_entry] : bk_win_lo_q[bk_rd_entry];
     end else begin
@@ -223,7 +295,8 @@ module hvf_cfg_bank (
     end
   end
 
-  // exported bundles; an entry with any field out of range goes out with on = 0
+  // exported bundles; an entry with any field out of range, or whose tail does not
+  // fit beside its on-pulse, goes out with on = 0
   genvar out_bank;
   genvar out_entry;
   genvar out_ref;
@@ -240,6 +313,7 @@ module hvf_cfg_bank (
       assign bundle[HVF_BP_DMODE_LSB] = bk_dmode_q[out_bank];
       assign bundle[HVF_BP_MULT_LSB+:HVF_MULT_W] = bk_mult_q[out_bank];
       assign bundle[HVF_BP_DET_LSB+:HVF_DET_W] = bk_det_q[out_bank];
+      assign bundle[HVF_BP_SMAX_LSB+:HVF_SCALE_W] = bk_smax[out_bank*HVF_SCALE_W+:HVF_SCALE_W];
       assign cfg_bank_param[out_bank*HVF_BP_W+:HVF_BP_W] = bundle;
       assign bank_layout[out_bank*LAYOUT_W+:LAYOUT_W] = {
         bk_sbch_q[out_bank], bk_subbands_q[out_bank], bk_channels_q[out_bank]
@@ -254,16 +328,20 @@ module hvf_cfg_bank (
       assign went[HVF_WENT_PRE_LSB+:HVF_WIN_W] = bk_win_lo_q[out_entry][16+:HVF_WIN_W];
       assign went[HVF_WENT_POST_LSB+:HVF_WIN_W] = bk_win_hi_q[out_entry][HVF_WIN_W-1:0];
       assign went[HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = bk_win_hi_q[out_entry][16+:HVF_GUARD_W];
+      assign went[HVF_WENT_TAIL_LSB+:HVF_WIN_W] = bk_tail_q[out_entry][HVF_WIN_W-1:0];
       assign cfg_bank_win[out_entry*HVF_WENT_W+:HVF_WENT_W] = went;
       assign cfg_bank_edge[out_entry*HVF_EDGE_W+:HVF_EDGE_W] = bk_edge_q[out_entry];
     end
 
     for (out_ref = 0; out_ref < REFS; out_ref = out_ref + 1) begin : g_ref
       assign cfg_bank_ref[out_ref*HVF_CONST_W+:HVF_CONST_W] = bk_ref_q[out_ref];
+      assign bk_scale_flat[out_ref*HVF_SCALE_W+:HVF_SCALE_W] = bk_scale_q[out_ref];
     end
   endgenerate
 
   assign bank_written = bk_written_q;
   assign bank_consistent = bk_consistent_q;
+  assign bank_settling = bk_settle_s1 | bk_settle_s2;
+  assign cfg_bank_scale = bk_scale_flat;
 
 endmodule

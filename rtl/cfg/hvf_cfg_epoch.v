@@ -5,6 +5,7 @@ module hvf_cfg_epoch (
     bank_written,
     bank_consistent,
     bank_layout,
+    bank_settling,
     geo_written,
     ingest_rise,
     cnd_ref_take,
@@ -53,6 +54,7 @@ module hvf_cfg_epoch (
   input wire [BANKS-1:0] bank_written;
   input wire [BANKS-1:0] bank_consistent;
   input wire [BANKS*LAYOUT_W-1:0] bank_layout;
+  input wire [BANKS-1:0] bank_settling;
   input wire geo_written;
   input wire ingest_rise;
   input wire cnd_ref_take;
@@ -104,9 +106,9 @@ module hvf_cfg_epoch (
   integer                   bank;
 
   // reference counts, a retirement applied before a switch in the same cycle.
-  // The take and the release come from the stream ports in their acceptance
-  // cycle, so the zero and one flags of each outcome are formed from the
-  // registered count and only selected by them.
+  // The take comes from the candidate port in its acceptance cycle, so the zero
+  // and one flags of each outcome are formed from the registered count and only
+  // selected by the take and the release.
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       ep_take[bank] = cnd_ref_take & ep_active_valid_q & (ep_active_bank_q == bank[0]);
@@ -155,7 +157,8 @@ module hvf_cfg_epoch (
   // switch decision
   wire ep_target = ~ep_active_bank_q;
   wire [LAYOUT_W-1:0] ep_target_layout = bank_layout[ep_target*LAYOUT_W+:LAYOUT_W];
-  wire                   ep_accept = sw_req & bank_written[ep_target] & bank_consistent[ep_target] &
+  wire ep_settled = ~bank_settling[ep_target];
+  wire ep_accept = sw_req & ep_settled & bank_written[ep_target] & bank_consistent[ep_target] &
       ep_free[ep_target] & ~ep_hold_q;
   wire ep_refuse = sw_req & ~ep_accept;
   wire ep_layout_change = (ep_target_layout != ep_layout_q);
