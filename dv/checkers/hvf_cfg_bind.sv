@@ -1,9 +1,14 @@
 bind hvf_cfg hvf_cfg_chk #(
-    .BP_W        (HVF_BP_W),
-    .BP_DMODE_LSB(HVF_BP_DMODE_LSB),
-    .DECODE_W    (32 + HVF_CH_W),
-    .EDGE_BANK_W (HVF_WCODES * HVF_EDGE_W),
-    .REF_BANK_W  (HVF_SB_MAX * HVF_CONST_W)
+    .BP_W           (HVF_BP_W),
+    .BP_DMODE_LSB   (HVF_BP_DMODE_LSB),
+    .DECODE_W       (34 + HVF_CH_W),
+    .EDGE_BANK_W    (HVF_WCODES * HVF_EDGE_W),
+    .REF_BANK_W     (HVF_SB_MAX * HVF_CONST_W),
+    .SB_MAX         (HVF_SB_MAX),
+    .SCALE_W        (HVF_SCALE_W),
+    .BP_SMAX_LSB    (HVF_BP_SMAX_LSB),
+    .BP_SUBBANDS_LSB(HVF_BP_SUBBANDS_LSB),
+    .SBCNT_W        (HVF_SBCNT_W)
 ) u_hvf_cfg_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -33,6 +38,8 @@ bind hvf_cfg hvf_cfg_chk #(
       ap_t_window,
       ap_t_edge,
       ap_t_ref,
+      ap_t_tail,
+      ap_t_scale,
       ap_in_bank & ap_t_delay,
       ap_in_bank & ap_t_logfreq,
       ap_in_bank & ap_t_gain,
@@ -62,6 +69,8 @@ bind hvf_cfg hvf_cfg_chk #(
       ap_window_q,
       ap_edge_q,
       ap_ref_q,
+      ap_tail_q,
+      ap_scale_q,
       ap_tbl_delay_q,
       ap_tbl_logfreq_q,
       ap_tbl_gain_q,
@@ -87,7 +96,8 @@ bind hvf_cfg hvf_cfg_chk #(
     .ing_bump_busy(ing_bump_busy),
     .cfg_bank_param(cfg_bank_param),
     .cfg_bank_edge(cfg_bank_edge),
-    .cfg_bank_ref(cfg_bank_ref)
+    .cfg_bank_ref(cfg_bank_ref),
+    .cfg_bank_scale(cfg_bank_scale)
 );
 
 bind hvf_cfg_tbl hvf_cfg_tbl_chk u_hvf_cfg_tbl_chk (

@@ -3,7 +3,12 @@ module hvf_cfg_chk #(
     parameter int BP_DMODE_LSB = 0,
     parameter int DECODE_W = 8,
     parameter int EDGE_BANK_W = 8,
-    parameter int REF_BANK_W = 8
+    parameter int REF_BANK_W = 8,
+    parameter int SB_MAX = 4,
+    parameter int SCALE_W = 17,
+    parameter int BP_SMAX_LSB = 0,
+    parameter int BP_SUBBANDS_LSB = 0,
+    parameter int SBCNT_W = 3
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -31,7 +36,8 @@ module hvf_cfg_chk #(
     input logic                     ing_bump_busy,
     input logic [       2*BP_W-1:0] cfg_bank_param,
     input logic [2*EDGE_BANK_W-1:0] cfg_bank_edge,
-    input logic [ 2*REF_BANK_W-1:0] cfg_bank_ref
+    input logic [ 2*REF_BANK_W-1:0] cfg_bank_ref,
+    input logic [2*SB_MAX*SCALE_W-1:0] cfg_bank_scale
 );
 
   logic [15:0] refs[2];
@@ -154,6 +160,43 @@ module hvf_cfg_chk #(
         cfg_bank_ref[b*REF_BANK_W+:REF_BANK_W]
     ))
     else $error("%m: reference delays of bank %0d changed while it is in use", b);
+  end
+
+  // largest scale over the subbands below SUBBANDS of each bank
+  logic [SCALE_W-1:0] scale_max_ref[2];
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      int subbands;
+      subbands = cfg_bank_param[b*BP_W+BP_SUBBANDS_LSB+:SBCNT_W];
+      scale_max_ref[b] = '0;
+      for (int j = 0; j < SB_MAX; j++) begin
+        if (j < subbands && cfg_bank_scale[(b*SB_MAX+j)*SCALE_W+:SCALE_W] > scale_max_ref[b])
+          scale_max_ref[b] = cfg_bank_scale[(b*SB_MAX+j)*SCALE_W+:SCALE_W];
+      end
+    end
+  end
+
+  // a bank is only switched to when consistent, so its SUBBANDS fits the bundle field, and its
+  // SCALE_max must be settled from the first cycle it is active
+  for (genvar b = 0; b < 2; b++) begin : g_scale
+    wire locked = refs[b] != 16'd0 || cfg_active_valid && cfg_active_bank == b;
+
+    a_scale_max_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        locked |-> cfg_bank_param[b*BP_W+BP_SMAX_LSB+:SCALE_W] == scale_max_ref[b])
+    else
+      $error(
+          "%m: bank %0d in use with SCALE_max %h, its subbands give %h",
+          b,
+          cfg_bank_param[b*BP_W+BP_SMAX_LSB+:SCALE_W],
+          scale_max_ref[b]
+      );
+
+    a_scale_held :
+    assert property (@(posedge clk) disable iff (!rst_n) locked && $past(locked) |-> $stable(
+        cfg_bank_scale[b*SB_MAX*SCALE_W+:SB_MAX*SCALE_W]
+    ))
+    else $error("%m: scales of bank %0d changed while it is in use", b);
   end
 
   // generation bump

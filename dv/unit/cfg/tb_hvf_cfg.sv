@@ -49,6 +49,7 @@ module tb_hvf_cfg;
   wire  [ 2*HVF_WCODES*HVF_WENT_W-1:0] cfg_bank_win;
   wire  [ 2*HVF_WCODES*HVF_EDGE_W-1:0] cfg_bank_edge;
   wire  [2*HVF_SB_MAX*HVF_CONST_W-1:0] cfg_bank_ref;
+  wire  [2*HVF_SB_MAX*HVF_SCALE_W-1:0] cfg_bank_scale;
   wire                                 cfg_gen_bump;
   wire                                 cfg_intake_hold;
   logic                                ing_bump_busy = 1'b0;
@@ -101,6 +102,7 @@ module tb_hvf_cfg;
       .cfg_bank_win     (cfg_bank_win),
       .cfg_bank_edge    (cfg_bank_edge),
       .cfg_bank_ref     (cfg_bank_ref),
+      .cfg_bank_scale   (cfg_bank_scale),
       .cfg_gen_bump     (cfg_gen_bump),
       .cfg_intake_hold  (cfg_intake_hold),
       .ing_bump_busy    (ing_bump_busy),
@@ -225,10 +227,25 @@ module tb_hvf_cfg;
     end
   end
 
-  // a switch shows at the ports in the cycle its pready is high, and is refused otherwise
+  // a switch shows at the ports in the cycle its pready is high, and is refused otherwise;
+  // the new bank's largest scale is final from its first active cycle
   logic prev_active_valid = 1'b0;
   logic prev_active_bank = 1'b1;
+  int   smax_checks = 0;
   always @(posedge clk) begin
+    if (rst_n && cfg_active_valid &&
+        (cfg_active_valid != prev_active_valid || cfg_active_bank != prev_active_bank)) begin
+      logic [HVF_SCALE_W-1:0] got;
+      got = cfg_bank_param[cfg_active_bank*HVF_BP_W+HVF_BP_SMAX_LSB+:HVF_SCALE_W];
+      smax_checks++;
+      if (got !== expected_smax(cfg_active_bank))
+        fail($sformatf(
+             "bank %0d active with SCALE_max %h, expected %h",
+             cfg_active_bank,
+             got,
+             expected_smax(cfg_active_bank)
+             ));
+    end
     if (rst_n && psel && penable && pready && pwrite && paddr == HVF_REG_SWITCH && pwdata[0] &&
         !pslverr) begin
       if ((cfg_active_valid != prev_active_valid || cfg_active_bank != prev_active_bank) ==
@@ -243,6 +260,7 @@ module tb_hvf_cfg;
   logic hook_take = 1'b0;
   logic hook_release = 1'b0;
   logic hook_bank = 1'b0;
+  bit   back_to_back = 0;
   int   access_cycle = 0;
 
   task automatic apb(input logic write, input logic [17:0] addr, input logic [31:0] data,
@@ -283,7 +301,7 @@ module tb_hvf_cfg;
     #1;
     psel    = 1'b0;
     penable = 1'b0;
-    if ($urandom_range(0, 3) == 0) @(posedge clk);
+    if ($urandom_range(0, 3) == 0 && !back_to_back) @(posedge clk);
   endtask
 
   task automatic wr(input logic [17:0] addr, input logic [31:0] data);
@@ -341,6 +359,8 @@ module tb_hvf_cfg;
   logic [           31:0] sh_win     [2] [2*HVF_WCODES];
   logic [ HVF_EDGE_W-1:0] sh_edge    [2] [  HVF_WCODES];
   logic [HVF_CONST_W-1:0] sh_ref     [2] [  HVF_SB_MAX];
+  logic [           15:0] sh_tail    [2] [  HVF_WCODES];
+  logic [HVF_SCALE_W-1:0] sh_scale   [2] [  HVF_SB_MAX];
   bit                     sh_written [2];
   int                     sh_epoch   [2];
 
@@ -353,7 +373,9 @@ module tb_hvf_cfg;
       for (int i = 0; i < 8; i++) sh_param[b][i] = 0;
       for (int i = 0; i < 2 * HVF_WCODES; i++) sh_win[b][i] = 0;
       for (int i = 0; i < HVF_WCODES; i++) sh_edge[b][i] = 0;
+      for (int i = 0; i < HVF_WCODES; i++) sh_tail[b][i] = 0;
       for (int i = 0; i < HVF_SB_MAX; i++) sh_ref[b][i] = 0;
+      for (int i = 0; i < HVF_SB_MAX; i++) sh_scale[b][i] = 0;
       sh_written[b] = 0;
       sh_epoch[b]   = 0;
     end
@@ -434,11 +456,27 @@ module tb_hvf_cfg;
     sh_written[bank]      = 1;
   endtask
 
+  task automatic tail_write(input int bank, input int code, input logic [31:0] data);
+    wr(bank_addr(bank, HVF_TBL_TAIL + 4 * code), data);
+    sh_tail[bank][code] = data[15:0];
+    sh_written[bank]    = 1;
+  endtask
+
+  task automatic scale_write(input int bank, input int subband, input logic [31:0] data);
+    wr(bank_addr(bank, HVF_TBL_SCALE + 4 * subband), data);
+    sh_scale[bank][subband] = data[HVF_SCALE_W-1:0];
+    sh_written[bank]        = 1;
+  endtask
+
   task automatic check_edge_ref_readback(input int bank);
     for (int w = 0; w < HVF_WCODES; w++)
       rd_expect(bank_addr(bank, HVF_TBL_EDGE + 4 * w), 32'(sh_edge[bank][w]));
     for (int j = 0; j < HVF_SB_MAX; j++)
       rd_expect(bank_addr(bank, HVF_TBL_REF_DELAY + 4 * j), 32'(sh_ref[bank][j]));
+    for (int w = 0; w < HVF_WCODES; w++)
+      rd_expect(bank_addr(bank, HVF_TBL_TAIL + 4 * w), 32'(sh_tail[bank][w]));
+    for (int j = 0; j < HVF_SB_MAX; j++)
+      rd_expect(bank_addr(bank, HVF_TBL_SCALE + 4 * j), 32'(sh_scale[bank][j]));
   endtask
 
   // expected exports
@@ -450,11 +488,32 @@ module tb_hvf_cfg;
         subbands <= HVF_SB_MAX && sbch % 32 == 0 && sbch >= 32 && sbch <= 1024;
   endfunction
 
+  // largest scale over the subbands below SUBBANDS, which counts up to the build's maximum
+  function automatic logic [HVF_SCALE_W-1:0] expected_smax(input int bank);
+    int subbands = sh_param[bank][1];
+    logic [HVF_SCALE_W-1:0] largest = '0;
+    for (int j = 0; j < HVF_SB_MAX && j < subbands; j++)
+      if (sh_scale[bank][j] > largest) largest = sh_scale[bank][j];
+    return largest;
+  endfunction
+
+  function automatic bit window_bad(input int bank, input int code);
+    int on = sh_win[bank][2*code][15:0];
+    int pre = sh_win[bank][2*code][31:16];
+    int post = sh_win[bank][2*code+1][15:0];
+    int guard = sh_win[bank][2*code+1][31:16];
+    int tail = sh_tail[bank][code];
+    return on == 0 || on > HVF_WIN_MAX || pre > HVF_WIN_MAX || post > HVF_WIN_MAX ||
+        guard > GUARD_MAX || on + tail > HVF_WIN_MAX;
+  endfunction
+
+  // the largest scale settles three cycles after a write
   task automatic check_exports();
     logic [  HVF_BP_W-1:0] expect_bp;
     logic [  HVF_BP_W-1:0] got_bp;
     logic [HVF_WENT_W-1:0] expect_went;
     logic [HVF_WENT_W-1:0] got_went;
+    @(posedge clk);
     @(posedge clk);
     @(posedge clk);
     for (int b = 0; b < 2; b++) begin
@@ -469,6 +528,7 @@ module tb_hvf_cfg;
       expect_bp[HVF_BP_DMODE_LSB] = sh_param[b][7][0];
       expect_bp[HVF_BP_MULT_LSB+:HVF_MULT_W] = HVF_MULT_W'(sh_param[b][5]);
       expect_bp[HVF_BP_DET_LSB+:HVF_DET_W] = HVF_DET_W'(sh_param[b][6]);
+      expect_bp[HVF_BP_SMAX_LSB+:HVF_SCALE_W] = expected_smax(b);
       got_bp = cfg_bank_param[b*HVF_BP_W+:HVF_BP_W];
       if (got_bp !== expect_bp)
         fail($sformatf("bank %0d parameters %h, expected %h", b, got_bp, expect_bp));
@@ -477,13 +537,13 @@ module tb_hvf_cfg;
         int pre = sh_win[b][2*w][31:16];
         int post = sh_win[b][2*w+1][15:0];
         int guard = sh_win[b][2*w+1][31:16];
-        bit bad = on == 0 || on > HVF_WIN_MAX || pre > HVF_WIN_MAX || post > HVF_WIN_MAX ||
-            guard > GUARD_MAX;
+        bit bad = window_bad(b, w);
         expect_went = '0;
         expect_went[HVF_WENT_ON_LSB+:HVF_WIN_W] = bad ? '0 : HVF_WIN_W'(on);
         expect_went[HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(pre);
         expect_went[HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
         expect_went[HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = HVF_GUARD_W'(guard);
+        expect_went[HVF_WENT_TAIL_LSB+:HVF_WIN_W] = HVF_WIN_W'(sh_tail[b][w]);
         got_went = cfg_bank_win[(b*HVF_WCODES+w)*HVF_WENT_W+:HVF_WENT_W];
         if (got_went !== expect_went)
           fail($sformatf("bank %0d window %0d: %h, expected %h", b, w, got_went, expect_went));
@@ -504,6 +564,14 @@ module tb_hvf_cfg;
                j,
                cfg_bank_ref[(b*HVF_SB_MAX+j)*HVF_CONST_W+:HVF_CONST_W],
                sh_ref[b][j]
+               ));
+        if (cfg_bank_scale[(b*HVF_SB_MAX+j)*HVF_SCALE_W+:HVF_SCALE_W] !== sh_scale[b][j])
+          fail($sformatf(
+               "bank %0d scale %0d: %h, expected %h",
+               b,
+               j,
+               cfg_bank_scale[(b*HVF_SB_MAX+j)*HVF_SCALE_W+:HVF_SCALE_W],
+               sh_scale[b][j]
                ));
       end
     end
@@ -742,6 +810,7 @@ module tb_hvf_cfg;
     end
     // edges and reference delays in shuffled order, upper bits set to show they are dropped
     load_edge_ref(bank);
+    load_tail_scale(bank);
     for (int p = 0; p < 8; p++)
       rd_expect(bank_addr(bank, HVF_TBL_CHANNELS + 4 * p), sh_param[bank][p]);
     for (int w = 0; w < 2 * HVF_WCODES; w++)
@@ -756,6 +825,25 @@ module tb_hvf_cfg;
     foreach (order[i]) begin
       if (order[i] < HVF_WCODES) edge_write(bank, order[i], $urandom | 32'hFF00_0000);
       else ref_write(bank, order[i] - HVF_WCODES, $urandom | 32'hFF00_0000);
+    end
+  endtask
+
+  // tails mostly within the window, some one row too long; scales up to 1.0
+  task automatic load_tail_scale(input int bank);
+    int order[$];
+    for (int i = 0; i < HVF_WCODES + HVF_SB_MAX; i++) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) begin
+      if (order[i] < HVF_WCODES) begin
+        int code = order[i];
+        int on = sh_win[bank][2*code][15:0];
+        int room = (on <= HVF_WIN_MAX) ? HVF_WIN_MAX - on : 0;
+        int tail = ($urandom_range(0, 3) == 0) ? room + 1 : $urandom_range(0, room);
+        tail_write(bank, code, 32'(tail) | ($urandom << 16));
+      end else begin
+        scale_write(bank, order[i] - HVF_WCODES,
+                    ($urandom_range(0, 3) == 0) ? 32'h1_0000 : $urandom_range(0, 32'h1_0000));
+      end
     end
   endtask
 
@@ -930,6 +1018,8 @@ module tb_hvf_cfg;
     $display("reset values");
     check_registers();
     check_exports();
+    check_edge_ref_readback(0);
+    check_edge_ref_readback(1);
     if (cfg_gen_bump || cfg_intake_hold) fail("bump state out of reset");
   endtask
 
@@ -1053,6 +1143,8 @@ module tb_hvf_cfg;
     undefined_offsets.push_back(32'hF200 + 4 * HVF_SB_MAX);
     undefined_offsets.push_back(32'hF200 + 4 * HVF_SB_MAX + 4);
     undefined_offsets.push_back(32'hF3FC);
+    undefined_offsets.push_back(32'hF180 + 4 * HVF_WCODES);
+    undefined_offsets.push_back(32'hF300 + 4 * HVF_SB_MAX);
     foreach (fixed_offsets[i]) undefined_offsets.push_back(fixed_offsets[i]);
   end
 
@@ -1203,6 +1295,10 @@ module tb_hvf_cfg;
     rd_refused(bank_addr(busy, HVF_TBL_EDGE));
     wr_refused(bank_addr(busy, HVF_TBL_REF_DELAY + 4 * (HVF_SB_MAX - 1)), 32'h0000_0001);
     rd_refused(bank_addr(busy, HVF_TBL_REF_DELAY));
+    wr_refused(bank_addr(busy, HVF_TBL_TAIL + 4 * (HVF_WCODES - 1)), 32'h0000_0001);
+    rd_refused(bank_addr(busy, HVF_TBL_TAIL));
+    wr_refused(bank_addr(busy, HVF_TBL_SCALE + 4 * (HVF_SB_MAX - 1)), 32'h0000_0001);
+    rd_refused(bank_addr(busy, HVF_TBL_SCALE));
     check_exports();
     release_refs(busy, 1);
     ex_switch_done++;
@@ -1236,6 +1332,10 @@ module tb_hvf_cfg;
     rd_refused(bank_addr(0, HVF_TBL_GAIN));
     wr_refused(bank_addr(0, HVF_TBL_EDGE), 32'h1);
     rd_refused(bank_addr(0, HVF_TBL_REF_DELAY));
+    wr_refused(bank_addr(0, HVF_TBL_TAIL), 32'h1);
+    rd_refused(bank_addr(0, HVF_TBL_TAIL));
+    wr_refused(bank_addr(0, HVF_TBL_SCALE), 32'h1);
+    rd_refused(bank_addr(0, HVF_TBL_SCALE));
     rd_expect(bank_addr(1, HVF_TBL_CHANNELS), CH_A);
 
     // same layout: no bump
@@ -1397,9 +1497,12 @@ module tb_hvf_cfg;
             tbl_write_gain(free_bank, $urandom_range(0, GAIN_WORDS - 1), $urandom);
             edge_write(free_bank, $urandom_range(0, HVF_WCODES - 1), $urandom);
             ref_write(free_bank, $urandom_range(0, HVF_SB_MAX - 1), $urandom);
+            tail_write(free_bank, $urandom_range(0, HVF_WCODES - 1), $urandom_range(0, 3));
+            scale_write(free_bank, $urandom_range(0, HVF_SB_MAX - 1), $urandom_range(0, 32'h1_0000));
           end else begin
             wr_refused(bank_addr(free_bank, HVF_TBL_DELAY), 32'h0);
             wr_refused(bank_addr(free_bank, HVF_TBL_REF_DELAY), 32'h0);
+            wr_refused(bank_addr(free_bank, HVF_TBL_SCALE), 32'h0);
           end
         end
         default: begin
@@ -1426,6 +1529,170 @@ module tb_hvf_cfg;
         sweep_mask_port(b);
       end
     end
+  endtask
+
+  logic [31:0] bad_scales[] = '{32'h0001_0001, 32'h0001_FFFF, 32'h0002_0000, 32'h8000_0000, 32'hFFFF_FFFF};
+
+  task automatic check_window(input int bank, input int code, input bit valid);
+    check_exports();
+    if (window_bad(bank, code) == valid)
+      fail($sformatf("model calls window %0d of bank %0d %s", code, bank, valid ? "bad" : "good"));
+  endtask
+
+  // TAIL and SCALE of the free bank: refused scales, window validity after either write,
+  // and the largest scale over the subbands below SUBBANDS
+  task automatic tail_scale_values(input int bank);
+    int code = $urandom_range(0, HVF_WCODES - 1);
+    int subband = $urandom_range(0, HVF_SB_MAX - 1);
+    logic [17:0] scale_addr = bank_addr(bank, HVF_TBL_SCALE + 4 * subband);
+
+    // refused scales change nothing
+    scale_write(bank, subband, 32'h1_0000);
+    rd_expect(scale_addr, 32'h1_0000);
+    foreach (bad_scales[i]) begin
+      wr_refused(scale_addr, bad_scales[i]);
+      rd_expect(scale_addr, 32'h1_0000);
+    end
+    scale_write(bank, subband, 32'h0);
+    rd_expect(scale_addr, 32'h0);
+    scale_write(bank, subband, 32'hFFFF);
+    rd_expect(scale_addr, 32'hFFFF);
+    check_exports();
+
+    // on + TAIL at the maximum window and one above, the on-pulse written first
+    window_write(bank, code, HVF_WIN_MAX - 5, 2, 3, 4);
+    tail_write(bank, code, 5);
+    check_window(bank, code, 1);
+    tail_write(bank, code, 6);
+    check_window(bank, code, 0);
+    tail_write(bank, code, 5);
+    check_window(bank, code, 1);
+
+    // the tail written first
+    tail_write(bank, code, 3);
+    window_write(bank, code, HVF_WIN_MAX - 2, 2, 3, 4);
+    check_window(bank, code, 0);
+    window_write(bank, code, HVF_WIN_MAX - 3, 2, 3, 4);
+    check_window(bank, code, 1);
+    rd_expect(bank_addr(bank, HVF_TBL_TAIL + 4 * code), 32'd3);
+
+    // the whole 16-bit field counts, the upper half is dropped
+    window_write(bank, code, 1, 1, 1, 0);
+    tail_write(bank, code, 32'(1 << HVF_WIN_W));
+    check_window(bank, code, 0);
+    tail_write(bank, code, 32'h0000_FFFF);
+    check_window(bank, code, 0);
+    tail_write(bank, code, 32'hFFFF_0000 | 32'(HVF_WIN_MAX - 1));
+    rd_expect(bank_addr(bank, HVF_TBL_TAIL + 4 * code), 32'(HVF_WIN_MAX - 1));
+    check_window(bank, code, 1);
+    window_write(bank, code, HVF_WIN_MAX, 1, 1, 0);
+    tail_write(bank, code, 0);
+    check_window(bank, code, 1);
+    tail_write(bank, code, 1);
+    check_window(bank, code, 0);
+    tail_write(bank, code, 0);
+  endtask
+
+  // a large scale above the subband count must not count, in any order of writes
+  task automatic scale_max_orders(input int bank);
+    int choices[$];
+    choices = '{0, 1, 4, SUB_B, SUB_A - 1, SUB_A, SUB_A + 1, 255};
+    for (int j = 0; j < HVF_SB_MAX; j++) scale_write(bank, j, $urandom_range(0, 32'h7FFF));
+    layout_write(bank, CH_B, SUB_B, SBCH_A);
+    scale_write(bank, HVF_SB_MAX - 1, 32'h1_0000);
+    check_exports();
+    if (expected_smax(bank) == 32'h1_0000) fail("largest scale above SUBBANDS counted by the model");
+    param_write(bank, 1, SUB_A);
+    check_exports();
+    param_write(bank, 1, SUB_B);
+    check_exports();
+    scale_write(bank, SUB_B - 1, 32'h0_C000);
+    check_exports();
+    scale_write(bank, SUB_B - 1, 32'h0_0001);
+    check_exports();
+    for (int step = 0; step < 40; step++) begin
+      if ($urandom_range(0, 2) == 0) begin
+        param_write(bank, 1, choices[$urandom_range(0, choices.size() - 1)]);
+      end else begin
+        int subband = $urandom_range(0, HVF_SB_MAX - 1);
+        scale_write(bank, subband, ($urandom_range(0, 3) == 0) ? 32'h1_0000 :
+                    $urandom_range(0, 32'h1_0000));
+      end
+      if ($urandom_range(0, 1) == 0) check_exports();
+    end
+    check_exports();
+  endtask
+
+  // the last SUBBANDS or SCALE write is followed by a switch as early as the bus allows
+  task automatic scale_max_early_switch(input int round);
+    int target = !ex_active_bank;
+    int subbands = $urandom_range(4, HVF_SB_MAX);
+    int counted = $urandom_range(0, subbands - 1);
+    int uncounted = $urandom_range(subbands, HVF_SB_MAX);
+    int checks_before = smax_checks;
+    bit bump;
+    for (int j = 0; j < HVF_SB_MAX; j++) scale_write(target, j, $urandom_range(0, 32'h3FFF));
+    param_write(target, 0, subbands * SBCH_A);
+    param_write(target, 2, SBCH_A);
+    case (round % 4)
+      0: begin
+        // a higher scale among the counted subbands
+        param_write(target, 1, subbands);
+        back_to_back = 1;
+        scale_write(target, counted, 32'h1_0000 - 32'(round));
+      end
+      1: begin
+        // the only large scale lowered
+        param_write(target, 1, subbands);
+        scale_write(target, counted, 32'h1_0000);
+        back_to_back = 1;
+        scale_write(target, counted, 32'h0_4000 + 32'(round));
+      end
+      2: begin
+        // SUBBANDS raised over a large scale
+        param_write(target, 1, subbands);
+        if (uncounted < HVF_SB_MAX) scale_write(target, uncounted, 32'h0_F000 + 32'(round));
+        param_write(target, 0, (uncounted + 1 > HVF_SB_MAX ? HVF_SB_MAX : uncounted + 1) * SBCH_A);
+        back_to_back = 1;
+        param_write(target, 1, uncounted + 1 > HVF_SB_MAX ? HVF_SB_MAX : uncounted + 1);
+      end
+      default: begin
+        // SUBBANDS lowered under a large scale
+        scale_write(target, subbands - 1, 32'h1_0000);
+        param_write(target, 1, HVF_SB_MAX);
+        param_write(target, 0, (subbands - 1 < 4 ? 4 : subbands - 1) * SBCH_A);
+        back_to_back = 1;
+        param_write(target, 1, subbands - 1 < 4 ? 4 : subbands - 1);
+      end
+    endcase
+    bump = sh_param[target][0] != sh_param[ex_active_bank][0] ||
+        sh_param[target][1] != sh_param[ex_active_bank][1] ||
+        sh_param[target][2] != sh_param[ex_active_bank][2];
+    switch_expect(1, bump, model_refs[ex_active_bank] == 0);
+    back_to_back = 0;
+    if (smax_checks != checks_before + 1) fail("switch not seen by the SCALE_max monitor");
+    check_exports();
+  endtask
+
+  task automatic test_tail_scale();
+    $display("tails and scales");
+    tail_scale_values(!ex_active_bank);
+    scale_max_orders(!ex_active_bank);
+    for (int round = 0; round < 12; round++) scale_max_early_switch(round);
+
+    // tables of the active and of a referenced bank are closed
+    wr_refused(bank_addr(ex_active_bank, HVF_TBL_TAIL), 32'h0);
+    rd_refused(bank_addr(ex_active_bank, HVF_TBL_SCALE + 4 * (HVF_SB_MAX - 1)));
+    layout_write(!ex_active_bank, sh_param[ex_active_bank][0], sh_param[ex_active_bank][1],
+                 sh_param[ex_active_bank][2]);
+    take_refs(1);
+    switch_expect(1, 0, 0);
+    wr_refused(bank_addr(!ex_active_bank, HVF_TBL_SCALE), 32'h0);
+    rd_refused(bank_addr(!ex_active_bank, HVF_TBL_TAIL + 4 * (HVF_WCODES - 1)));
+    release_refs(!ex_active_bank, 1);
+    ex_switch_done++;
+    check_edge_ref_readback(!ex_active_bank);
+    check_registers();
   endtask
 
   task automatic counts_reset();
@@ -1581,6 +1848,7 @@ module tb_hvf_cfg;
     test_consistency();
     test_switching();
     test_epoch_wrap();
+    test_tail_scale();
     test_random();
     test_reset();
     test_reset_slow();
