@@ -142,6 +142,8 @@ module hvf_out (
   reg [HVF_REC_W-1:0] oe_word4_q;
   reg [HVF_REC_W-1:0] oe_word5_q;
   reg [HVF_REC_W-1:0] oe_word6_q;
+  reg oe_release_q;
+  reg oe_release_bank_q;
 
   wire sk_ready;
   wire sk_valid;
@@ -344,6 +346,18 @@ module hvf_out (
     end
   end
 
+  // the reference retires at the edge after the last word, so the sink's ready
+  // reaches no logic of the configuration unit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oe_release_q      <= 1'b0;
+      oe_release_bank_q <= 1'b0;
+    end else begin
+      oe_release_q      <= oe_retire & sk_data[SK_REF];
+      oe_release_bank_q <= sk_data[SK_BANK];
+    end
+  end
+
   // counters, interrupt and forwarded registers
   hvf_out_regs u_regs (
       .clk         (clk),
@@ -366,7 +380,7 @@ module hvf_out (
   assign m_axis_rec_tdata = sk_data[HVF_REC_W-1:0];
   // tlast is gated by tvalid, because the skid data has no reset value
   assign m_axis_rec_tlast = sk_data[SK_LAST] & sk_valid;
-  assign out_ref_release = oe_retire & sk_data[SK_REF];
-  assign out_ref_bank = sk_data[SK_BANK];
+  assign out_ref_release = oe_release_q;
+  assign out_ref_bank = oe_release_bank_q;
 
 endmodule
