@@ -80,10 +80,10 @@ module hvf_out_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(cnd_drop_ready && fit_res_ready))
   else $error("%m: two records granted in one cycle");
 
-  a_release_at_last :
+  a_release_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_ref_release |-> m_axis_rec_tvalid && m_axis_rec_tready && m_axis_rec_tlast)
-  else $error("%m: reference released away from a record end");
+      ##1 out_ref_release |-> $past(m_axis_rec_tvalid && m_axis_rec_tready && m_axis_rec_tlast))
+  else $error("%m: reference released other than one edge after a record end");
 
   // record framing
   int         words;

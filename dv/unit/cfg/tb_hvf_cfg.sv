@@ -260,6 +260,7 @@ module tb_hvf_cfg;
   logic hook_take = 1'b0;
   logic hook_release = 1'b0;
   logic hook_bank = 1'b0;
+  logic hook_release_next = 1'b0;
   bit   back_to_back = 0;
   int   access_cycle = 0;
 
@@ -287,6 +288,10 @@ module tb_hvf_cfg;
       @(negedge clk);
       cnd_ref_take    = 1'b0;
       out_ref_release = 1'b0;
+      if (waited == 0 && hook_release_next) begin
+        out_ref_release = 1'b1;
+        out_ref_bank    = hook_bank;
+      end
       waited++;
       if (waited > 3) begin
         fail($sformatf("access to %h not complete after 4 cycles", addr));
@@ -301,6 +306,8 @@ module tb_hvf_cfg;
     #1;
     psel    = 1'b0;
     penable = 1'b0;
+    if (hook_release_next) out_ref_release = 1'b0;
+    hook_release_next = 1'b0;
     if ($urandom_range(0, 3) == 0 && !back_to_back) @(posedge clk);
   endtask
 
@@ -1316,6 +1323,8 @@ module tb_hvf_cfg;
     logic [31:0] data;
     int          start;
     int          release_cycle;
+    int          refused_before;
+    int          done_before;
     $display("first switch and bumps");
     layout_write(0, CH_A, SUB_A, SBCH_A);
     layout_write(1, CH_A, SUB_A, SBCH_A);
@@ -1441,6 +1450,25 @@ module tb_hvf_cfg;
     else if (last_done_cycle - release_cycle > 8 || last_done_cycle < release_cycle)
       fail($sformatf(
            "SWITCH_DONE %0d cycles after the last release", last_done_cycle - release_cycle));
+    check_registers();
+
+    // a retirement one cycle after the switch decision, as from a record whose last word was
+    // accepted at the switch edge, is too late for the switch
+    take_refs(1);
+    switch_expect(1, 0, 0);
+    refused_before = evt_switch_refused;
+    done_before = evt_switch_done;
+    hook_release_next = 1'b1;
+    hook_bank = !ex_active_bank;
+    wr(HVF_REG_SWITCH, 32'h1);
+    repeat (10) @(posedge clk);
+    ex_switch_refused++;
+    ex_switch_done++;
+    if (evt_switch_refused != refused_before + 1)
+      fail("switch ahead of the last retirement not refused");
+    if (evt_switch_done != done_before + 1) fail("no SWITCH_DONE after the late retirement");
+    if (model_refs[0] != 0 || model_refs[1] != 0) fail("late retirement not counted");
+    settle();
     check_registers();
 
     // a switch whose target's last reference retires in the same cycle is accepted

@@ -348,11 +348,29 @@ module tb_hvf_out;
   int retired = 0;
   int last_retire_cycle = -1;
   int words_out = 0;
+  int releases = 0;
+  bit release_due = 0;
+  bit release_due_bank = 0;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      release_due = 0;
+    end else begin
       bit drop_fire;
       bit res_fire;
+
+      // the reference of a record retires at the edge after its last word
+      if (out_ref_release !== release_due || (release_due && out_ref_bank !== release_due_bank))
+        fail($sformatf(
+             "release %b bank %b, expected %b bank %b one edge after the last word",
+             out_ref_release,
+             out_ref_bank,
+             release_due,
+             release_due_bank
+             ));
+      if (out_ref_release) releases++;
+      release_due = 0;
+
       drop_fire = cnd_drop_valid && cnd_drop_ready;
       res_fire  = fit_res_valid && fit_res_ready;
       if (drop_fire && res_fire) fail("two grants in one cycle");
@@ -391,14 +409,8 @@ module tb_hvf_out;
                  w.data,
                  w.last
                  ));
-          if (out_ref_release !== w.release_ref || (w.release_ref && out_ref_bank !== w.bank))
-            fail($sformatf(
-                 "release %b bank %b, expected %b bank %b",
-                 out_ref_release,
-                 out_ref_bank,
-                 w.release_ref,
-                 w.bank
-                 ));
+          release_due      = w.release_ref;
+          release_due_bank = w.bank;
           if (w.retire) begin
             retired++;
             last_retire_cycle = cycle;
@@ -410,8 +422,6 @@ module tb_hvf_out;
             end
           end
         end
-      end else if (out_ref_release) begin
-        fail("release without an accepted word");
       end
     end
   end
@@ -500,7 +510,9 @@ module tb_hvf_out;
     send_results(RANDOM_RECORDS / 2);
     drain();
     check_counters();
-    $display("%0d words, %0d records, %0d contested grants", words_out, retired, alternations);
+    $display("%0d words, %0d records, %0d releases, %0d contested grants", words_out, retired,
+             releases, alternations);
+    if (releases == 0) fail("no reference released");
     if (alternations < 50) fail("too few contested grants");
     if (results_by_mode[0] == 0 || results_by_mode[1] == 0)
       fail($sformatf("results per delay mode %0d and %0d", results_by_mode[0], results_by_mode[1]));
