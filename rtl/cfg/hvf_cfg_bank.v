@@ -202,6 +202,16 @@ module hvf_cfg_bank (
   wire bk_wr_smax = bk_wr_subbands | (bank_wr & bank_wr_scale);
 
   integer subband;
+  reg [BANKS*HVF_SB_MAX-1:0] bk_sb_enable_next;
+  always @(*) begin
+    bk_sb_enable_next = bk_sb_enable_q;
+    for (subband = 0; subband < HVF_SB_MAX; subband = subband + 1) begin
+      if (bk_wr_subbands) begin
+        bk_sb_enable_next[(bank_wr_bank?HVF_SB_MAX:0)+subband] = (subband < bank_wr_data[7:0]);
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bk_sb_enable_q <= {(BANKS * HVF_SB_MAX) {1'b0}};
@@ -209,16 +219,12 @@ module hvf_cfg_bank (
       bk_settle_s1   <= {BANKS{1'b0}};
       bk_settle_s2   <= {BANKS{1'b0}};
     end else begin
-      bk_settle_s1 <= {BANKS{1'b0}};
-      bk_settle_s2 <= bk_settle_s1;
+      bk_sb_enable_q <= bk_sb_enable_next;
+      bk_settle_s1   <= {BANKS{1'b0}};
+      bk_settle_s2   <= bk_settle_s1;
       if (bk_wr_smax) begin
         bk_smax_bank_q <= bank_wr_bank;
         bk_settle_s1[bank_wr_bank] <= 1'b1;
-      end
-      if (bk_wr_subbands) begin
-        for (subband = 0; subband < HVF_SB_MAX; subband = subband + 1) begin
-          bk_sb_enable_q[(bank_wr_bank?HVF_SB_MAX:0)+subband] <= (subband < bank_wr_data[7:0]);
-        end
       end
     end
   end
