@@ -138,7 +138,7 @@ The AXI address and write data channels and the record stream leave through ``hv
      - AND of two flops of the record slice
    * - ``m_axis_rec_tready``
      - in
-     - enables of the record slice, and AND with its flops into the record events and ``out_ref_release``
+     - enables of the record slice, and AND with its flops into the record events and the reference release flop
    * - ``irq``
      - out
      - flop
@@ -149,7 +149,7 @@ The AXI address and write data channels and the record stream leave through ``hv
      - out
      - flops
 
-Two paths are exceptions. A record retires its bank reference in the cycle its last word is accepted, and a candidate takes its reference in the cycle it is accepted (see Epochs and switching in the interface specification). ``m_axis_rec_tready`` and ``s_axis_cand_tvalid`` therefore reach the reference counts and the switch decision of hvf_cfg in the same cycle, through the AND that forms ``out_ref_release`` or ``cnd_ref_take``. Registering them would move both rules by a cycle. To keep these paths short, ``hvf_cfg_epoch`` forms the zero and one flags of each outcome (taken, released, neither) from the registered count, so the take and the release only select among flags and the count's own adder is not on their path. Payload registers behind a port (the candidate skid register, the spectrum beat, the read data) are taken in every cycle or while empty, so a valid from a port drives a flop or two and never the enables of a wide register.
+One path is an exception. A candidate takes its bank reference in the cycle it is accepted (see Epochs and switching in the interface specification), so ``s_axis_cand_tvalid`` reaches the reference counts and the switch decision of hvf_cfg in the same cycle, through the AND that forms ``cnd_ref_take``. Registering it would move the intake rule by a cycle. To keep this path short, ``hvf_cfg_epoch`` forms the zero and one flags of each outcome (taken, released, neither) from the registered count, so the take only selects among flags and the count's own adder is not on its path. A record retires its reference from a flop of hvf_out at the edge after its last word is accepted, so ``m_axis_rec_tready`` ends at that flop and does not reach hvf_cfg. Payload registers behind a port (the candidate skid register, the spectrum beat, the read data) are taken in every cycle or while empty, so a valid from a port drives a flop or two and never the enables of a wide register.
 
 Ring broadcast
 --------------
@@ -243,7 +243,7 @@ APB4 slave ports as at the top, plus:
    * - ``cfg_bank_win``
      - out
      - ``2*HVF_WCODES*HVF_WENT_W``
-     - both banks' window entries, bank b entry w in slice ``b*HVF_WCODES + w``
+     - both banks' window entries with their tails, bank b entry w in slice ``b*HVF_WCODES + w``
    * - ``cfg_bank_edge``
      - out
      - ``2*HVF_WCODES*HVF_EDGE_W``
@@ -252,6 +252,10 @@ APB4 slave ports as at the top, plus:
      - out
      - ``2*HVF_SB_MAX*HVF_CONST_W``
      - both banks' REF_DELAY tables, bank b subband j in slice ``b*HVF_SB_MAX + j``
+   * - ``cfg_bank_scale``
+     - out
+     - ``2*HVF_SB_MAX*HVF_SCALE_W``
+     - both banks' SCALE tables, bank b subband j in slice ``b*HVF_SB_MAX + j``
    * - ``cfg_gen_bump``
      - out
      - 1
@@ -271,7 +275,7 @@ APB4 slave ports as at the top, plus:
    * - ``out_ref_release``, ``out_ref_bank``
      - in
      - 1, 1
-     - pulse: a record referencing that bank retired
+     - pulse: a record referencing that bank retired, at the edge after its last word
    * - ``dly_const_rd_en``, ``dly_const_rd_bank``, ``dly_const_rd_addr``
      - in
      - 1, 1, ``HVF_CH_W-2``
@@ -316,7 +320,7 @@ The address, direction, write data and strobes are decoded in the setup phase in
 
    * - access
      - ``pready`` high in access cycle
-   * - refused, own register, forwarded write, bank parameter, window entry, edge margin or REF_DELAY entry, mask table write
+   * - refused, own register, forwarded write, bank parameter, window entry, edge margin, tail, REF_DELAY or SCALE entry, mask table write
      - 2
    * - delay or log-frequency table, mask table read, gain table write
      - 3
@@ -324,6 +328,28 @@ The address, direction, write data and strobes are decoded in the setup phase in
      - 4
 
 An access whose setup phase falls in reset has no decode captured. It is decoded in its first access cycle and everything above happens one cycle later. Reset clears the bank registers, so a switch made this way is always refused.
+
+The bank parameters, window entries, edge margins, tails, REF_DELAY and SCALE entries are flops in ``hvf_cfg_bank`` and leave the unit as they are held. A SCALE write above ``HVF_SCALE_ONE`` is refused in the access cycle from the registered write data, as the RING_DEPTH range is. The validity flag of each window entry is registered every cycle from the full 16-bit fields, so it is correct one cycle after a write of either the entry's on-pulse or its tail. An invalid entry leaves with ``on`` 0.
+
+Each bank's SCALE_max is formed by ``hvf_cfg_smax``, one max tree of 64 leaves shared by both banks. A leaf is the bank's SCALE entry ANDed with its bit of a per-bank mask, which a SUBBANDS write sets to the subbands below the written value. The tree is registered after depths 4 and 2, and its root is written to the register of its bank at the third edge, so every stage holds at most two levels of 17-bit compare. Unused leaves are constant zero. The tree reads the bank of the last SUBBANDS or SCALE write and carries that bank with its stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - edge after the write is accepted
+     - SCALE_max tree
+     - switch to the written bank
+   * - 1
+     - first cut holds the new table
+     - none, the write is completing
+   * - 2
+     - second cut holds the new table
+     - refused
+   * - 3
+     - bank's SCALE_max register holds the new value
+     - accepted, the bank active from this edge
+
+An APB master that keeps the protocol cannot have a switch take effect before the third edge, so the refusal at the second edge is seen only by a master that starts its setup phase while ``pready`` of the write is high. Every bank that is active or referenced therefore carries its settled SCALE_max (``a_scale_max_settled`` in simulation, and ``p_switch_settled``, ``p_tree_value`` and ``p_tree_hold`` in the formal proofs).
 
 hvf_ingest
 ----------
@@ -672,4 +698,4 @@ hvf_out
 
 Takes the drop stream from hvf_cand, the result and vector streams from hvf_fit, every unit's ``*_evt`` and the forwarded register access. Gives ``m_axis_rec_*``, ``out_ref_release``/``out_ref_bank``, ``out_ob_rdata`` and ``irq``.
 
-The ``HVF_RES_WORDS`` words of a result are formed from the ``fit_res_*`` fields when the result is granted. The words of a vector are passed on as ``fit_vec_data`` gives them and are not counted, so ``fit_vec_last`` alone ends the vector record.
+The ``HVF_RES_WORDS`` words of a result are formed from the ``fit_res_*`` fields when the result is granted. ``out_ref_release`` and ``out_ref_bank`` are flops loaded at every edge from the record slice, so a reference retires at the edge after the last word of its record is accepted. The record events and the retirement that feeds the RECORDS count are registered at the acceptance edge as well, so the counters and the coalescing count move at the edge at which the reference retires, as before the release was registered. The words of a vector are passed on as ``fit_vec_data`` gives them and are not counted, so ``fit_vec_last`` alone ends the vector record.
