@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 Two units carry formal proofs at a reduced build: the bank isolation of
-hvf_cfg and the retention check of the fetch reorder buffer. Each proof is a
+hvf_cfg with the SCALE_max tree of its banks, and the retention check of the
+fetch reorder buffer. Each proof is a
 SymbiYosys job in ``dv/formal`` that reads the unit's RTL and a checker from
 ``dv/checkers`` with ``FORMAL`` defined. Under ``FORMAL`` the checker states
 its properties as immediate assertions and constrains the unit's inputs with
@@ -23,7 +24,7 @@ every faulted proof fails on the property the fault is aimed at.
 Results
 -------
 
-Both proofs use the build ``HVF_CHANNELS=1024``, ``HVF_SUBBANDS=4`` and
+Every proof uses the build ``HVF_CHANNELS=1024``, ``HVF_SUBBANDS=4`` and
 ``HVF_MAX_WINDOW=32``. The beam count, sequence width (32 bits), read data
 width (256 bits), 32 reorder-buffer entries and four read IDs are fixed by
 the design and are not reduced. Run times are for one core.
@@ -42,7 +43,7 @@ the design and are not reduced. Run times are for one core.
      - abc pdr
      - unbounded
      - proved
-     - 5 s for the six hvf_cfg properties
+     - 6 s for the seven hvf_cfg properties
    * - ``p_table_closed``: no table RAM access, read or write, from APB reaches a bank that is active or holds a reference
      - hvf_cfg
      - abc pdr
@@ -71,6 +72,24 @@ the design and are not reduced. Run times are for one core.
      - hvf_cfg
      - abc pdr
      - unbounded
+     - proved
+     -
+   * - ``p_switch_settled``: no bank becomes active within three edges of an accepted SUBBANDS or SCALE write to it
+     - hvf_cfg
+     - abc pdr
+     - unbounded
+     - proved
+     -
+   * - ``p_tree_value``: the SCALE_max written at an edge is the largest enabled scale of the bank the tree read three edges before
+     - hvf_cfg_smax
+     - smtbmc bitwuzla
+     - induction, 5 cycles
+     - proved
+     - 1 s for the two hvf_cfg_smax properties
+   * - ``p_tree_hold``: the SCALE_max of the other bank holds
+     - hvf_cfg_smax
+     - smtbmc bitwuzla
+     - induction, 5 cycles
      - proved
      -
    * - ``p_release_after_check``: no beat of a burst is released before its last beat is accepted and checked
@@ -113,19 +132,28 @@ counterexample.
      - step 2
    * - ``p_table_closed``
      - table engine follows the live APB bank bit after its first cycle
-     - step 10
+     - step 12
    * - ``p_register_closed``
      - bank busy check applied to tables only
-     - step 9
+     - step 13
    * - ``p_switch_only``
      - switch accepted to an inconsistent bank
-     - step 4
+     - step 5
    * - ``p_switch_to_free``
      - switch accepted to a referenced bank
-     - step 24
+     - step 22
    * - ``p_done_bound``
      - switch leaves no switch-done pending
-     - step 15
+     - step 16
+   * - ``p_switch_settled``
+     - switch accepted while the SCALE_max tree settles
+     - step 9
+   * - ``p_tree_value``
+     - leaves not masked by SUBBANDS
+     - step 4
+   * - ``p_tree_hold``
+     - root written to both banks
+     - step 4
    * - ``p_release_after_check``
      - data entries released without waiting for their return
      - step 5
@@ -139,13 +167,24 @@ counterexample.
 Environment
 -----------
 
-In both proofs reset is asserted in the first cycle only.
+In every proof reset is asserted in the first cycle only.
 
 In the hvf_cfg proof the APB inputs are free, also against the APB protocol,
-as are ``ing_bump_busy`` and the candidate intake. A release is made only on a
-bank whose shadow count is not zero, an intake never overflows the count, and
-the delay and mask read ports read only banks that still hold a reference
-after the releases of the cycle.
+as are ``ing_bump_busy`` and the candidate intake. A free master can request a
+switch two edges after a SUBBANDS or SCALE write, one edge earlier than the
+protocol allows, so the proof covers the refusal of that switch. A release is
+made only on a bank whose shadow count is not zero, an intake never overflows
+the count, and the delay and mask read ports read only banks that still hold a
+reference after the releases of the cycle. The release is otherwise free, so
+the proof holds for any cycle at which hvf_out retires a record's reference,
+the edge after its last word included.
+
+In the hvf_cfg_smax proof the selected bank, both SCALE tables and both
+subband masks are free in every cycle. Together with ``p_switch_settled``, and
+with the bank isolation that keeps the tables of an active bank still, the two
+tree properties give the rule of the specification that a bank carries its
+settled SCALE_max from the first cycle it is active. The simulator checks that
+rule directly with ``a_scale_max_settled`` of ``hvf_cfg_chk``.
 
 In the reorder-buffer proof the allocation, read data and mask credit inputs
 are free within these rules: allocation only while ``fch_rob_room`` is high,

@@ -19,5 +19,7 @@ bind hvf_cfg hvf_formal_cfg_chk u_hvf_formal_cfg_chk (
     .dly_const_rd_en  (dly_const_rd_en),
     .dly_const_rd_bank(dly_const_rd_bank),
     .msk_tbl_rd_en    (msk_tbl_rd_en),
-    .msk_tbl_rd_bank  (msk_tbl_rd_bank)
+    .msk_tbl_rd_bank  (msk_tbl_rd_bank),
+    .scale_write      (u_bank.bk_wr_smax),
+    .scale_bank       (u_bank.bank_wr_bank)
 );

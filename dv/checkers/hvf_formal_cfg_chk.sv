@@ -22,7 +22,9 @@ module hvf_formal_cfg_chk #(
     input logic                dly_const_rd_en,
     input logic                dly_const_rd_bank,
     input logic                msk_tbl_rd_en,
-    input logic                msk_tbl_rd_bank
+    input logic                msk_tbl_rd_bank,
+    input logic                scale_write,
+    input logic                scale_bank
 );
 
   localparam int WAIT_W = $clog2(DONE_CYCLES + 1);
@@ -100,6 +102,22 @@ module hvf_formal_cfg_chk #(
     end
   end
 
+  // SUBBANDS or SCALE writes accepted at the last three edges, per bank
+  logic [1:0] scale_written_q[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int age = 0; age < 3; age++) scale_written_q[age] <= '0;
+    end else begin
+      scale_written_q[0] <= scale_write ? (scale_bank ? 2'b10 : 2'b01) : 2'b00;
+      scale_written_q[1] <= scale_written_q[0];
+      scale_written_q[2] <= scale_written_q[1];
+    end
+  end
+
+  wire [1:0] written_any = scale_written_q[0] | scale_written_q[1] | scale_written_q[2];
+  wire recently_written = cfg_active_bank ? written_any[1] : written_any[0];
+
 `ifdef FORMAL
 
   // reset in the first cycle only
@@ -136,6 +154,7 @@ module hvf_formal_cfg_chk #(
       p_switch_only : assert (!active_changed || request_q && target_ok_q && cfg_active_valid);
       p_switch_to_free : assert (!active_changed || shadow_q[cfg_active_bank] == '0);
       p_done_bound : assert (!(waiting && wait_q == WAIT_LAST));
+      p_switch_settled : assert (!active_changed || !recently_written);
     end
   end
 
@@ -169,6 +188,10 @@ module hvf_formal_cfg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       waiting && wait_q == '0 |-> ##[0:DONE_CYCLES-1] switch_done)
   else $error("%m: switch-done not raised within %0d cycles of the old bank draining", DONE_CYCLES);
+
+  a_switch_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) active_changed |-> !recently_written)
+  else $error("%m: bank %0d made active less than three edges after a SUBBANDS or SCALE write", cfg_active_bank);
 
   c_done_after_drain :
   cover property (@(posedge clk) disable iff (!rst_n) owed_q && out_ref_release ##[1:$] switch_done);
