@@ -1,57 +1,66 @@
 module hvf_delay_chk #(
-    parameter int JOB_W     = 8,
-    parameter int SPAN_W    = 8,
-    parameter int BEAM_LSB  = 0,
-    parameter int BEAM_W    = 5,
-    parameter int GEN_LSB   = 0,
-    parameter int GEN_W     = 8,
-    parameter int LANES     = 32,
-    parameter int ENTRY_W   = 24,
-    parameter int FRAC_LSB  = 0,
-    parameter int FRAC_W    = 8,
-    parameter int ROWOFF_W  = 18,
-    parameter int DMODE_LSB = 0,
-    parameter int ON_LSB    = 0,
-    parameter int PRE_LSB   = 0,
-    parameter int POST_LSB  = 0,
-    parameter int GUARD_LSB = 0,
-    parameter int WIN_W     = 11,
-    parameter int GUARD_W   = 10
+    parameter int JOB_W      = 8,
+    parameter int SPAN_W     = 8,
+    parameter int BEAM_LSB   = 0,
+    parameter int BEAM_W     = 5,
+    parameter int GEN_LSB    = 0,
+    parameter int GEN_W      = 8,
+    parameter int LANES      = 32,
+    parameter int ENTRY_W    = 24,
+    parameter int FRAC_LSB   = 0,
+    parameter int FRAC_W     = 8,
+    parameter int ROWOFF_W   = 18,
+    parameter int DMODE_LSB  = 0,
+    parameter int ON_LSB     = 0,
+    parameter int PRE_LSB    = 0,
+    parameter int POST_LSB   = 0,
+    parameter int GUARD_LSB  = 0,
+    parameter int WIN_W      = 11,
+    parameter int GUARD_W    = 10,
+    parameter int TAIL_LSB   = 0,
+    parameter int BANK_LSB   = 0,
+    parameter int SB_MAX     = 16,
+    parameter int SB_W       = 4,
+    parameter int SCALE_W    = 17,
+    parameter int SCALE_FRAC = 16
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     cnd_job_valid,
-    input logic                     cnd_job_ready,
-    input logic [        JOB_W-1:0] cnd_job,
-    input logic                     cnd_job_stale,
-    input logic                     ing_bc_valid,
-    input logic [       BEAM_W-1:0] ing_bc_beam,
-    input logic [        GEN_W-1:0] ing_bc_gen,
-    input logic                     cfg_gen_bump,
-    input logic [      2*JOB_W-1:0] dly_slot_job,
-    input logic [              1:0] dly_slot_stale,
-    input logic                     dly_span_valid,
-    input logic                     dly_span_ready,
-    input logic [       SPAN_W-1:0] span_payload,
-    input logic                     dly_span_slot,
-    input logic                     dly_span_sb_last,
-    input logic                     int_slot_free,
-    input logic                     int_slot_free_id,
-    input logic                     int_dly_rd_en,
-    input logic                     int_dly_rd_slot,
-    input logic                     dly_const_rd_en,
-    input logic [              1:0] slot_busy,
-    input logic                     slot_next,
-    input logic                     eng_busy,
-    input logic                     eng_slot,
-    input logic                     iss_active,
-    input logic                     ram_wen,
-    input logic [LANES*ENTRY_W-1:0] ram_wdata,
-    input logic                     eng_linear,
-    input logic [      ENTRY_W-1:0] eng_limit,
-    input logic [     ROWOFF_W-1:0] dly_span_first,
-    input logic [     ROWOFF_W-1:0] dly_span_last,
-    input logic [        JOB_W-1:0] dly_span_job
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        cnd_job_valid,
+    input logic                        cnd_job_ready,
+    input logic [           JOB_W-1:0] cnd_job,
+    input logic                        cnd_job_stale,
+    input logic                        ing_bc_valid,
+    input logic [          BEAM_W-1:0] ing_bc_beam,
+    input logic [           GEN_W-1:0] ing_bc_gen,
+    input logic                        cfg_gen_bump,
+    input logic [         2*JOB_W-1:0] dly_slot_job,
+    input logic [                 1:0] dly_slot_stale,
+    input logic                        dly_span_valid,
+    input logic                        dly_span_ready,
+    input logic [          SPAN_W-1:0] span_payload,
+    input logic                        dly_span_slot,
+    input logic                        dly_span_sb_last,
+    input logic                        int_slot_free,
+    input logic                        int_slot_free_id,
+    input logic                        int_dly_rd_en,
+    input logic                        int_dly_rd_slot,
+    input logic                        dly_const_rd_en,
+    input logic [                 1:0] slot_busy,
+    input logic                        slot_next,
+    input logic                        eng_busy,
+    input logic                        eng_slot,
+    input logic                        iss_active,
+    input logic                        ram_wen,
+    input logic [   LANES*ENTRY_W-1:0] ram_wdata,
+    input logic                        eng_linear,
+    input logic [         ENTRY_W-1:0] eng_limit,
+    input logic [        ROWOFF_W-1:0] dly_span_first,
+    input logic [        ROWOFF_W-1:0] dly_span_last,
+    input logic [           JOB_W-1:0] dly_span_job,
+    input logic [            SB_W-1:0] dly_span_sb,
+    input logic [           WIN_W-1:0] dly_span_tail,
+    input logic [2*SB_MAX*SCALE_W-1:0] cfg_bank_scale
 );
 
   hvf_hs_chk #(
@@ -184,21 +193,43 @@ module hvf_delay_chk #(
       ram_wen && !eng_linear |-> !word_has_fraction)
   else $error("%m: fractional delay written for a nearest-mode job");
 
-  // a span covers at least the job's window, with the extra row of linear mode
+  // a span carries its subband's tail, and covers at least the job's window with the extra row
+  // of linear mode and that tail
   logic [ROWOFF_W-1:0] span_rows;
   logic [ROWOFF_W-1:0] window_rows;
+  logic [WIN_W-1:0] expected_tail;
+  int scale_index;
+  longint unsigned tail_product;
 
   always_comb begin
+    scale_index = int'(dly_span_job[BANK_LSB]) * SB_MAX + int'(dly_span_sb);
+    tail_product = longint'(dly_span_job[TAIL_LSB+:WIN_W]) *
+        longint'(cfg_bank_scale[scale_index*SCALE_W+:SCALE_W]);
+    expected_tail = WIN_W'((tail_product + (64'd1 << SCALE_FRAC) - 1) >> SCALE_FRAC);
     span_rows = dly_span_last - dly_span_first;
     window_rows = ROWOFF_W'(dly_span_job[PRE_LSB+:WIN_W]) + ROWOFF_W'(dly_span_job[ON_LSB+:WIN_W]) +
         ROWOFF_W'(dly_span_job[POST_LSB+:WIN_W]) + 2 * ROWOFF_W'(dly_span_job[GUARD_LSB+:GUARD_W]) +
-        ROWOFF_W'(dly_span_job[DMODE_LSB]) - ROWOFF_W'(1);
+        ROWOFF_W'(dly_span_job[DMODE_LSB]) + ROWOFF_W'(dly_span_tail) - ROWOFF_W'(1);
   end
+
+  a_span_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) dly_span_valid |-> dly_span_tail == expected_tail)
+  else
+    $error(
+        "%m: subband %0d tail %0d, its TAIL and SCALE give %0d",
+        dly_span_sb,
+        dly_span_tail,
+        expected_tail
+    );
 
   a_span_covers_window :
   assert property (@(posedge clk) disable iff (!rst_n) dly_span_valid |-> span_rows >= window_rows)
   else
     $error("%m: span of %0d rows shorter than the window of %0d", span_rows + 1, window_rows + 1);
+
+  c_tail_span :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dly_span_valid && dly_span_ready && dly_span_tail != '0);
 
   c_linear_span :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -10,6 +10,7 @@ module hvf_delay (
     ing_bc_gen,
     cfg_gen_bump,
     cfg_bank_param,
+    cfg_bank_scale,
     dly_const_rd_en,
     dly_const_rd_bank,
     dly_const_rd_addr,
@@ -30,6 +31,7 @@ module hvf_delay (
     dly_span_last,
     dly_span_flags,
     dly_span_sb_last,
+    dly_span_tail,
     dly_span_job
 );
 
@@ -45,6 +47,7 @@ module hvf_delay (
   input wire [HVF_JOB_W-1:0] cnd_job;
   input wire cnd_job_stale;
   input wire [2*HVF_BP_W-1:0] cfg_bank_param;
+  input wire [2*HVF_SB_MAX*HVF_SCALE_W-1:0] cfg_bank_scale;
 
   // generation changes from the ring broadcast
   input wire ing_bc_valid;
@@ -81,6 +84,7 @@ module hvf_delay (
   output wire [HVF_ROWOFF_W-1:0] dly_span_last;
   output wire [HVF_FLAGS_W-1:0] dly_span_flags;
   output wire dly_span_sb_last;
+  output wire [HVF_WIN_W-1:0] dly_span_tail;
   output wire [HVF_JOB_W-1:0] dly_span_job;
 
   localparam integer LANES_PER_READ = 4;
@@ -94,7 +98,9 @@ module hvf_delay (
   localparam integer SIDE_W = HVF_ROWOFF_W;
   localparam integer SPAN_DEPTH = 4;
   localparam integer CREDIT_W = $clog2(SPAN_DEPTH + 1);
-  localparam integer SPAN_W = 1 + HVF_SB_W + 2 * HVF_ROWOFF_W + HVF_FLAGS_W + 1;
+  localparam integer SPAN_W = 1 + HVF_SB_W + 2 * HVF_ROWOFF_W + HVF_FLAGS_W + HVF_WIN_W + 1;
+  localparam integer TPROD_W = HVF_WIN_W + HVF_SCALE_W;
+  localparam integer BANK_SCALE_W = HVF_SB_MAX * HVF_SCALE_W;
   localparam [PROD_W-1:0] ROUND_HALF = {{(PROD_W - 1) {1'b0}}, 1'b1} << (HVF_CONST_FRAC - 1);
   localparam [PROD_W-1:0] ROUND_FINE = {{(PROD_W - 1) {1'b0}}, 1'b1} << (FINE_LSB - 1);
   localparam [CREDIT_W-1:0] CREDIT_FULL = SPAN_DEPTH[CREDIT_W-1:0];
@@ -108,6 +114,7 @@ module hvf_delay (
   wire [HVF_WIN_W-1:0] job_pre = cnd_job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] job_post = cnd_job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W];
   wire [HVF_GUARD_W-1:0] job_guard = cnd_job[HVF_JOB_WIN_LSB+HVF_WENT_GUARD_LSB+:HVF_GUARD_W];
+  wire [HVF_WIN_W-1:0] job_tail = cnd_job[HVF_JOB_WIN_LSB+HVF_WENT_TAIL_LSB+:HVF_WIN_W];
   wire [HVF_SBCNT_W-1:0] job_subbands =
       cfg_bank_param[job_bank*HVF_BP_W+HVF_BP_SUBBANDS_LSB+:HVF_SBCNT_W];
   wire [HVF_SBGRPCNT_W-1:0] job_words =
@@ -138,6 +145,7 @@ module hvf_delay (
   reg [HVF_CONST_W-1:0] eng_cmax_q;
   reg [SIDE_W-1:0] eng_before_q;
   reg [SIDE_W-1:0] eng_after_q;
+  reg [HVF_WIN_W-1:0] eng_tail_q;
   reg [HVF_SBCNT_W-1:0] eng_subbands_q;
   reg [HVF_SBGRPCNT_W-1:0] eng_words_q;
 
@@ -250,6 +258,7 @@ module hvf_delay (
       eng_cmax_q              <= job_cmax;
       eng_before_q            <= job_before;
       eng_after_q             <= job_after;
+      eng_tail_q              <= job_tail;
       eng_subbands_q          <= job_subbands;
       eng_words_q             <= job_words;
     end
@@ -389,6 +398,27 @@ module hvf_delay (
   // tag fields at stage 4
   wire [LANE_SEL_W-1:0] mul_lane_s4 = mul_tag_s4[LANE_SEL_W-1:0];
 
+  // subband tail X_j beside the multiplier, from the subband of each quad's tag
+  wire [HVF_SB_W-1:0] mul_sb_s1 = mul_tag_s1[LANE_SEL_W+HVF_GROUP_W+:HVF_SB_W];
+  wire [BANK_SCALE_W-1:0] mul_bank_scale_s1 = eng_bank_q ?
+      cfg_bank_scale[BANK_SCALE_W+:BANK_SCALE_W] : cfg_bank_scale[0+:BANK_SCALE_W];
+  reg [HVF_SCALE_W-1:0] mul_scale_s2;
+  reg [TPROD_W-1:0] mul_tail_prod_s3;
+  reg [HVF_WIN_W-1:0] mul_tail_s4;
+
+  // SCALE is at most 1.0, so X_j is at most TAIL and the top bit of the rounded product is unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TPROD_W-HVF_SCALE_FRAC-1:0] mul_tail_floor_s3 = mul_tail_prod_s3[TPROD_W-1:HVF_SCALE_FRAC];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HVF_WIN_W-1:0] mul_tail_round_s3 = mul_tail_floor_s3[HVF_WIN_W-1:0] +
+      {{(HVF_WIN_W - 1) {1'b0}}, |mul_tail_prod_s3[HVF_SCALE_FRAC-1:0]};
+
+  always @(posedge clk) begin
+    mul_scale_s2 <= mul_bank_scale_s1[mul_sb_s1*HVF_SCALE_W+:HVF_SCALE_W];
+    mul_tail_prod_s3 <= eng_tail_q * mul_scale_s2;
+    mul_tail_s4 <= mul_tail_round_s3;
+  end
+
   // gather words and the least and greatest delay of each quad
   reg acc_valid_s5;
   reg [TAG_W-1:0] acc_tag_s5;
@@ -396,6 +426,7 @@ module hvf_delay (
   reg [HVF_DELAY_W-1:0] acc_quad_min_s5;
   reg [HVF_DELAY_W-1:0] acc_quad_max_s5;
   reg acc_quad_clip_s5;
+  reg [HVF_WIN_W-1:0] acc_tail_s5;
 
   wire [HVF_DELAY_W-1:0] acc_d0 = mul_entry_s4[0*HVF_DENTRY_W+HVF_DENT_ROWS_LSB+:HVF_DELAY_W];
   wire [HVF_DELAY_W-1:0] acc_d1 = mul_entry_s4[1*HVF_DENTRY_W+HVF_DENT_ROWS_LSB+:HVF_DELAY_W];
@@ -419,6 +450,7 @@ module hvf_delay (
     acc_quad_min_s5  <= (acc_min23 < acc_min01) ? acc_min23 : acc_min01;
     acc_quad_max_s5  <= (acc_max23 > acc_max01) ? acc_max23 : acc_max01;
     acc_quad_clip_s5 <= |mul_clip_s4;
+    acc_tail_s5      <= mul_tail_s4;
     if (mul_valid_s4) begin
       acc_word_q[mul_lane_s4*LANES_PER_READ*HVF_DENTRY_W+:LANES_PER_READ*HVF_DENTRY_W] <=
           mul_entry_s4;
@@ -453,6 +485,8 @@ module hvf_delay (
   reg [HVF_DELAY_W-1:0] span_min_s6;
   reg [HVF_DELAY_W-1:0] span_max_s6;
   reg span_clip_s6;
+  reg [HVF_WIN_W-1:0] span_tail_s6;
+  reg [SIDE_W-1:0] span_after_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,17 +508,19 @@ module hvf_delay (
       run_max_q  <= run_max_next;
       run_clip_q <= run_clip_next;
     end
-    span_sb_s6   <= acc_sb_s5;
-    span_min_s6  <= run_min_next;
-    span_max_s6  <= run_max_next;
+    span_sb_s6 <= acc_sb_s5;
+    span_min_s6 <= run_min_next;
+    span_max_s6 <= run_max_next;
     span_clip_s6 <= run_clip_next;
+    span_tail_s6 <= acc_tail_s5;
+    span_after_s6 <= eng_after_q + {{(SIDE_W - HVF_WIN_W) {1'b0}}, acc_tail_s5};
   end
 
   // span rows, pushed two cycles after the subband's last word is written
   wire [HVF_ROWOFF_W-1:0] span_first = {{(HVF_ROWOFF_W - HVF_DELAY_W) {1'b0}}, span_min_s6} -
       eng_before_q;
   wire [HVF_ROWOFF_W-1:0] span_last = {{(HVF_ROWOFF_W - HVF_DELAY_W) {1'b0}}, span_max_s6} +
-      eng_after_q;
+      span_after_s6;
   reg [HVF_FLAGS_W-1:0] span_flags;
   always @(*) begin
     span_flags = {HVF_FLAGS_W{1'b0}};
@@ -506,7 +542,9 @@ module hvf_delay (
   end
 
   always @(posedge clk) begin
-    span_data_q <= {span_job_end_s6, span_flags, span_last, span_first, span_sb_s6, eng_slot_q};
+    span_data_q <= {
+      span_job_end_s6, span_tail_s6, span_flags, span_last, span_first, span_sb_s6, eng_slot_q
+    };
   end
 
   assign span_done = span_push_q & span_job_end_q;
@@ -542,6 +580,7 @@ module hvf_delay (
   assign dly_span_first   = span_head[1+HVF_SB_W+:HVF_ROWOFF_W];
   assign dly_span_last    = span_head[1+HVF_SB_W+HVF_ROWOFF_W+:HVF_ROWOFF_W];
   assign dly_span_flags   = span_head[1+HVF_SB_W+2*HVF_ROWOFF_W+:HVF_FLAGS_W];
+  assign dly_span_tail    = span_head[1+HVF_SB_W+2*HVF_ROWOFF_W+HVF_FLAGS_W+:HVF_WIN_W];
   assign dly_span_sb_last = span_head[SPAN_W-1];
   assign dly_span_job     = slot_job_q[dly_span_slot];
   assign dly_slot_job     = {slot_job_q[1], slot_job_q[0]};

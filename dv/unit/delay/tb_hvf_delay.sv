@@ -6,39 +6,41 @@ module tb_hvf_delay;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int MAX_JOBS = 64;
 
-  logic                     clk = 1'b0;
-  logic                     rst_n = 1'b1;
+  logic                                clk = 1'b0;
+  logic                                rst_n = 1'b1;
 
-  logic                     cnd_job_valid = 1'b0;
-  logic                     cnd_job_ready;
-  logic [    HVF_JOB_W-1:0] cnd_job = '0;
-  logic                     cnd_job_stale = 1'b0;
-  logic                     ing_bc_valid = 1'b0;
-  logic [   HVF_BEAM_W-1:0] ing_bc_beam = '0;
-  logic [    HVF_GEN_W-1:0] ing_bc_gen = '0;
-  logic                     cfg_gen_bump = 1'b0;
-  logic [   2*HVF_BP_W-1:0] cfg_bank_param;
-  logic                     dly_const_rd_en;
-  logic                     dly_const_rd_bank;
-  logic [     HVF_CH_W-3:0] dly_const_rd_addr;
-  logic [4*HVF_CONST_W-1:0] cfg_const_rd_data;
-  logic                     int_dly_rd_en = 1'b0;
-  logic                     int_dly_rd_slot = 1'b0;
-  logic [  HVF_GROUP_W-1:0] int_dly_rd_group = '0;
-  logic [  HVF_DWORD_W-1:0] dly_rd_data;
-  logic                     int_slot_free = 1'b0;
-  logic                     int_slot_free_id = 1'b0;
-  logic [  2*HVF_JOB_W-1:0] dly_slot_job;
-  logic [              1:0] dly_slot_stale;
-  logic                     dly_span_valid;
-  logic                     dly_span_ready = 1'b0;
-  logic                     dly_span_slot;
-  logic [     HVF_SB_W-1:0] dly_span_sb;
-  logic [ HVF_ROWOFF_W-1:0] dly_span_first;
-  logic [ HVF_ROWOFF_W-1:0] dly_span_last;
-  logic [  HVF_FLAGS_W-1:0] dly_span_flags;
-  logic                     dly_span_sb_last;
-  logic [    HVF_JOB_W-1:0] dly_span_job;
+  logic                                cnd_job_valid = 1'b0;
+  logic                                cnd_job_ready;
+  logic [               HVF_JOB_W-1:0] cnd_job = '0;
+  logic                                cnd_job_stale = 1'b0;
+  logic                                ing_bc_valid = 1'b0;
+  logic [              HVF_BEAM_W-1:0] ing_bc_beam = '0;
+  logic [               HVF_GEN_W-1:0] ing_bc_gen = '0;
+  logic                                cfg_gen_bump = 1'b0;
+  logic [              2*HVF_BP_W-1:0] cfg_bank_param;
+  logic [2*HVF_SB_MAX*HVF_SCALE_W-1:0] cfg_bank_scale;
+  logic                                dly_const_rd_en;
+  logic                                dly_const_rd_bank;
+  logic [                HVF_CH_W-3:0] dly_const_rd_addr;
+  logic [           4*HVF_CONST_W-1:0] cfg_const_rd_data;
+  logic                                int_dly_rd_en = 1'b0;
+  logic                                int_dly_rd_slot = 1'b0;
+  logic [             HVF_GROUP_W-1:0] int_dly_rd_group = '0;
+  logic [             HVF_DWORD_W-1:0] dly_rd_data;
+  logic                                int_slot_free = 1'b0;
+  logic                                int_slot_free_id = 1'b0;
+  logic [             2*HVF_JOB_W-1:0] dly_slot_job;
+  logic [                         1:0] dly_slot_stale;
+  logic                                dly_span_valid;
+  logic                                dly_span_ready = 1'b0;
+  logic                                dly_span_slot;
+  logic [                HVF_SB_W-1:0] dly_span_sb;
+  logic [            HVF_ROWOFF_W-1:0] dly_span_first;
+  logic [            HVF_ROWOFF_W-1:0] dly_span_last;
+  logic [             HVF_FLAGS_W-1:0] dly_span_flags;
+  logic                                dly_span_sb_last;
+  logic [               HVF_WIN_W-1:0] dly_span_tail;
+  logic [               HVF_JOB_W-1:0] dly_span_job;
 
   localparam int CLOCK_PERIOD = 10;
 
@@ -56,6 +58,7 @@ module tb_hvf_delay;
       .ing_bc_gen       (ing_bc_gen),
       .cfg_gen_bump     (cfg_gen_bump),
       .cfg_bank_param   (cfg_bank_param),
+      .cfg_bank_scale   (cfg_bank_scale),
       .dly_const_rd_en  (dly_const_rd_en),
       .dly_const_rd_bank(dly_const_rd_bank),
       .dly_const_rd_addr(dly_const_rd_addr),
@@ -76,6 +79,7 @@ module tb_hvf_delay;
       .dly_span_last    (dly_span_last),
       .dly_span_flags   (dly_span_flags),
       .dly_span_sb_last (dly_span_sb_last),
+      .dly_span_tail    (dly_span_tail),
       .dly_span_job     (dly_span_job)
   );
 
@@ -108,6 +112,23 @@ module tb_hvf_delay;
 
   logic [HVF_BP_W-1:0] bank_param_q[2];
   assign cfg_bank_param = {bank_param_q[1], bank_param_q[0]};
+
+  // SCALE tables, bank-major
+  int bank_scale[2][HVF_SB_MAX];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      for (int j = 0; j < HVF_SB_MAX; j++) begin
+        cfg_bank_scale[(b*HVF_SB_MAX+j)*HVF_SCALE_W+:HVF_SCALE_W] = HVF_SCALE_W'(bank_scale[b][j]);
+      end
+    end
+  end
+
+  function automatic int tail_rows(input int tail, input int scale);
+    longint unsigned product;
+    product = longint'(tail) * longint'(scale);
+    return int'((product + 65535) / 65536);
+  endfunction
 
   // table read port, HVF_TBL_LAT cycles
   logic tbl_en_q  [HVF_TBL_LAT];
@@ -168,6 +189,8 @@ module tb_hvf_delay;
     longint d8max;
     int rows_before;
     int rows_after;
+    int tail;
+    int tails[HVF_SB_MAX];
     int subbands;
     int sbch;
     int slot;
@@ -206,10 +229,11 @@ module tb_hvf_delay;
 
   function automatic job_t make_job(input int bank, input int m, input logic [31:0] seq,
                                     input int on, input int pre, input int post, input int guard,
-                                    input int beam, input bit linear = 0);
+                                    input int beam, input bit linear = 0, input int tail = 0);
     job_t job;
     logic [HVF_WENT_W-1:0] win;
     logic [31:0] last;
+    int tail_max;
     job.bank = bank;
     job.m = m;
     job.linear = linear;
@@ -217,6 +241,12 @@ module tb_hvf_delay;
     job.dmax = linear ? int'(job.d8max >> HVF_DFRAC_W) : int'(raw_delay(m, bank_cmax[bank]));
     job.rows_before = pre + guard;
     job.rows_after = on + int'(linear) + guard + post - 1;
+    job.tail = tail;
+    tail_max = 0;
+    for (int j = 0; j < HVF_SB_MAX; j++) begin
+      job.tails[j] = tail_rows(tail, bank_scale[bank][j]);
+      if (j < bank_subbands[bank] && job.tails[j] > tail_max) tail_max = job.tails[j];
+    end
     job.subbands = bank_subbands[bank];
     job.sbch = bank_sbch[bank];
     job.slot = -1;
@@ -229,7 +259,8 @@ module tb_hvf_delay;
     win[HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(pre);
     win[HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
     win[HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = HVF_GUARD_W'(guard);
-    last = seq + 32'(job.dmax) + 32'(job.rows_after);
+    win[HVF_WENT_TAIL_LSB+:HVF_WIN_W] = HVF_WIN_W'(tail);
+    last = seq + 32'(job.dmax) + 32'(job.rows_after) + 32'(tail_max);
     job.desc = '0;
     job.desc[HVF_JOB_BEAM_LSB+:HVF_JOB_BEAM_W] = HVF_JOB_BEAM_W'(beam);
     job.desc[HVF_JOB_SEQ_LSB+:HVF_SEQ_W] = seq;
@@ -357,7 +388,7 @@ module tb_hvf_delay;
       if (d > dmax) dmax = d;
     end
     first = HVF_ROWOFF_W'(dmin - accepted[index].rows_before);
-    last = HVF_ROWOFF_W'(dmax + accepted[index].rows_after);
+    last = HVF_ROWOFF_W'(dmax + accepted[index].rows_after + accepted[index].tails[sb]);
     flags = '0;
     flags[HVF_FLAG_TABLE] = table_flag;
     if (dly_span_first !== first || dly_span_last !== last)
@@ -381,6 +412,16 @@ module tb_hvf_delay;
     if (dly_span_flags !== flags)
       fail($sformatf("job %0d subband %0d flags %b, expected %b", index, sb, dly_span_flags, flags
            ));
+    if (dly_span_tail !== HVF_WIN_W'(accepted[index].tails[sb]))
+      fail($sformatf(
+           "job %0d subband %0d tail %0d, expected %0d (TAIL %0d)",
+           index,
+           sb,
+           dly_span_tail,
+           accepted[index].tails[sb],
+           accepted[index].tail
+           ));
+    note_tail(accepted[index], sb);
     clipped_spans += table_flag;
     if (accepted[index].linear) begin
       linear_spans++;
@@ -388,6 +429,28 @@ module tb_hvf_delay;
     end
     accepted[index].spans++;
     checked_spans++;
+  endtask
+
+  // tail cases seen on checked spans
+  int tail_spans = 0;
+  int tail_linear_spans = 0;
+  int tail_full_spans = 0;
+  int tail_zero_scale_spans = 0;
+  int tail_round_up_spans = 0;
+  int tail_widest_spans = 0;
+
+  task automatic note_tail(input job_t job, input int sb);
+    longint unsigned product;
+    int on;
+    on = int'(job.desc[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    product = longint'(job.tail) * longint'(bank_scale[job.bank][sb]);
+    if (job.tail == 0) return;
+    if (job.tails[sb] > 0) tail_spans++;
+    if (job.tails[sb] > 0 && job.linear) tail_linear_spans++;
+    if (bank_scale[job.bank][sb] == 32'h10000) tail_full_spans++;
+    if (bank_scale[job.bank][sb] == 0) tail_zero_scale_spans++;
+    if (product % 65536 == 1 && product > 65536) tail_round_up_spans++;
+    if (on + job.tail == HVF_WIN_MAX && job.tails[sb] > 0) tail_widest_spans++;
   endtask
 
   // integration model: reads each subband once its span is out, then frees the slot
@@ -628,6 +691,8 @@ module tb_hvf_delay;
     bank_param_q[bank] = bank_bundle(bank);
   endtask
 
+  int tail_percent = 0;
+
   task automatic random_layout(input int bank, input int cmax, input int clip_percent);
     int subbands;
     int sbch;
@@ -636,6 +701,19 @@ module tb_hvf_delay;
       sbch = HVF_LANES * $urandom_range(1, HVF_SBCH_MAX / HVF_LANES);
     end while (subbands * sbch > HVF_CH_MAX);
     set_bank(bank, subbands, sbch, cmax, clip_percent);
+    if (tail_percent > 0) random_scales(bank);
+  endtask
+
+  // scales from 0 to 1.0, the ends and the largest below 1.0 among them
+  task automatic random_scales(input int bank);
+    for (int j = 0; j < HVF_SB_MAX; j++) begin
+      case ($urandom % 8)
+        0: bank_scale[bank][j] = 0;
+        1: bank_scale[bank][j] = 32'h10000;
+        2: bank_scale[bank][j] = 32'hFFFF;
+        default: bank_scale[bank][j] = $urandom_range(0, 32'h10000);
+      endcase
+    end
   endtask
 
   function automatic int window_max();
@@ -650,6 +728,8 @@ module tb_hvf_delay;
     int pre;
     int post;
     int guard;
+    int tail;
+    int beam;
     logic [31:0] seq;
     on = $urandom_range(1, window_max());
     pre = $urandom_range(0, window_max());
@@ -658,7 +738,12 @@ module tb_hvf_delay;
     seq = ($urandom % 4 == 0) ? 32'hFFFF_FF00 + 32'($urandom_range(0, 511)) : 32'($urandom);
     linear = (linear_choice < 0) ? ($urandom % 100) < linear_percent : linear_choice != 0;
     if ($urandom % 8 == 0) on = 1;
-    to_send.push_back(make_job(bank, m, seq, on, pre, post, guard, $urandom_range(0, 31), linear));
+    tail = 0;
+    if (tail_percent > 0 && ($urandom % 100) < tail_percent) begin
+      tail = ($urandom % 4 == 0) ? HVF_WIN_MAX - on : $urandom_range(0, HVF_WIN_MAX - on);
+    end
+    beam = $urandom_range(0, 31);
+    to_send.push_back(make_job(bank, m, seq, on, pre, post, guard, beam, linear, tail));
   endtask
 
   // largest DM code whose D stays below 65,536 for this C_MAX
@@ -745,6 +830,47 @@ module tb_hvf_delay;
   endtask
 
   int busy_cycles;
+
+  // constant reads of each job in a row, one quad per cycle from quad 0 to its last
+  bit read_watch = 0;
+  int read_first_cycle;
+  int read_count;
+  int read_runs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && read_watch && dly_const_rd_en) begin
+      if (dly_const_rd_addr == '0) begin
+        read_first_cycle = cycle;
+        read_count = 0;
+      end
+      read_count++;
+      if (int'(dly_const_rd_addr) == bank_subbands[dly_const_rd_bank] * bank_sbch[dly_const_rd_bank] / 4 - 1) begin
+        if (cycle - read_first_cycle != read_count - 1)
+          fail($sformatf(
+               "%0d constant reads took %0d cycles", read_count, cycle - read_first_cycle + 1));
+        read_runs++;
+      end
+    end
+  end
+
+  // jobs of both banks and modes, given once with tails and once without
+  task automatic tail_rate_run(input bit with_tails, output int cycles);
+    int start;
+    start = cycle;
+    for (int i = 0; i < 8; i++) begin
+      int on;
+      int m;
+      int tail;
+      logic [31:0] seq;
+      on = 1 + (i * 7) % HVF_WIN_MAX;
+      m = 500 + 97 * i;
+      seq = 32'd20000 + 32'(100 * i);
+      tail = with_tails ? HVF_WIN_MAX - on : 0;
+      to_send.push_back(make_job(i % 2, m, seq, on, 2, 3, 1, i, (i / 2) % 2 == 1, tail));
+    end
+    drain(40000);
+    cycles = cycle - start;
+  endtask
 
   initial begin
     slot_owner[0] = -1;
@@ -862,6 +988,78 @@ module tb_hvf_delay;
     random_phases(3, 1'b1);
     linear_percent = 0;
 
+    // tails: X_j at SCALE 0 and 1.0, at and beside the rounding edges, with TAIL 0 and at the
+    // widest window, in both delay modes
+    begin
+      int scales[8];
+      int half;
+      int rest;
+      half = HVF_WIN_MAX / 2;
+      rest = HVF_WIN_MAX - half;
+      scales = '{0, 32'h10000, 32'hAAAB, 32'hAAAA, 32'h8000, 1, 32'hFFFF, 32'h4000};
+      valid_percent = 100;
+      ready_percent = 70;
+      read_gap_percent = 20;
+      free_delay_max = 20;
+      set_bank(0, 8, 2 * HVF_LANES, 1 << 19, 2);
+      set_bank(1, 8, 2 * HVF_LANES, 3 << 18, 2);
+      for (int j = 0; j < 8; j++) begin
+        bank_scale[0][j] = scales[j];
+        bank_scale[1][j] = scales[7-j];
+      end
+      for (int linear = 0; linear < 2; linear++) begin
+        // 3 x 0xAAAB is 2 x 2^16 + 1 and rounds up to 3, 3 x 0xAAAA rounds up to 2
+        to_send.push_back(make_job(0, 300, 32'd12000, 4, 3, 3, 2, 9, linear, 3));
+        to_send.push_back(make_job(0, 300, 32'd12000, 4, 3, 3, 2, 9, linear, 4));
+        to_send.push_back(make_job(0, 300, 32'd12000, 4, 3, 3, 2, 9, linear, 0));
+        to_send.push_back(make_job(0, 300, 32'd12000, 1, 0, 2, 0, 9, linear, HVF_WIN_MAX - 1));
+        to_send.push_back(make_job(1, 300, 32'd12000, 1, 0, 2, 0, 9, linear, HVF_WIN_MAX - 1));
+        to_send.push_back(make_job(1, 411, 32'hFFFF_FFF0, half, 5, 0, 7, 10, linear, rest));
+      end
+      drain(40000);
+      if (tail_full_spans == 0 || tail_zero_scale_spans == 0 || tail_round_up_spans == 0 ||
+          tail_widest_spans == 0 || tail_linear_spans == 0)
+        fail($sformatf(
+             "tail cases: full %0d zero %0d round-up %0d widest %0d linear %0d",
+             tail_full_spans,
+             tail_zero_scale_spans,
+             tail_round_up_spans,
+             tail_widest_spans,
+             tail_linear_spans
+             ));
+    end
+
+    // back-to-back jobs of both banks with different scales: the tails cost no cycle
+    begin
+      int tailed_cycles;
+      int plain_cycles;
+      int runs;
+      valid_percent = 100;
+      ready_percent = 100;
+      read_gap_percent = 0;
+      free_delay_max = 1;
+      set_bank(0, 4, HVF_CH_MAX / 4 > HVF_SBCH_MAX ? HVF_SBCH_MAX : HVF_CH_MAX / 4, 1 << 19, 2);
+      set_bank(1, 4, HVF_CH_MAX / 4 > HVF_SBCH_MAX ? HVF_SBCH_MAX : HVF_CH_MAX / 4, 1 << 18, 2);
+      read_watch = 1;
+      runs = read_runs;
+      tail_rate_run(1'b1, tailed_cycles);
+      tail_rate_run(1'b0, plain_cycles);
+      read_watch = 0;
+      $display("FIGURE tail_cycles_per_job %0d", tailed_cycles / 8);
+      if (tailed_cycles != plain_cycles)
+        fail($sformatf(
+             "8 jobs took %0d cycles with tails and %0d without", tailed_cycles, plain_cycles));
+      if (read_runs - runs != 16)
+        fail($sformatf("%0d of 16 jobs read their constants in one run", read_runs - runs));
+    end
+
+    // random tails and scales on random layouts, both delay modes
+    tail_percent   = 70;
+    linear_percent = 50;
+    random_phases(3, 1'b1);
+    linear_percent = 0;
+    tail_percent = 0;
+
     // reset with jobs in flight, a job offered in the first cycle after it
     valid_percent = 100;
     ready_percent = 60;
@@ -899,6 +1097,9 @@ module tb_hvf_delay;
              clipped_spans);
     $display("linear mode: spans %0d words %0d clipped %0d", linear_spans, linear_words,
              linear_clipped_spans);
+    if (tail_spans < 100) fail($sformatf("only %0d spans with a tail checked", tail_spans));
+    $display("tails: spans %0d linear %0d round-up %0d widest %0d", tail_spans, tail_linear_spans,
+             tail_round_up_spans, tail_widest_spans);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
