@@ -17,55 +17,81 @@ module hvf_cand_chk #(
     parameter int JOB_GEN_LSB = 0,
     parameter int SEQ_W = 32,
     parameter int CAND_W = 128,
-    parameter int CAND_BEAM_LSB = 52
+    parameter int CAND_BEAM_LSB = 52,
+    parameter int BP_CMAX_LSB = 0,
+    parameter int BP_SMAX_LSB = 0,
+    parameter int CONST_W = 24,
+    parameter int CONST_FRAC = 20,
+    parameter int SCALE_W = 17,
+    parameter int SCALE_FRAC = 16,
+    parameter int DM_W = 16,
+    parameter int WCODES = 16,
+    parameter int WCODE_W = 4,
+    parameter int WENT_W = 8,
+    parameter int WIN_W = 11,
+    parameter int GUARD_W = 10,
+    parameter int WENT_ON_LSB = 0,
+    parameter int WENT_PRE_LSB = 0,
+    parameter int WENT_POST_LSB = 0,
+    parameter int WENT_GUARD_LSB = 0,
+    parameter int WENT_TAIL_LSB = 0
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     s_axis_cand_tvalid,
-    input logic                     s_axis_cand_tready,
-    input logic [       CAND_W-1:0] s_axis_cand_tdata,
-    input logic                     cfg_active_valid,
-    input logic                     cfg_intake_hold,
-    input logic                     cfg_gen_bump,
-    input logic [       2*BP_W-1:0] cfg_bank_param,
-    input logic                     cnd_ref_take,
-    input logic                     cnd_job_valid,
-    input logic                     cnd_job_ready,
-    input logic [        JOB_W-1:0] cnd_job,
-    input logic                     cnd_job_stale,
-    input logic                     cnd_drop_valid,
-    input logic                     cnd_drop_ready,
-    input logic [        JOB_W-1:0] cnd_drop_job,
-    input logic                     drop_full,
-    input logic [        QUEUE-1:0] q_valid,
-    input logic [        QUEUE-1:0] q_claim,
-    input logic [QUEUE*QUEUE_W-1:0] q_rank,
-    input logic [        QUEUE_W:0] q_count,
-    input logic                     q_ins_valid,
-    input logic [      QUEUE_W-1:0] q_ins_slot,
-    input logic                     q_free_valid,
-    input logic [      QUEUE_W-1:0] q_free_slot,
-    input logic                     q_claim_disp_valid,
-    input logic [      QUEUE_W-1:0] q_claim_disp_slot,
-    input logic                     q_claim_drop_valid,
-    input logic [      QUEUE_W-1:0] q_claim_drop_slot,
-    input logic                     adm_evict,
-    input logic                     ing_bc_valid,
-    input logic [       BEAM_W-1:0] ing_bc_beam,
-    input logic                     ing_bc_started,
-    input logic [        GEN_W-1:0] ing_bc_gen,
-    input logic [        SEQ_W-1:0] ing_bc_gen_start,
-    input logic [        SEQ_W-1:0] ing_bc_oldest,
-    input logic [        SEQ_W-1:0] ing_bc_committed,
-    input logic                     cand_out_ready,
-    input logic                     cand_load6,
-    input logic                     cand_valid5,
-    input logic [  CAND_BEAM_W-1:0] cand_beam_s5,
-    input logic                     cand_started_s6,
-    input logic [        GEN_W-1:0] cand_gen_s6,
-    input logic [        SEQ_W-1:0] cand_gen_start_s6,
-    input logic [        SEQ_W-1:0] cand_oldest_s6,
-    input logic [        SEQ_W-1:0] cand_committed_s6
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_axis_cand_tvalid,
+    input logic                       s_axis_cand_tready,
+    input logic [         CAND_W-1:0] s_axis_cand_tdata,
+    input logic                       cfg_active_valid,
+    input logic                       cfg_intake_hold,
+    input logic                       cfg_gen_bump,
+    input logic [         2*BP_W-1:0] cfg_bank_param,
+    input logic                       cnd_ref_take,
+    input logic                       cnd_job_valid,
+    input logic                       cnd_job_ready,
+    input logic [          JOB_W-1:0] cnd_job,
+    input logic                       cnd_job_stale,
+    input logic                       cnd_drop_valid,
+    input logic                       cnd_drop_ready,
+    input logic [          JOB_W-1:0] cnd_drop_job,
+    input logic                       drop_full,
+    input logic [          QUEUE-1:0] q_valid,
+    input logic [          QUEUE-1:0] q_claim,
+    input logic [  QUEUE*QUEUE_W-1:0] q_rank,
+    input logic [          QUEUE_W:0] q_count,
+    input logic                       q_ins_valid,
+    input logic [        QUEUE_W-1:0] q_ins_slot,
+    input logic                       q_free_valid,
+    input logic [        QUEUE_W-1:0] q_free_slot,
+    input logic                       q_claim_disp_valid,
+    input logic [        QUEUE_W-1:0] q_claim_disp_slot,
+    input logic                       q_claim_drop_valid,
+    input logic [        QUEUE_W-1:0] q_claim_drop_slot,
+    input logic                       adm_evict,
+    input logic                       ing_bc_valid,
+    input logic [         BEAM_W-1:0] ing_bc_beam,
+    input logic                       ing_bc_started,
+    input logic [          GEN_W-1:0] ing_bc_gen,
+    input logic [          SEQ_W-1:0] ing_bc_gen_start,
+    input logic [          SEQ_W-1:0] ing_bc_oldest,
+    input logic [          SEQ_W-1:0] ing_bc_committed,
+    input logic                       cand_out_ready,
+    input logic                       cand_load6,
+    input logic                       cand_valid5,
+    input logic [    CAND_BEAM_W-1:0] cand_beam_s5,
+    input logic                       cand_started_s6,
+    input logic [          GEN_W-1:0] cand_gen_s6,
+    input logic [          SEQ_W-1:0] cand_gen_start_s6,
+    input logic [          SEQ_W-1:0] cand_oldest_s6,
+    input logic [          SEQ_W-1:0] cand_committed_s6,
+    input logic [2*WCODES*WENT_W-1:0] cfg_bank_win,
+    input logic                       cand_out_valid,
+    input logic [          SEQ_W-1:0] cand_seq,
+    input logic [           DM_W-1:0] cand_dm,
+    input logic [        WCODE_W-1:0] cand_wcode,
+    input logic                       cand_bank,
+    input logic [       REASON_W-1:0] cand_reason,
+    input logic [          SEQ_W-1:0] cand_first,
+    input logic [          SEQ_W-1:0] cand_last
 );
 
   wire cand_fire = s_axis_cand_tvalid && s_axis_cand_tready;
@@ -365,6 +391,49 @@ module hvf_cand_chk #(
         view_gen[job_beam],
         bump_unseen[job_beam] ? " before the announcement of a bump" : ""
     );
+
+  // row range of an admitted candidate from its bank as it stands, which cannot change while the
+  // candidate holds its reference: last = s + D + on + X_max + L + guard + post - 1
+  logic [WENT_W-1:0] range_win;
+  logic [SEQ_W-1:0] range_first;
+  logic [SEQ_W-1:0] range_last;
+  longint unsigned range_product;
+  longint unsigned range_delay;
+  longint unsigned range_tail;
+  bit range_linear;
+
+  always_comb begin
+    range_win = cfg_bank_win[(int'(cand_bank)*WCODES+int'(cand_wcode))*WENT_W+:WENT_W];
+    range_linear = cfg_bank_param[int'(cand_bank)*BP_W+BP_DMODE_LSB];
+    range_product = longint'(cand_dm) *
+        longint'(cfg_bank_param[int'(cand_bank)*BP_W+BP_CMAX_LSB+:CONST_W]);
+    if (range_linear) range_delay = (range_product + (64'd1 << 11)) >> CONST_FRAC;
+    else range_delay = (range_product + (64'd1 << (CONST_FRAC - 1))) >> CONST_FRAC;
+    range_tail = (longint'(range_win[WENT_TAIL_LSB+:WIN_W]) *
+                  longint'(cfg_bank_param[int'(cand_bank)*BP_W+BP_SMAX_LSB+:SCALE_W]) +
+                  (64'd1 << SCALE_FRAC) - 1) >> SCALE_FRAC;
+    range_first = cand_seq - SEQ_W'(range_win[WENT_PRE_LSB+:WIN_W]) -
+        SEQ_W'(range_win[WENT_GUARD_LSB+:GUARD_W]);
+    range_last = cand_seq + SEQ_W'(range_delay) + SEQ_W'(range_win[WENT_ON_LSB+:WIN_W]) +
+        SEQ_W'(range_tail) + SEQ_W'(range_linear) + SEQ_W'(range_win[WENT_GUARD_LSB+:GUARD_W]) +
+        SEQ_W'(range_win[WENT_POST_LSB+:WIN_W]) - SEQ_W'(1);
+  end
+
+  a_row_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_out_valid && cand_reason == '0 |-> cand_first == range_first && cand_last == range_last)
+  else
+    $error(
+        "%m: rows %0d..%0d, the window entry and bank give %0d..%0d",
+        $sampled(cand_first),
+        $sampled(cand_last),
+        $sampled(range_first),
+        $sampled(range_last)
+    );
+
+  c_tail_admitted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cand_out_valid && cand_reason == '0 && range_tail != 0);
 
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(q_count) == QUEUE);

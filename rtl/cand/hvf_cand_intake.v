@@ -121,6 +121,8 @@ module hvf_cand_intake (
   localparam integer WSUM_W = ((HVF_WIN_W > HVF_GUARD_W) ? HVF_WIN_W : HVF_GUARD_W) + 3;
   localparam integer WPAD_W = WSUM_W - HVF_WIN_W;
   localparam integer GPAD_W = WSUM_W - HVF_GUARD_W;
+  localparam integer TPROD_W = HVF_WIN_W + HVF_SCALE_W;
+  localparam integer XMAX_W = TPROD_W - HVF_SCALE_FRAC;
   localparam [PROD_W-1:0] ROUND_HALF = {{(PROD_W - 1) {1'b0}}, 1'b1} << (HVF_CONST_FRAC - 1);
   localparam integer FINE_LSB = HVF_CONST_FRAC - HVF_DFRAC_W;
   localparam [PROD_W-1:0] ROUND_FINE = {{(PROD_W - 1) {1'b0}}, 1'b1} << (FINE_LSB - 1);
@@ -249,6 +251,9 @@ module hvf_cand_intake (
   wire [HVF_WIN_W-1:0] cand_pre_s1 = cand_win_s1[HVF_WENT_PRE_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] cand_post_s1 = cand_win_s1[HVF_WENT_POST_LSB+:HVF_WIN_W];
   wire [HVF_GUARD_W-1:0] cand_guard_s1 = cand_win_s1[HVF_WENT_GUARD_LSB+:HVF_GUARD_W];
+  wire [HVF_WIN_W-1:0] cand_tail_s1 = cand_win_s1[HVF_WENT_TAIL_LSB+:HVF_WIN_W];
+  wire [HVF_SCALE_W-1:0] cand_smax_s1 =
+      cfg_bank_param[cand_bank_s1*HVF_BP_W+HVF_BP_SMAX_LSB+:HVF_SCALE_W];
   wire [WSUM_W-1:0] cand_flank_s1 = {{WPAD_W{1'b0}}, cand_pre_s1} + {{WPAD_W{1'b0}}, cand_post_s1};
   wire cand_win_ok_s1 = (cand_on_s1 != {HVF_WIN_W{1'b0}}) & (cand_on_s1 <= WIN_MAX) &
       (cand_pre_s1 <= WIN_MAX) & (cand_post_s1 <= WIN_MAX) & (cand_flank_s1 >= 2);
@@ -268,6 +273,8 @@ module hvf_cand_intake (
   reg [WSUM_W-1:0] cand_before_s2;
   reg [WSUM_W-1:0] cand_after_s2;
   reg [WSUM_W-1:0] cand_total_s2;
+  reg [HVF_WIN_W-1:0] cand_tail_s2;
+  reg [HVF_SCALE_W-1:0] cand_smax_s2;
 
   always @(posedge clk) begin
     if (cand_load[2]) begin
@@ -288,6 +295,8 @@ module hvf_cand_intake (
       end
       cand_cmax_s2 <= cand_cmax_s1;
       cand_linear_s2 <= cand_linear_s1;
+      cand_tail_s2 <= cand_tail_s1;
+      cand_smax_s2 <= cand_smax_s1;
       cand_before_s2 <= {{WPAD_W{1'b0}}, cand_pre_s1} + {{GPAD_W{1'b0}}, cand_guard_s1};
 
       // linear mode reads one row more after the on-pulse window
@@ -298,7 +307,7 @@ module hvf_cand_intake (
     end
   end
 
-  // stage 3: partial products of m * C_MAX
+  // stage 3: partial products of m * C_MAX, and TAIL * SCALE_max
   reg [HVF_CAND_BEAM_W-1:0] cand_beam_s3;
   reg [HVF_SEQ_W-1:0] cand_seq_s3;
   reg [HVF_DM_W-1:0] cand_dm_s3;
@@ -315,6 +324,7 @@ module hvf_cand_intake (
   reg [PART_W-1:0] cand_part_mid_s3;
   reg [PART_W-1:0] cand_part_high_s3;
   reg cand_linear_s3;
+  reg [TPROD_W-1:0] cand_tail_prod_s3;
 
   always @(posedge clk) begin
     if (cand_load[3]) begin
@@ -334,10 +344,12 @@ module hvf_cand_intake (
       cand_part_low_s3  <= cand_dm_s2 * cand_cmax_s2[CMAX_SPLIT-1:0];
       cand_part_mid_s3  <= cand_dm_s2 * cand_cmax_s2[2*CMAX_SPLIT-1:CMAX_SPLIT];
       cand_part_high_s3 <= cand_dm_s2 * cand_cmax_s2[HVF_CONST_W-1:2*CMAX_SPLIT];
+      cand_tail_prod_s3 <= cand_tail_s2 * cand_smax_s2;
     end
   end
 
-  // stage 4: D = (m * C_MAX + 2^19) >> 20, or D8 >> 8 = (m * C_MAX + 2^11) >> 20 in linear mode
+  // stage 4: D = (m * C_MAX + 2^19) >> 20, or D8 >> 8 = (m * C_MAX + 2^11) >> 20 in linear mode,
+  // and the window sums with X_max
   reg [HVF_CAND_BEAM_W-1:0] cand_beam_s4;
   reg [HVF_SEQ_W-1:0] cand_seq_s4;
   reg [HVF_DM_W-1:0] cand_dm_s4;
@@ -360,6 +372,11 @@ module hvf_cand_intake (
       (cand_linear_s3 ? ROUND_FINE : ROUND_HALF);
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // X_max rounds up, so a fraction left below the scale point carries one row into the sums
+  wire [XMAX_W-1:0] cand_xmax_floor_s3 = cand_tail_prod_s3[TPROD_W-1:HVF_SCALE_FRAC];
+  wire cand_xmax_carry_s3 = |cand_tail_prod_s3[HVF_SCALE_FRAC-1:0];
+  wire [WSUM_W-1:0] cand_xmax_s3 = {{(WSUM_W - XMAX_W) {1'b0}}, cand_xmax_floor_s3};
+
   always @(posedge clk) begin
     if (cand_load[4]) begin
       cand_beam_s4   <= cand_beam_s3;
@@ -372,8 +389,8 @@ module hvf_cand_intake (
       cand_active_s4 <= cand_active_s3;
       cand_reason_s4 <= cand_reason_s3;
       cand_before_s4 <= cand_before_s3;
-      cand_after_s4  <= cand_after_s3;
-      cand_total_s4  <= cand_total_s3;
+      cand_after_s4  <= cand_after_s3 + cand_xmax_s3 + {{(WSUM_W - 1) {1'b0}}, cand_xmax_carry_s3};
+      cand_total_s4  <= cand_total_s3 + cand_xmax_s3 + {{(WSUM_W - 1) {1'b0}}, cand_xmax_carry_s3};
       cand_dmax_s4   <= cand_prod_s3[PROD_W-1:HVF_CONST_FRAC];
     end
   end

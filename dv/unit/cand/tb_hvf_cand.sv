@@ -121,6 +121,14 @@ module tb_hvf_cand;
   int win_pre[2][HVF_WCODES];
   int win_post[2][HVF_WCODES];
   int win_guard[2][HVF_WCODES];
+  int win_tail[2][HVF_WCODES];
+  int bank_smax[2];
+
+  // the configuration unit presents an entry whose on + tail is too long with on 0
+  function automatic int on_field(input int bank, input int w);
+    if (win_tail[bank][w] != 0 && win_on[bank][w] + win_tail[bank][w] > HVF_WIN_MAX) return 0;
+    return win_on[bank][w];
+  endfunction
 
   always_comb begin
     cfg_bank_param = '0;
@@ -130,13 +138,15 @@ module tb_hvf_cand;
       cfg_bank_param[b*HVF_BP_W+HVF_BP_EPOCH_LSB+:HVF_EPOCH_W] = HVF_EPOCH_W'(bank_epoch[b]);
       cfg_bank_param[b*HVF_BP_W+HVF_BP_CMAX_LSB+:HVF_CONST_W] = HVF_CONST_W'(bank_cmax[b]);
       cfg_bank_param[b*HVF_BP_W+HVF_BP_DMODE_LSB] = bank_linear[b];
+      cfg_bank_param[b*HVF_BP_W+HVF_BP_SMAX_LSB+:HVF_SCALE_W] = HVF_SCALE_W'(bank_smax[b]);
       for (int w = 0; w < HVF_WCODES; w++) begin
         int base;
         base = (b * HVF_WCODES + w) * HVF_WENT_W;
-        cfg_bank_win[base+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(win_on[b][w]);
+        cfg_bank_win[base+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(on_field(b, w));
         cfg_bank_win[base+HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(win_pre[b][w]);
         cfg_bank_win[base+HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(win_post[b][w]);
         cfg_bank_win[base+HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = HVF_GUARD_W'(win_guard[b][w]);
+        cfg_bank_win[base+HVF_WENT_TAIL_LSB+:HVF_WIN_W] = HVF_WIN_W'(win_tail[b][w]);
       end
     end
   end
@@ -144,7 +154,14 @@ module tb_hvf_cand;
   function automatic bit window_ok(input int bank, input int w);
     return win_on[bank][w] >= 1 && win_on[bank][w] <= HVF_WIN_MAX && win_pre[bank][w] <= HVF_WIN_MAX &&
         win_post[bank][w] <= HVF_WIN_MAX && win_pre[bank][w] + win_post[bank][w] >= 2 &&
-        win_guard[bank][w] <= 1023;
+        win_guard[bank][w] <= 1023 && win_on[bank][w] + win_tail[bank][w] <= HVF_WIN_MAX;
+  endfunction
+
+  // longest tail of a job, rounded up to whole rows
+  function automatic int tail_max(input int bank, input int w);
+    longint unsigned product;
+    product = longint'(win_tail[bank][w]) * longint'(bank_smax[bank]);
+    return int'((product + 65535) / 65536);
   endfunction
 
   // ring state per beam, announced on the broadcast
@@ -208,19 +225,19 @@ module tb_hvf_cand;
     longint unsigned product;
     int dmax;
     int span;
-    int b;
-    logic [31:0] ahead;
+    int xmax;
     if (!c.enable || !c.active) return HVF_DROP_DISABLED;
     if (c.beam >= 32 || !window_ok(c.bank, c.wcode)) return HVF_DROP_BAD_PARAM;
     // linear mode: D = D8 >> 8 with D8 rounded to 1/256 row, and one row more
     product = longint'(c.dm) * longint'(bank_cmax[c.bank]);
     if (c.linear) dmax = int'(((product + (64'd1 << 11)) >> 12) >> 8);
     else dmax = int'((product + (64'd1 << 19)) >> 20);
+    xmax = tail_max(c.bank, c.wcode);
     c.first = c.seq - 32'(win_pre[c.bank][c.wcode] + win_guard[c.bank][c.wcode]);
-    c.last = c.seq + 32'(dmax + win_on[c.bank][c.wcode] + int'(c.linear) +
+    c.last = c.seq + 32'(dmax + win_on[c.bank][c.wcode] + xmax + int'(c.linear) +
                          win_guard[c.bank][c.wcode] + win_post[c.bank][c.wcode] - 1);
     if (dmax >= int'(cfg_ring_depth) || dmax >= 65536) return HVF_DROP_BAD_DM;
-    span = dmax + win_on[c.bank][c.wcode] + int'(c.linear) + win_pre[c.bank][c.wcode] +
+    span = dmax + win_on[c.bank][c.wcode] + xmax + int'(c.linear) + win_pre[c.bank][c.wcode] +
         win_post[c.bank][c.wcode] + 2 * win_guard[c.bank][c.wcode];
     if (span > int'(cfg_ring_depth) - int'(cfg_margin)) return HVF_DROP_TOO_LONG;
     return HVF_DROP_NONE;
@@ -666,6 +683,7 @@ module tb_hvf_cand;
         win_pre[b][w] = $urandom_range(1, HVF_WIN_MAX < 64 ? HVF_WIN_MAX : 64);
         win_post[b][w] = $urandom_range(1, HVF_WIN_MAX < 64 ? HVF_WIN_MAX : 64);
         win_guard[b][w] = $urandom_range(0, 40);
+        win_tail[b][w] = 0;
       end
       // entry 0: on 16, pre 16, post 16, guard 8, so first = s - 24 and last = s + D + 39
       win_on[b][0] = 16;
@@ -1253,6 +1271,199 @@ module tb_hvf_cand;
     standard_beams();
   endtask
 
+  // tails: the row range takes X_max from the bank's largest SCALE, at every check that uses last
+  task automatic set_tail_entry(input int w, input int on, input int tail);
+    for (int b = 0; b < 2; b++) begin
+      win_on[b][w] = on;
+      win_pre[b][w] = 16;
+      win_post[b][w] = 16;
+      win_guard[b][w] = 8;
+      win_tail[b][w] = tail;
+    end
+  endtask
+
+  task automatic set_smax(input int scale);
+    bank_smax[0] = scale;
+    bank_smax[1] = scale;
+  endtask
+
+  task automatic release_beams();
+    for (int b = 1; b <= 6; b++) begin
+      beam_committed[b] = 32'd20000;
+      announce(b);
+    end
+  endtask
+
+  // outcomes of the candidates from a mark on, a job where the reason is NONE
+  task automatic expect_outcomes(input int mark, input logic [3:0] reasons[$]);
+    foreach (reasons[i]) begin
+      expect_outcome(cand_order[mark+i], reasons[i] == HVF_DROP_NONE, reasons[i]);
+    end
+  endtask
+
+  task automatic phase_tail();
+    int late;
+    int mark;
+    job_ready_percent = 100;
+    drop_ready_percent = 100;
+    standard_beams();
+
+    // entries 8 to 13 are entry 0 with on and tail of: 16 and 8, 16 and 16, 4 and 3, 4 and 4, and
+    // on + tail one above and at the largest window
+    set_tail_entry(8, 16, 8);
+    set_tail_entry(9, 16, 16);
+    set_tail_entry(10, 4, 3);
+    set_tail_entry(11, 4, 4);
+    set_tail_entry(12, 16, HVF_WIN_MAX - 15);
+    set_tail_entry(13, 16, HVF_WIN_MAX - 16);
+
+    // SCALE_max 1.0: entry 8 adds 8 rows to the span (D + 72), so the first DM code is admitted
+    // and the second is TOO_LONG; entry 8 puts last 4,097 and 4,096 rows ahead at s + D of 9,050
+    // and 9,049 (FUTURE), and 4,095 at 9,048
+    set_smax(32'h10000);
+    mark = cand_order.size();
+    for (int w = 8; w <= 13; w++) send(1, 32'd2000, 10, w, 100);
+    send(2, 32'd2000, DEPTH - 72 - MARGIN, 8, 100);
+    send(2, 32'd2000, DEPTH - 71 - MARGIN, 8, 100);
+    send(6, 32'd9040, 10, 8, 100);
+    send(6, 32'd9039, 10, 8, 100);
+    send(6, 32'd9038, 10, 8, 100);
+    wait_sent(400);
+
+    // entry 8 at DM 0 ends at s + 47, so s = 4,953 waits for committed 5,001 where it would
+    // be ready at 5,000 without its tail
+    send(3, 32'd4953, 0, 8, 100);
+    wait_sent(200);
+    late = cand_order[cand_order.size()-1];
+    repeat (200) @(posedge clk);
+    if (cands[late].done) fail("job whose tail rows are not committed left the queue");
+    beam_committed[3] = 32'd5000;
+    announce(3);
+    repeat (100) @(posedge clk);
+    if (cands[late].done) fail("job left the queue with its last row still to be committed");
+    beam_committed[3] = 32'd5001;
+    announce(3);
+    repeat (DROP_LATENCY) @(posedge clk);
+    expect_outcome(late, 1'b1, HVF_DROP_NONE);
+    release_beams();
+    wait_done(2000);
+    expect_outcomes(mark,
+                    '{
+                        HVF_DROP_NONE,
+                        HVF_DROP_NONE,
+                        HVF_DROP_NONE,
+                        HVF_DROP_NONE,
+                        HVF_DROP_BAD_PARAM,
+                        HVF_DROP_NONE,
+                        HVF_DROP_NONE,
+                        HVF_DROP_TOO_LONG,
+                        HVF_DROP_FUTURE,
+                        HVF_DROP_FUTURE,
+                        HVF_DROP_NONE,
+                        HVF_DROP_NONE
+                    });
+    check_admission(1'b1);
+    standard_beams();
+
+    // SCALE_max 0.5: entry 9 (TAIL 16) adds 8 rows, not 16, so the row range follows X_max
+    set_smax(32'h8000);
+    mark = cand_order.size();
+    send(2, 32'd2000, DEPTH - 72 - MARGIN, 9, 100);
+    send(2, 32'd2000, DEPTH - 71 - MARGIN, 9, 100);
+    send(6, 32'd9038, 10, 9, 100);
+    send(6, 32'd9039, 10, 9, 100);
+    for (int w = 8; w <= 13; w++) send(1, 32'd2000, 10, w, 100);
+    wait_sent(400);
+    release_beams();
+    wait_done(2000);
+    expect_outcomes(mark,
+                    '{
+                        HVF_DROP_NONE,
+                        HVF_DROP_TOO_LONG,
+                        HVF_DROP_NONE,
+                        HVF_DROP_FUTURE,
+                        HVF_DROP_NONE,
+                        HVF_DROP_NONE,
+                        HVF_DROP_NONE,
+                        HVF_DROP_NONE,
+                        HVF_DROP_BAD_PARAM,
+                        HVF_DROP_NONE
+                    });
+    check_admission(1'b1);
+    standard_beams();
+
+    // rounding edges: 3 x 0xAAAB is 2 x 2^16 + 1 and rounds up to 3, 3 x 0xAAAA to 2, and
+    // 4 x 0x8000 is exactly 2
+    set_smax(32'hAAAB);
+    for (int w = 8; w <= 13; w++) send(1, 32'd2000, 10, w, 100);
+    wait_sent(400);
+    set_smax(32'hAAAA);
+    for (int w = 8; w <= 13; w++) send(1, 32'd2000, 10, w, 100);
+    wait_sent(400);
+    wait_done(2000);
+    check_admission(1'b1);
+
+    // SCALE_max 0: tails add nothing, entry 9 is admitted at D + 64 and TOO_LONG one row later
+    set_smax(0);
+    mark = cand_order.size();
+    send(2, 32'd2000, DEPTH - 64 - MARGIN, 9, 100);
+    send(2, 32'd2000, DEPTH - 63 - MARGIN, 9, 100);
+    for (int w = 8; w <= 13; w++) send(1, 32'd2000, 10, w, 100);
+    wait_sent(400);
+    release_beams();
+    wait_done(2000);
+    expect_outcomes(mark, '{HVF_DROP_NONE, HVF_DROP_TOO_LONG});
+    check_admission(1'b1);
+    standard_beams();
+
+    // linear mode adds its row after the tail
+    bank_linear[0] = 1'b1;
+    bank_linear[1] = 1'b1;
+    set_smax(32'h10000);
+    mark = cand_order.size();
+    send(2, 32'd2000, DEPTH - 73 - MARGIN, 8, 100);
+    send(2, 32'd2000, DEPTH - 72 - MARGIN, 8, 100);
+    send(6, 32'd9037, 10, 8, 100);
+    send(6, 32'd9038, 10, 8, 100);
+    for (int w = 8; w <= 13; w++) send(1, 32'd2000, 10, w, 100);
+    wait_sent(400);
+    release_beams();
+    wait_done(2000);
+    expect_outcomes(mark, '{HVF_DROP_NONE, HVF_DROP_TOO_LONG, HVF_DROP_NONE, HVF_DROP_FUTURE});
+    check_admission(1'b1);
+    bank_linear[0] = 1'b0;
+    bank_linear[1] = 1'b0;
+    standard_beams();
+  endtask
+
+  // random traffic with tails on every entry and a random SCALE_max per bank
+  task automatic phase_random_tail(input bit linear);
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < HVF_WCODES; w++) begin
+        int room;
+        room = HVF_WIN_MAX - win_on[b][w];
+        if (room < 0) room = 0;
+        win_tail[b][w] = ($urandom % 8 == 0) ? room + 1 : $urandom_range(0, room);
+      end
+      case ($urandom % 4)
+        0: bank_smax[b] = 32'h10000;
+        1: bank_smax[b] = 0;
+        default: bank_smax[b] = $urandom_range(1, 32'hFFFF);
+      endcase
+    end
+    // entry 0 carries most of the traffic, so it stays valid
+    for (int b = 0; b < 2; b++) win_tail[b][0] = $urandom_range(0, HVF_WIN_MAX - win_on[b][0]);
+    bank_linear[0] = linear;
+    bank_linear[1] = linear;
+    phase_random(3000);
+    bank_linear[0] = 1'b0;
+    bank_linear[1] = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      bank_smax[b] = 0;
+      for (int w = 0; w < HVF_WCODES; w++) win_tail[b][w] = 0;
+    end
+  endtask
+
   task automatic phase_reset();
     valid_percent = 100;
     job_ready_percent = 30;
@@ -1317,6 +1528,9 @@ module tb_hvf_cand;
     phase_random(3000);
     bank_linear[0] = 1'b0;
     bank_linear[1] = 1'b0;
+    phase_tail();
+    phase_random_tail(1'b0);
+    phase_random_tail(1'b1);
     repeat (4) @(posedge clk);
     check_events();
     $display("before the reset: candidates %0d jobs %0d drops %0d", intakes, jobs_out.size(),
