@@ -345,10 +345,34 @@ Inputs: ``s_axis_cand_*``, ``cfg_enable``, ``cfg_active_valid``, ``cfg_active_ba
    * - ``cnd_drop_valid``/``_ready``
      - ``cnd_drop_job`` (``HVF_JOB_W``), with ``DROP`` holding the reason
 
+``hvf_cand_intake`` takes at most one candidate every fourth cycle and checks it in a pipeline of seven stages. A candidate that never waits is loaded into stage 1 at the edge that accepts it and is offered to admission after the sixth edge that follows. The bank is latched with the beat, and its parameters and window entry are read from ``cfg_bank_param`` and ``cfg_bank_win`` in stage 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - the candidate fields, the window entry and the validity of the entry
+   * - 2
+     - DISABLED and BAD_PARAM, the sums of the window lengths, and the registered ``TAIL`` and ``SCALE_max``
+   * - 3
+     - the three partial products of ``m * C_MAX`` and the product ``TAIL * SCALE_max`` (``HVF_WIN_W`` x ``HVF_SCALE_W`` bits)
+   * - 4
+     - D with the rounding of the bank's delay mode, and ``X_max`` added to the window sums
+   * - 5
+     - BAD_DM, and the offsets of ``last`` and of the whole row range from s
+   * - 6
+     - TOO_LONG, ``first`` and ``last``, and the snapshot of the beam's ring view
+   * - 7
+     - the generation, EXPIRED, FUTURE and readiness checks
+
+``X_max`` is rounded up without an adder of its own. The integer part of the product is added to the window sums in stage 4, and the OR of its 16 fraction bits enters that addition as the carry. Every check that uses ``last`` therefore sees the tail: TOO_LONG, FUTURE, and readiness in the intake and in the queue. A window entry whose ``on + TAIL`` exceeds ``HVF_MAX_WINDOW`` reads from hvf_cfg with ``on`` at 0, so stage 2 gives it BAD_PARAM through the existing check of ``on``. The job descriptor carries the whole window entry, tail included, from ``cfg_bank_win`` at dispatch.
+
 hvf_delay
 ---------
 
-Inputs: the job stream from hvf_cand, ``ing_bc_valid``, ``ing_bc_beam`` and ``ing_bc_gen`` of the ring broadcast, ``cfg_bank_param``, ``cfg_const_rd_data``, the delay RAM read port from hvf_integ, and ``int_slot_free``/``int_slot_free_id`` (pulse when a slot's job-end beat has left hvf_integ). Outputs: ``dly_const_rd_*``, ``dly_slot_job`` (``2*HVF_JOB_W``, the descriptor of each slot), ``dly_slot_stale`` (2, the stale mark of each slot), ``dly_rd_data`` and the span stream.
+Inputs: the job stream from hvf_cand, ``ing_bc_valid``, ``ing_bc_beam`` and ``ing_bc_gen`` of the ring broadcast, ``cfg_bank_param``, ``cfg_bank_scale`` (``2*HVF_SB_MAX*HVF_SCALE_W``, SCALE of bank b and subband j in slice ``b * HVF_SB_MAX + j``), ``cfg_const_rd_data``, the delay RAM read port from hvf_integ, and ``int_slot_free``/``int_slot_free_id`` (pulse when a slot's job-end beat has left hvf_integ). Outputs: ``dly_const_rd_*``, ``dly_slot_job`` (``2*HVF_JOB_W``, the descriptor of each slot), ``dly_slot_stale`` (2, the stale mark of each slot), ``dly_rd_data`` and the span stream.
 
 Every dispatched job carries a stale mark from the generation check at dispatch until its slot takes the next job. A broadcast of the job's beam with a generation other than the job's sets the mark, and only the next job clears it, so a generation that wraps back to the job's leaves the mark set. hvf_cand_dispatch starts no dispatch while ``cfg_intake_hold`` is high, and ``cfg_gen_bump`` marks a job at every stage of its pipeline, because the ring views keep a beam's old generation until the bump's announcement reaches that beam. Otherwise it compares the broadcast with the job from the cycle in which s3 samples the ring view. A change before the hand-over cycle drops the job at s4 as a generation failure, and a change in that cycle is passed on as ``cnd_job_stale``, which holds with the job. hvf_delay watches the job from the first cycle it is offered, while it waits for a slot, and then keeps one register per slot, which it presents as ``dly_slot_stale``. Each mark is registered, one cycle after its broadcast, like the ring views.
 
@@ -387,16 +411,41 @@ The delay RAM has two slots of ``HVF_GROUPS_MAX`` words of ``HVF_DWORD_W`` bits,
      - subband index
    * - ``dly_span_first``, ``dly_span_last``
      - ``HVF_ROWOFF_W`` each
-     - span rows as signed offsets from the job's sequence number, the extra row of linear mode included
+     - span rows as signed offsets from the job's sequence number, the extra row of linear mode and the tail ``X_j`` included
    * - ``dly_span_flags``
      - ``HVF_FLAGS_W``
      - TABLE when a delay of the subband was clipped
+   * - ``dly_span_tail``
+     - ``HVF_WIN_W``
+     - tail ``X_j`` of the subband
    * - ``dly_span_sb_last``
      - 1
      - last subband of the job
    * - ``dly_span_job``
      - ``HVF_JOB_W``
      - descriptor
+
+The engine expands one job at a time. It reads four delay constants per cycle, one quad after another through every subband of the job, and multiplies each by the DM code in four stages after the table read. Each quad carries a tag with its subband, and the span of a subband is formed from the least and greatest delays of its quads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after the read of a quad
+     - work
+   * - 2
+     - constants from the table
+   * - 3 to 6
+     - partial products, rounding and clipping of the four delays, and beside them the subband's SCALE, the product ``TAIL * SCALE_j`` (``HVF_WIN_W`` x ``HVF_SCALE_W`` bits) and ``X_j`` rounded up
+   * - 7
+     - least and greatest delay of the quad, and the word write at the end of each word
+   * - 8
+     - the span of the subband from its running least and greatest delays, and ``X_j`` added to the job's offset after the window
+   * - 9
+     - the span registered for its buffer
+   * - 10
+     - the span offered on ``dly_span_valid`` when the buffer was empty
+
+The tail adds no cycle to the expansion, which keeps four channels per cycle. It stalls only at the last quad of a subband while four spans are in flight or waiting in the buffer. ``X_j`` is kept in the span buffer beside its span, so each span of a job leaves with the tail of its own subband. The SCALE table of a bank cannot change while a job references it.
 
 hvf_fetch
 ---------
