@@ -15,6 +15,7 @@ bind hvf_integ hvf_integ_chk #(
     .DENTRY_W (HVF_DENTRY_W),
     .FRAC_LSB (HVF_DENT_FRAC_LSB),
     .WIN_W    (HVF_WIN_W),
+    .WIN_MAX  (HVF_WIN_MAX),
     .JOB_W    (HVF_JOB_W),
     .ON_LSB   (HVF_JOB_WIN_LSB + HVF_WENT_ON_LSB),
     .DMODE_LSB(HVF_JOB_DMODE_LSB)
@@ -29,6 +30,7 @@ bind hvf_integ hvf_integ_chk #(
     .fch_bt_sb_end  (fch_bt_sb_end),
     .fch_bt_token   (fch_bt_token),
     .fch_bt_job_end (fch_bt_job_end),
+    .fch_bt_tail    (fch_bt_tail),
     .int_dly_rd_en  (int_dly_rd_en),
     .int_dly_rd_slot(int_dly_rd_slot),
     .dly_slot_job   (dly_slot_job),
@@ -41,6 +43,7 @@ bind hvf_integ hvf_integ_chk #(
     .int_fw_token   (int_fw_token),
     .int_fw_job_end (int_fw_job_end),
     .int_fw_job     (int_fw_job),
+    .int_fw_tail    (int_fw_tail),
     .ram_wen        (int_wr_s6),
     .ram_ren        (int_ram_ren),
     .ram_raddr      (int_group_s4),

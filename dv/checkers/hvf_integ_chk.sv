@@ -15,6 +15,7 @@ module hvf_integ_chk #(
     parameter int DENTRY_W  = 24,
     parameter int FRAC_LSB  = 0,
     parameter int WIN_W     = 11,
+    parameter int WIN_MAX   = 1024,
     parameter int JOB_W     = 256,
     parameter int ON_LSB    = 0,
     parameter int DMODE_LSB = 0
@@ -29,6 +30,7 @@ module hvf_integ_chk #(
     input logic                      fch_bt_sb_end,
     input logic                      fch_bt_token,
     input logic                      fch_bt_job_end,
+    input logic [         WIN_W-1:0] fch_bt_tail,
     input logic                      int_dly_rd_en,
     input logic                      int_dly_rd_slot,
     input logic [       2*JOB_W-1:0] dly_slot_job,
@@ -41,6 +43,7 @@ module hvf_integ_chk #(
     input logic                      int_fw_token,
     input logic                      int_fw_job_end,
     input logic [         JOB_W-1:0] int_fw_job,
+    input logic [         WIN_W-1:0] int_fw_tail,
     input logic                      ram_wen,
     input logic                      ram_ren,
     input logic [       SBGRP_W-1:0] ram_raddr,
@@ -63,7 +66,8 @@ module hvf_integ_chk #(
         fch_bt_last,
         fch_bt_sb_end,
         fch_bt_token,
-        fch_bt_job_end
+        fch_bt_job_end,
+        fch_bt_tail
       }
   ))
   else $error("%m: beat control unknown");
@@ -88,6 +92,7 @@ module hvf_integ_chk #(
   logic [  SBGRP_W-1:0] next_group_q;
   logic                 in_sb_q;
   logic                 slot_q;
+  logic [    WIN_W-1:0] tail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,12 +100,14 @@ module hvf_integ_chk #(
       next_group_q <= '0;
       in_sb_q      <= 1'b0;
       slot_q       <= 1'b0;
+      tail_q       <= '0;
     end else if (fch_bt_valid && !fch_bt_token) begin
       if (fch_bt_first) open_q[fch_bt_group] <= 1'b1;
       if (fch_bt_last) open_q[fch_bt_group] <= 1'b0;
       next_group_q <= fch_bt_group + 1'b1;
       in_sb_q      <= !fch_bt_sb_end;
       slot_q       <= fch_bt_slot;
+      tail_q       <= fch_bt_tail;
     end
   end
 
@@ -123,6 +130,11 @@ module hvf_integ_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fch_bt_valid && in_sb_q |-> fch_bt_slot == slot_q)
   else $error("%m: slot changed inside a subband");
+
+  a_one_tail_per_subband :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fch_bt_valid && in_sb_q |-> fch_bt_tail == tail_q)
+  else $error("%m: tail changed from %0d to %0d inside a subband", tail_q, fch_bt_tail);
 
   // delay and state ram use
   a_delay_read_per_data_beat :
@@ -147,8 +159,18 @@ module hvf_integ_chk #(
   else $error("%m: word valid or slot free unknown");
 
   a_fw_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid |-> !$isunknown(int_fw_data))
-  else $error("%m: final word data unknown");
+  assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid |-> !$isunknown(
+      {int_fw_data, int_fw_tail}
+  ))
+  else $error("%m: final word data or tail unknown");
+
+  // on-pulse width of the word's subband
+  wire [WIN_W:0] fw_width = int_fw_job[ON_LSB+:WIN_W] + int_fw_tail;
+
+  a_fw_width :
+  assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid && !int_fw_token |->
+      fw_width >= 1 && int'(fw_width) <= WIN_MAX)
+  else $error("%m: on-pulse width %0d outside 1 to %0d", fw_width, WIN_MAX);
 
   a_token_word_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,18 +228,18 @@ module hvf_integ_chk #(
   endfunction
 
   // the on-pulse weights of a channel add up to 256 per row of the window in either mode
-  function automatic bit on_sums_in_range(input logic [WORD_W-1:0] data, input int on);
-    longint limit = longint'((1 << SAMPLE_W) - 1) * (1 << DFRAC_W) * on;
+  function automatic bit on_sums_in_range(input logic [WORD_W-1:0] data, input int width);
+    longint limit = longint'((1 << SAMPLE_W) - 1) * (1 << DFRAC_W) * width;
     for (int lane = 0; lane < LANES; lane++) begin
       if (longint'(data[lane*LANE_W+:ONS_W]) > limit) return 1'b0;
     end
     return 1'b1;
   endfunction
 
-  // every moment weight is within 256 (on - 1), and the weights add up to at most
-  // 128 on^2 + 512 on per channel
-  function automatic bit moments_in_range(input logic [WORD_W-1:0] data, input int on);
-    longint limit = longint'((1 << SAMPLE_W) - 1) * (128 * longint'(on) * on + 512 * on);
+  // every moment weight is within 256 (W - 1), and the weights add up to at most
+  // 128 W^2 + 512 W per channel
+  function automatic bit moments_in_range(input logic [WORD_W-1:0] data, input int width);
+    longint limit = longint'((1 << SAMPLE_W) - 1) * (128 * longint'(width) * width + 512 * width);
     for (int lane = 0; lane < LANES; lane++) begin
       longint moment = longint'($signed(data[lane*LANE_W+MOM_LSB+:MOM_W]));
       if (moment > limit || moment < -limit) return 1'b0;
@@ -256,23 +278,23 @@ module hvf_integ_chk #(
 
   a_on_sum_range :
   assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid |-> on_sums_in_range(
-      int_fw_data, int'(int_fw_job[ON_LSB+:WIN_W])
+      int_fw_data, int'(fw_width)
   ))
-  else $error("%m: on-pulse sum above 255 x 256 x on");
+  else $error("%m: on-pulse sum above 255 x 256 x W");
 
   a_moment_range :
   assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid |-> moments_in_range(
-      int_fw_data, int'(int_fw_job[ON_LSB+:WIN_W])
+      int_fw_data, int'(fw_width)
   ))
-  else $error("%m: centred moment above 255 (128 on^2 + 512 on)");
+  else $error("%m: centred moment above 255 (128 W^2 + 512 W)");
 
-  // with on = 1 every moment weight is zero in both modes
-  a_moment_zero_on_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int_fw_valid && int_fw_job[ON_LSB+:WIN_W] == 1 |-> moments_zero(
+  // with W = 1 every moment weight is zero in both modes
+  a_moment_zero_width_one :
+  assert property (@(posedge clk) disable iff (!rst_n) int_fw_valid && fw_width == 1 |->
+      moments_zero(
       int_fw_data
   ))
-  else $error("%m: nonzero moment in a word of a window with on = 1");
+  else $error("%m: nonzero moment in a word of a window with W = 1");
 
   c_linear_word :
   cover property (@(posedge clk) disable iff (!rst_n) int_fw_valid && !int_fw_token && fw_linear);
@@ -285,5 +307,15 @@ module hvf_integ_chk #(
 
   c_token :
   cover property (@(posedge clk) disable iff (!rst_n) int_fw_valid && int_fw_token);
+
+  c_tail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && !int_fw_token && int_fw_tail != '0);
+
+  c_tail_change :
+  cover property (@(posedge clk) disable iff (!rst_n) fch_bt_valid && fch_bt_first &&
+      !fch_bt_token ##1 fch_bt_valid && fch_bt_first && fch_bt_tail != $past(
+      fch_bt_tail
+  ));
 
 endmodule

@@ -15,6 +15,7 @@ module hvf_integ (
     fch_bt_drop,
     fch_bt_job_end,
     fch_bt_data,
+    fch_bt_tail,
     dly_slot_job,
     dly_rd_data,
     int_dly_rd_en,
@@ -31,7 +32,8 @@ module hvf_integ (
     int_fw_flags,
     int_fw_drop,
     int_fw_job_end,
-    int_fw_job
+    int_fw_job,
+    int_fw_tail
 );
 
   // shared include files, not every constant is used here
@@ -51,7 +53,7 @@ module hvf_integ (
   localparam integer SQS_LSB = HVF_ONS_W + HVF_OFS_W;
   localparam integer MOM_LSB = HVF_ONS_W + HVF_OFS_W + HVF_SQS_W;
 
-  // the lag 2p - on + 1 and on - 1 fit in the bits above the fraction
+  // the lag 2p - W + 1 and W - 1 fit in the bits above the fraction
   localparam integer LAG_W = HVF_TWT_W - HVF_DFRAC_W;
   localparam integer LEVER_W = LAG_W - 1;
   localparam integer EDGE_PROD_W = HVF_WEIGHT_W + LEVER_W + 1;
@@ -74,6 +76,7 @@ module hvf_integ (
   input wire [HVF_REASON_W-1:0] fch_bt_drop;
   input wire fch_bt_job_end;
   input wire [HVF_BEAT_W-1:0] fch_bt_data;
+  input wire [HVF_WIN_W-1:0] fch_bt_tail;
   input wire [2*HVF_JOB_W-1:0] dly_slot_job;
   input wire [HVF_DWORD_W-1:0] dly_rd_data;
   output wire int_dly_rd_en;
@@ -91,6 +94,7 @@ module hvf_integ (
   output wire [HVF_REASON_W-1:0] int_fw_drop;
   output wire int_fw_job_end;
   output wire [HVF_JOB_W-1:0] int_fw_job;
+  output wire [HVF_WIN_W-1:0] int_fw_tail;
 
   // beat control along the pipeline
   localparam integer CTL_FIRST = 0;
@@ -109,6 +113,7 @@ module hvf_integ (
   reg [HVF_ROWOFF_W-1:0] int_row_s1;
   reg [ HVF_GROUP_W-1:0] int_chgroup_s1;
   reg [  HVF_BEAT_W-1:0] int_data_s1;
+  reg [   HVF_WIN_W-1:0] int_tail_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,6 +134,7 @@ module hvf_integ (
     int_row_s1              <= fch_bt_row;
     int_chgroup_s1          <= fch_bt_chgroup;
     int_data_s1             <= fch_bt_data;
+    int_tail_s1             <= fch_bt_tail;
   end
 
   assign int_dly_rd_en    = int_valid_s1 & ~int_ctl_s1[CTL_TOKEN];
@@ -152,9 +158,14 @@ module hvf_integ (
   wire [OFFSET_W-1:0] int_guard_s1 = {
     {(OFFSET_W - HVF_GUARD_W) {1'b0}}, int_win_s1[HVF_WENT_GUARD_LSB+:HVF_GUARD_W]
   };
+  wire [OFFSET_W-1:0] int_tail_ext_s1 = {{(OFFSET_W - HVF_WIN_W) {1'b0}}, int_tail_s1};
+
+  // on-pulse width of the subband, W = on + tail, at most HVF_MAX_WINDOW
+  wire [OFFSET_W-1:0] int_width_s1 = int_on_s1 + int_tail_ext_s1;
 
   // linear mode keeps one more row on-pulse and moves the post-flank with it
-  wire [OFFSET_W-1:0] int_span_s1 = int_on_s1 + {{(OFFSET_W - 1) {1'b0}}, int_linear_s1};
+  wire [OFFSET_W-1:0] int_span_s1 = int_on_s1 + int_tail_ext_s1 +
+      {{(OFFSET_W - 1) {1'b0}}, int_linear_s1};
 
   // stage 2: window offsets, delay word arrives
   reg int_valid_s2;
@@ -162,8 +173,9 @@ module hvf_integ (
   reg [TAG_W-1:0] int_tag_s2;
   reg [HVF_ROWOFF_W-1:0] int_row_s2;
   reg [HVF_BEAT_W-1:0] int_data_s2;
+  reg [HVF_WIN_W-1:0] int_tail_s2;
   reg int_linear_s2;
-  reg [OFFSET_W-1:0] int_on_s2;
+  reg [OFFSET_W-1:0] int_width_s2;
   reg [OFFSET_W-1:0] int_span_s2;
   reg [OFFSET_W-1:0] int_guard_s2;
   reg [OFFSET_W-1:0] int_guard_pre_s2;
@@ -185,22 +197,23 @@ module hvf_integ (
     int_tag_s2             <= int_tag_s1;
     int_row_s2             <= int_row_s1;
     int_data_s2            <= int_data_s1;
+    int_tail_s2            <= int_tail_s1;
     int_linear_s2          <= int_linear_s1;
-    int_on_s2              <= int_on_s1;
+    int_width_s2           <= int_width_s1;
     int_span_s2            <= int_span_s1;
     int_guard_s2           <= int_guard_s1;
     int_guard_pre_s2       <= int_guard_s1 + int_pre_s1;
     int_span_guard_s2      <= int_span_s1 + int_guard_s1;
     int_span_guard_post_s2 <= int_span_s1 + int_guard_s1 + int_post_s1;
-    int_centre_s2          <= {int_row_s1[LAG_W-2:0], 1'b0} - int_on_s1[LAG_W-1:0] + 1'b1;
-    int_lever_s2           <= int_on_s1[LEVER_W-1:0] - 1'b1;
+    int_centre_s2          <= {int_row_s1[LAG_W-2:0], 1'b0} - int_width_s1[LAG_W-1:0] + 1'b1;
+    int_lever_s2           <= int_width_s1[LEVER_W-1:0] - 1'b1;
   end
 
   // row bounds on the delay: on-pulse when on_lo < d <= on_hi, likewise for both flanks
   wire signed [BOUND_W-1:0] int_row_ext_s2 = {
     {(BOUND_W - HVF_ROWOFF_W) {int_row_s2[HVF_ROWOFF_W-1]}}, int_row_s2
   };
-  wire signed [BOUND_W-1:0] int_on_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_on_s2};
+  wire signed [BOUND_W-1:0] int_width_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_width_s2};
   wire signed [BOUND_W-1:0] int_span_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_span_s2};
   wire signed [BOUND_W-1:0] int_guard_ext_s2 = {{(BOUND_W - OFFSET_W) {1'b0}}, int_guard_s2};
   wire signed [BOUND_W-1:0] int_guard_pre_ext_s2 = {
@@ -219,6 +232,7 @@ module hvf_integ (
   reg [TAG_W-1:0] int_tag_s3;
   reg [HVF_BEAT_W-1:0] int_data_s3;
   reg [HVF_DWORD_W-1:0] int_delay_s3;
+  reg [HVF_WIN_W-1:0] int_tail_s3;
   reg int_linear_s3;
   reg signed [BOUND_W-1:0] int_on_hi_s3;
   reg signed [BOUND_W-1:0] int_on_lo_s3;
@@ -243,10 +257,11 @@ module hvf_integ (
     int_tag_s3     <= int_tag_s2;
     int_data_s3    <= int_data_s2;
     int_delay_s3   <= dly_rd_data;
+    int_tail_s3    <= int_tail_s2;
     int_linear_s3  <= int_linear_s2;
     int_on_hi_s3   <= int_row_ext_s2;
     int_on_lo_s3   <= int_row_ext_s2 - int_span_ext_s2;
-    int_on_end_s3  <= int_row_ext_s2 - int_on_ext_s2;
+    int_on_end_s3  <= int_row_ext_s2 - int_width_ext_s2;
     int_pre_hi_s3  <= int_row_ext_s2 + int_guard_pre_ext_s2;
     int_pre_lo_s3  <= int_row_ext_s2 + int_guard_ext_s2;
     int_post_hi_s3 <= int_row_ext_s2 - int_span_guard_ext_s2;
@@ -260,6 +275,7 @@ module hvf_integ (
   reg [CTL_W-1:0] int_ctl_s4;
   reg [TAG_W-1:0] int_tag_s4;
   reg [HVF_BEAT_W-1:0] int_data_s4;
+  reg [HVF_WIN_W-1:0] int_tail_s4;
   reg [HVF_LANES*HVF_WEIGHT_W-1:0] int_weight_s4;
   reg [HVF_LANES*HVF_TWT_W-1:0] int_moment_weight_s4;
   reg [HVF_LANES*HVF_DFRAC_W-1:0] int_frac_s4;
@@ -303,7 +319,7 @@ module hvf_integ (
         end
       end
 
-      // moment weight t = a (2p - on + 1) - 2f [p >= 1], modulo 2^HVF_TWT_W
+      // moment weight t = a (2p - W + 1) - 2f [p >= 1], modulo 2^HVF_TWT_W
       wire [LAG_W-1:0] int_lag_s3 = int_centre_s3 - {
         int_entry_s3[HVF_DENT_ROWS_LSB+:LAG_W-1], 1'b0
       };
@@ -311,7 +327,7 @@ module hvf_integ (
         {(LAG_W - 1) {1'b0}}, int_f_s3, 1'b0
       };
 
-      // edge rows share one multiply: (f - 256)(on - 1) at p = 0 and f (on - 1) at p = on
+      // edge rows share one multiply: (f - 256)(W - 1) at p = 0 and f (W - 1) at p = W
       wire signed [HVF_WEIGHT_W-1:0] int_edge_a_s3 = {int_at_start_s3, int_f_s3};
       wire signed [LEVER_W:0] int_lever_ext_s3 = {1'b0, int_lever_s3};
       /* verilator lint_off UNUSEDSIGNAL */
@@ -347,6 +363,7 @@ module hvf_integ (
     int_ctl_s4    <= int_ctl_s3;
     int_tag_s4    <= int_tag_s3;
     int_data_s4   <= int_data_s3;
+    int_tail_s4   <= int_tail_s3;
     int_weight_s4 <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_WEIGHT_W) {1'b0}} : int_weight_s3;
     int_frac_s4   <= int_ctl_s3[CTL_TOKEN] ? {(HVF_LANES * HVF_DFRAC_W) {1'b0}} : int_frac_s3;
     int_off_s4    <= int_ctl_s3[CTL_TOKEN] ? {HVF_LANES{1'b0}} : int_off_s3;
@@ -361,6 +378,7 @@ module hvf_integ (
   reg int_valid_s5;
   reg [CTL_W-1:0] int_ctl_s5;
   reg [TAG_W-1:0] int_tag_s5;
+  reg [HVF_WIN_W-1:0] int_tail_s5;
   reg [HVF_LANES*ON_ADD_W-1:0] int_on_add_s5;
   reg [HVF_LANES*HVF_SAMPLE_W-1:0] int_off_add_s5;
   reg [HVF_LANES*SQ_W-1:0] int_sq_add_s5;
@@ -443,6 +461,7 @@ module hvf_integ (
   always @(posedge clk) begin
     int_ctl_s5     <= int_ctl_s4;
     int_tag_s5     <= int_tag_s4;
+    int_tail_s5    <= int_tail_s4;
     int_on_add_s5  <= int_on_add_s4;
     int_off_add_s5 <= int_off_add_s4;
     int_sq_add_s5  <= int_sq_add_s4;
@@ -525,6 +544,7 @@ module hvf_integ (
 
   // stage 6: write back or send
   reg [HVF_JOB_W-1:0] int_job_s6;
+  reg [HVF_WIN_W-1:0] int_tail_s6;
   reg [HVF_LANES*HVF_H_W-1:0] int_h_s6;
 
   always @(posedge clk or negedge rst_n) begin
@@ -543,6 +563,7 @@ module hvf_integ (
     int_state_s6 <= int_state_s5;
     int_state_s7 <= int_state_s6;
     int_job_s6 <= int_job_s5;
+    int_tail_s6 <= int_tail_s5;
     int_h_s6 <= int_h_s5;
   end
 
@@ -564,6 +585,7 @@ module hvf_integ (
   assign int_fw_drop      = int_tag_s6[0+:HVF_REASON_W];
   assign int_fw_job_end   = int_ctl_s6[CTL_JOB_END];
   assign int_fw_job       = int_job_s6;
+  assign int_fw_tail      = int_tail_s6;
   assign int_slot_free    = int_valid_s6 & int_ctl_s6[CTL_JOB_END];
   assign int_slot_free_id = int_ctl_s6[CTL_SLOT];
 

@@ -23,6 +23,7 @@ module tb_hvf_integ;
     logic [HVF_REASON_W-1:0] drop;
     logic                    job_end;
     logic [HVF_BEAT_W-1:0]   data;
+    logic [HVF_WIN_W-1:0]    tail;
     int                      job;
   } beat_t;
 
@@ -36,6 +37,7 @@ module tb_hvf_integ;
     logic [HVF_REASON_W-1:0] drop;
     logic                    job_end;
     logic [HVF_JOB_W-1:0]    job;
+    logic [HVF_WIN_W-1:0]    tail;
     logic                    slot;
   } word_t;
 
@@ -63,6 +65,7 @@ module tb_hvf_integ;
   logic [HVF_REASON_W-1:0] fch_bt_drop = '0;
   logic                    fch_bt_job_end = 1'b0;
   logic [  HVF_BEAT_W-1:0] fch_bt_data = '0;
+  logic [   HVF_WIN_W-1:0] fch_bt_tail = '0;
   logic [ 2*HVF_JOB_W-1:0] dly_slot_job = '0;
   logic [ HVF_DWORD_W-1:0] dly_rd_data = '0;
   wire                     int_dly_rd_en;
@@ -80,6 +83,7 @@ module tb_hvf_integ;
   wire  [HVF_REASON_W-1:0] int_fw_drop;
   wire                     int_fw_job_end;
   wire  [   HVF_JOB_W-1:0] int_fw_job;
+  wire  [   HVF_WIN_W-1:0] int_fw_tail;
 
   hvf_integ dut (
       .clk             (clk),
@@ -98,6 +102,7 @@ module tb_hvf_integ;
       .fch_bt_drop     (fch_bt_drop),
       .fch_bt_job_end  (fch_bt_job_end),
       .fch_bt_data     (fch_bt_data),
+      .fch_bt_tail     (fch_bt_tail),
       .dly_slot_job    (dly_slot_job),
       .dly_rd_data     (dly_rd_data),
       .int_dly_rd_en   (int_dly_rd_en),
@@ -114,7 +119,8 @@ module tb_hvf_integ;
       .int_fw_flags    (int_fw_flags),
       .int_fw_drop     (int_fw_drop),
       .int_fw_job_end  (int_fw_job_end),
-      .int_fw_job      (int_fw_job)
+      .int_fw_job      (int_fw_job),
+      .int_fw_tail     (int_fw_tail)
   );
 
   always #5 clk = ~clk;
@@ -151,6 +157,15 @@ module tb_hvf_integ;
   int    moment_positive = 0;
   int    moment_negative = 0;
   longint moment_largest = 0;
+
+  // the bank's SCALE table (16 fractional bits) for the tails of the jobs made next
+  int    scale_table[HVF_SB_MAX] = '{default: 0};
+
+  // tail cases: words with a tail by width class and mode, W = 2 from on 1 and a tail of 1 in
+  // linear mode, and subbands whose width differs from the one before
+  int    tail_words[ON_CLASSES][2] = '{default: 0};
+  int    linear_two_from_tail = 0;
+  int    width_changes = 0;
 
   // one-beat subbands at back-to-back rows: beats, cycles and forwarded updates of the phase
   bit    rate_phase = 1'b0;
@@ -214,19 +229,24 @@ module tb_hvf_integ;
   localparam int DATA_LATE = 2;
   localparam int DATA_EARLY = 3;
 
-  // moment weight of lag p written from the integration formula
-  function automatic longint moment_weight(input int p, input int on, input int f,
+  // moment weight of lag p written from the integration formula, W being the on-pulse width
+  function automatic longint moment_weight(input int p, input int width, input int f,
                                            input bit linear);
     longint weight = 256;
     if (linear && p == 0) weight = 256 - f;
-    else if (linear && p == on) weight = f;
-    return weight * (2 * p - on + 1) - ((p >= 1) ? 2 * longint'(f) : 0);
+    else if (linear && p == width) weight = f;
+    return weight * (2 * p - width + 1) - ((p >= 1) ? 2 * longint'(f) : 0);
   endfunction
 
-  function automatic int on_class(input int on);
-    if (on == HVF_WIN_MAX) return 3;
-    if (on <= 3) return on - 1;
+  function automatic int on_class(input int width);
+    if (width == HVF_WIN_MAX) return 3;
+    if (width <= 3) return width - 1;
     return -1;
+  endfunction
+
+  // tail of a subband, rounded up from the entry's tail times the subband's scale
+  function automatic int subband_tail(input int tail, input int sb);
+    return int'((longint'(tail) * scale_table[sb] + 65535) >>> 16);
   endfunction
 
   // the weights of a window sum to zero, alone and times a, and stay within 256 (on - 1)
@@ -263,10 +283,10 @@ module tb_hvf_integ;
                           input int post, input int guard, input int delay_base,
                           input int delay_spread, input int token_pct, input int drop_at,
                           input int flag_pct, input int data_kind, input bit linear = 1'b0,
-                          input int frac_kind = FRAC_RANDOM);
+                          input int frac_kind = FRAC_RANDOM, input int tail = 0);
     job_t                    job;
-    int                      span = on + (linear ? 1 : 0);
     int                      index = jobs_made;
+    int                      width_before = -1;
     logic [  HVF_WENT_W-1:0] win;
     logic [ HVF_FLAGS_W-1:0] sb_flags;
     logic [HVF_REASON_W-1:0] drop_now;
@@ -279,6 +299,11 @@ module tb_hvf_integ;
     win[HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(pre);
     win[HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(post);
     win[HVF_WENT_GUARD_LSB+:HVF_GUARD_W] = HVF_GUARD_W'(guard);
+    win[HVF_WENT_TAIL_LSB+:HVF_WIN_W] = HVF_WIN_W'(tail);
+    if (on + tail > HVF_WIN_MAX) begin
+      errors++;
+      $error("job %0d: on %0d and tail %0d make no valid window entry", index, on, tail);
+    end
     job.desc[HVF_JOB_WIN_LSB+:HVF_WENT_W] = win;
     job.desc[HVF_JOB_DMODE_LSB] = linear ? HVF_DELAY_LINEAR : HVF_DELAY_NEAREST;
     for (int ch = 0; ch < HVF_CH_MAX; ch++) begin
@@ -287,16 +312,21 @@ module tb_hvf_integ;
     end
     drop_seen = '0;
     for (int sb = 0; sb < subbands; sb++) begin
-      longint son            [HVF_SBGRP_MAX][HVF_LANES];
-      longint s1             [HVF_SBGRP_MAX][HVF_LANES];
-      longint s2             [HVF_SBGRP_MAX][HVF_LANES];
-      longint h              [HVF_SBGRP_MAX][HVF_LANES];
-      longint mom            [HVF_SBGRP_MAX][HVF_LANES];
+      longint son                              [HVF_SBGRP_MAX][HVF_LANES];
+      longint s1                               [HVF_SBGRP_MAX][HVF_LANES];
+      longint s2                               [HVF_SBGRP_MAX][HVF_LANES];
+      longint h                                [HVF_SBGRP_MAX][HVF_LANES];
+      longint mom                              [HVF_SBGRP_MAX][HVF_LANES];
       int     dmin = 1 << 30;
       int     dmax = 0;
       int     first_row;
       int     last_row;
       bit     token;
+      int     sb_tail = subband_tail(tail, sb);
+      int     width = on + sb_tail;
+      int     span = width + (linear ? 1 : 0);
+      if (width_before >= 0 && width != width_before) width_changes++;
+      width_before = width;
       drop_now = (drop_at >= 0 && sb >= drop_at) ? HVF_DROP_GENERATION : HVF_DROP_NONE;
       token = (drop_at >= 0 && sb > drop_at) || (int'($urandom % 100) < token_pct);
       sb_flags = '0;
@@ -331,7 +361,8 @@ module tb_hvf_integ;
         b.drop = drop_now;
         b.job_end = (sb == subbands - 1);
         for (int part = 0; part < HVF_BEAT_W / 32; part++) b.data[part*32+:32] = $urandom;
-        b.job = index;
+        b.tail = HVF_WIN_W'(sb_tail);
+        b.job  = index;
         beats.push_back(b);
         if (drop_seen == '0) drop_seen = b.drop;
         w.data = '0;
@@ -343,6 +374,7 @@ module tb_hvf_integ;
         w.drop = drop_seen;
         w.job_end = b.job_end;
         w.job = job.desc;
+        w.tail = b.tail;
         w.slot = job.slot;
         expected.push_back(w);
         continue;
@@ -368,14 +400,15 @@ module tb_hvf_integ;
             for (int lane = 0; lane < HVF_LANES; lane++) begin
               int p = row - job.delay[(sb*groups_per_sb+g)*HVF_LANES+lane];
               if (p >= 0 && p < span) begin
-                bit late = (2 * p - on + 1 > 0);
-                bit early = (2 * p - on + 1 < 0);
+                bit late = (2 * p - width + 1 > 0);
+                bit early = (2 * p - width + 1 < 0);
                 bit high = (data_kind == DATA_LATE) ? late : early;
                 b.data[lane*HVF_SAMPLE_W+:HVF_SAMPLE_W] = high ? '1 : '0;
               end
             end
           end
-          b.job = index;
+          b.tail = HVF_WIN_W'(sb_tail);
+          b.job  = index;
           beats.push_back(b);
           sb_flags |= b.flags;
           if (drop_seen == '0) drop_seen = b.drop;
@@ -387,14 +420,14 @@ module tb_hvf_integ;
             if (p >= 0 && p < span) begin
               int weight = 256;
               if (linear && p == 0) weight = 256 - f;
-              else if (linear && p == on) weight = f;
+              else if (linear && p == width) weight = f;
               son[g][lane] += x * weight;
-              mom[g][lane] += x * moment_weight(p, on, f, linear);
-              if (linear && (p == 0 || p == on)) begin
-                note_edge(f, p == on);
+              mom[g][lane] += x * moment_weight(p, width, f, linear);
+              if (linear && (p == 0 || p == width)) begin
+                note_edge(f, p == width);
                 foreach (FRAC_EDGE_VALUES[value]) begin
-                  if (f == FRAC_EDGE_VALUES[value] && on_class(on) >= 0) begin
-                    moment_edges[value][on_class(on)]++;
+                  if (f == FRAC_EDGE_VALUES[value] && on_class(width) >= 0) begin
+                    moment_edges[value][on_class(width)]++;
                   end
                 end
               end
@@ -416,8 +449,10 @@ module tb_hvf_integ;
                 HVF_ONS_W'(son[g][lane])
               };
             end
-            if (linear && on == 1) on_one_words++;
-            if (on_class(on) >= 0) moment_words[on_class(on)][linear]++;
+            if (linear && width == 1) on_one_words++;
+            if (on_class(width) >= 0) moment_words[on_class(width)][linear]++;
+            if (sb_tail > 0 && on_class(width) >= 0) tail_words[on_class(width)][linear]++;
+            if (linear && on == 1 && sb_tail == 1) linear_two_from_tail++;
             for (int lane = 0; lane < HVF_LANES; lane++) begin
               if (mom[g][lane] > 0) moment_positive++;
               if (mom[g][lane] < 0) moment_negative++;
@@ -432,6 +467,7 @@ module tb_hvf_integ;
             w.drop = drop_seen;
             w.job_end = b.job_end;
             w.job = job.desc;
+            w.tail = b.tail;
             w.slot = job.slot;
             expected.push_back(w);
           end
@@ -461,6 +497,38 @@ module tb_hvf_integ;
              DATA_RANDOM, $urandom % 2);
   endtask
 
+  // scales for the tails: a fixed pattern with 1.0, 0, 1/2 and the smallest step, or random
+  localparam int SCALE_PATTERN[8] = '{'h10000, 0, 'h8000, 1, 'h5555, 'hffff, 'h4000, 'hc000};
+
+  task automatic set_scales(input bit random_values);
+    foreach (scale_table[sb]) begin
+      if (!random_values) scale_table[sb] = SCALE_PATTERN[sb%8];
+      else if (($urandom % 4) == 0) scale_table[sb] = SCALE_PATTERN[$urandom%8];
+      else scale_table[sb] = int'($urandom % 'h10001);
+    end
+  endtask
+
+  task automatic make_random_tail_job();
+    int groups_choice[3] = '{1, 2, 8};
+    int groups = groups_choice[$urandom%3];
+    int subbands = 1 + int'($urandom % 4);
+    int on = 1 + int'($urandom % 6);
+    int tail = int'($urandom % 9);
+    int pre = int'($urandom % 5);
+    int post = int'($urandom % 5);
+    int guard = int'($urandom % 3);
+    int base = int'($urandom % 40);
+    int spread = int'($urandom % 5);
+    int drop_at = -1;
+    int token_pct = (($urandom % 4) == 0) ? 40 : 0;
+    if (pre + post < 2) post = 2 - pre;
+    if (on + tail > HVF_WIN_MAX) tail = HVF_WIN_MAX - on;
+    if (($urandom % 8) == 0) drop_at = int'($urandom % subbands);
+    set_scales(1'b1);
+    make_job(groups, subbands, on, pre, post, guard, base, spread, token_pct, drop_at, 30,
+             DATA_RANDOM, $urandom % 2, FRAC_RANDOM, tail);
+  endtask
+
   // driver: waits for the slot of each job, then releases its beats with random gaps
   int idle_pct = 20;
   int current_job = -1;
@@ -486,6 +554,7 @@ module tb_hvf_integ;
     fch_bt_drop    <= b.drop;
     fch_bt_job_end <= b.job_end;
     fch_bt_data    <= b.data;
+    fch_bt_tail    <= b.tail;
     // the rising edge that samples the beat, whether it is driven at a rising or a falling edge
     if (b.last) word_due.push_back(($time - 5) / 10 * 10 + 15);
   endtask
@@ -592,6 +661,11 @@ module tb_hvf_integ;
           if (int_fw_job !== w.job) begin
             errors++;
             $error("word sb %0d group %0d: job descriptor differs", w.sb, w.group);
+          end
+          if (int_fw_tail !== w.tail) begin
+            errors++;
+            $error("word sb %0d group %0d: tail %0d, expected %0d", w.sb, w.group, int_fw_tail,
+                   w.tail);
           end
           if (int_fw_job_end && int_slot_free_id !== w.slot) begin
             errors++;
@@ -748,6 +822,63 @@ module tb_hvf_integ;
     make_job(1, 2, HVF_WIN_MAX, 1, 1, 1, 12, 2, 0, -1, 0, DATA_EARLY, 1'b1, FRAC_EDGES);
     wait_drained(1000000);
 
+    // tails: the width changes at every subband boundary, in both modes and at every subband
+    // width, with the beats back to back
+    set_scales(1'b0);
+    for (int index = 0; index < 6; index++) begin
+      make_job(groups_choice[index%3], 4, 2, 2, 2, 1, 5, 3, 0, -1, 0, DATA_RANDOM, index >= 3,
+               FRAC_EDGES, 5);
+    end
+    make_job(1, 4, 3, 1, 2, 0, 7, 2, 30, -1, 0, DATA_RANDOM, 1'b1, FRAC_RANDOM, 6);
+    make_job(2, 4, 1, 2, 1, 2, 4, 4, 0, 2, 0, DATA_RANDOM, 1'b0, FRAC_RANDOM, 3);
+    wait_drained(200000);
+
+    // moment weights at W = 1, 2 and 3 and the largest W, reached through the tail; W = 2 from
+    // on 1 and a tail of 1 in linear mode, and a tail under a scale of zero
+    foreach (scale_table[sb]) scale_table[sb] = 'h10000;
+    for (int mode = 0; mode < 2; mode++) begin
+      make_job(1, 2, 1, 2, 2, 1, 5, 3, 0, -1, 0, DATA_RANDOM, mode[0], FRAC_EDGES, 1);
+      make_job(2, 2, 1, 1, 2, 0, 6, 2, 0, -1, 0, DATA_RANDOM, mode[0], FRAC_EDGES, 2);
+      make_job(1, 2, 2, 2, 1, 1, 4, 3, 0, -1, 0, DATA_RANDOM, mode[0], FRAC_EDGES, 1);
+      make_job(1, 2, HVF_WIN_MAX - 3, 2, 2, 1, 10, 4, 0, -1, 0, DATA_FULL, mode[0], FRAC_EDGES, 3);
+      make_job(1, 1, 1, 1, 1, 0, 12, 0, 0, -1, 0, DATA_LATE, mode[0], FRAC_EDGES, HVF_WIN_MAX - 1);
+      make_job(1, 1, 1, 1, 1, 0, 12, 0, 0, -1, 0, DATA_EARLY, mode[0], FRAC_EDGES, HVF_WIN_MAX - 1);
+    end
+    foreach (scale_table[sb]) scale_table[sb] = 0;
+    make_job(1, 2, 1, 2, 2, 1, 5, 3, 0, -1, 0, DATA_RANDOM, 1'b1, FRAC_EDGES, 7);
+    wait_drained(1000000);
+
+    // one-beat subbands at back-to-back rows whose tails differ from one subband to the next
+    foreach (scale_table[sb]) scale_table[sb] = SCALE_PATTERN[(sb*3)%8];
+    rate_beats = 0;
+    rate_chained = 0;
+    rate_forwards = 0;
+    rate_first_cycle = -1;
+    rate_phase = 1'b1;
+    for (int index = 0; index < 8; index++) begin
+      make_job(1, 4, 1 + index / 2, 2, 3, index / 2, 9, 0, 0, -1, 0, DATA_RANDOM, index[0],
+               FRAC_EDGES, 1 + index);
+    end
+    wait_drained(200000);
+    rate_phase = 1'b0;
+    if (rate_beats == 0 || rate_last_cycle - rate_first_cycle + 1 != rate_beats) begin
+      errors++;
+      $error("beat rate with tails: %0d beats over %0d cycles", rate_beats,
+             rate_last_cycle - rate_first_cycle + 1);
+    end
+    if (rate_forwards != rate_chained) begin
+      errors++;
+      $error("beat rate with tails: %0d rows forwarded from the cycle before, expected %0d",
+             rate_forwards, rate_chained);
+    end
+
+    // random streams with tails and random scales
+    for (int index = 0; index < RANDOM_JOBS / 2; index++) begin
+      if (index % 5 == 0) idle_pct = int'($urandom % 60);
+      make_random_tail_job();
+    end
+    wait_drained(1000000);
+
     if (beats.size() != 0 || expected.size() != 0) begin
       errors++;
       $error("%0d beats and %0d words left over", beats.size(), expected.size());
@@ -789,6 +920,18 @@ module tb_hvf_integ;
                index);
       end
     end
+    for (int index = 1; index < ON_CLASSES; index++) begin
+      if (tail_words[index][0] == 0 || tail_words[index][1] == 0) begin
+        errors++;
+        $error("coverage hole: width class %0d has %0d nearest and %0d linear words with a tail",
+               index, tail_words[index][0], tail_words[index][1]);
+      end
+    end
+    if (linear_two_from_tail == 0 || width_changes == 0) begin
+      errors++;
+      $error("coverage hole: %0d linear words of W = 2 from on 1, %0d width changes",
+             linear_two_from_tail, width_changes);
+    end
     if (moment_positive == 0 || moment_negative == 0) begin
       errors++;
       $error("coverage hole: %0d positive and %0d negative moments", moment_positive,
@@ -802,6 +945,8 @@ module tb_hvf_integ;
              tokens_checked, forwards_near, jobs_made);
     $display("%0d linear and %0d nearest words, latency %0d cycles for every word", linear_words,
              nearest_words, latency_first);
+    $display("%0d subband width changes, %0d linear words of W = 2 from a tail", width_changes,
+             linear_two_from_tail);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
