@@ -144,7 +144,8 @@ module hvf_integ (
   // window and delay mode of the beat's job
   wire [HVF_JOB_W-1:0] int_job_s1 = int_ctl_s1[CTL_SLOT] ? dly_slot_job[HVF_JOB_W+:HVF_JOB_W] :
       dly_slot_job[0+:HVF_JOB_W];
-  wire [HVF_WENT_W-1:0] int_win_s1 = int_job_s1[HVF_JOB_WIN_LSB+:HVF_WENT_W];
+  // the entry's own tail is not read, since each beat brings the tail of its subband
+  wire [HVF_WENT_TAIL_LSB-1:0] int_win_s1 = int_job_s1[HVF_JOB_WIN_LSB+:HVF_WENT_TAIL_LSB];
   wire int_linear_s1 = (int_job_s1[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR);
   wire [OFFSET_W-1:0] int_on_s1 = {
     {(OFFSET_W - HVF_WIN_W) {1'b0}}, int_win_s1[HVF_WENT_ON_LSB+:HVF_WIN_W]
