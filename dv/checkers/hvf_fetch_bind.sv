@@ -28,7 +28,8 @@ bind hvf_ring_view hvf_fetch_ring_view_chk #(
 );
 
 bind hvf_fetch hvf_fetch_chk #(
-    .SPAN_W     (1 + HVF_SB_W + 2 * HVF_ROWOFF_W + HVF_FLAGS_W + 1 + HVF_JOB_W),
+    .SPAN_W     (1 + HVF_SB_W + 2 * HVF_ROWOFF_W + HVF_FLAGS_W + 1 + HVF_JOB_W + HVF_WIN_W),
+    .WIN_W      (HVF_WIN_W),
     .AXI_AW     (HVF_AXI_AW),
     .IDW        (HVF_AXI_IDW),
     .IDS        (HVF_RD_IDS),
@@ -51,8 +52,12 @@ bind hvf_fetch hvf_fetch_chk #(
       dly_span_last,
       dly_span_flags,
       dly_span_sb_last,
-      dly_span_job
+      dly_span_job,
+      dly_span_tail
     }),
+    .dly_span_slot(dly_span_slot),
+    .dly_span_sb_last(dly_span_sb_last),
+    .dly_span_tail(dly_span_tail),
     .m_axi_arid(m_axi_arid),
     .m_axi_araddr(m_axi_araddr),
     .m_axi_arlen(m_axi_arlen),
@@ -79,7 +84,8 @@ bind hvf_fetch hvf_fetch_chk #(
     .fch_bt_token(fch_bt_token),
     .fch_bt_flags(fch_bt_flags),
     .fch_bt_drop(fch_bt_drop),
-    .fch_bt_job_end(fch_bt_job_end)
+    .fch_bt_job_end(fch_bt_job_end),
+    .fch_bt_tail(fch_bt_tail)
 );
 
 bind hvf_fetch_rob hvf_fetch_rob_chk #(

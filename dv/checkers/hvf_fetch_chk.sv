@@ -1,5 +1,6 @@
 module hvf_fetch_chk #(
     parameter int SPAN_W      = 1,
+    parameter int WIN_W       = 11,
     parameter int AXI_AW      = 40,
     parameter int IDW         = 2,
     parameter int IDS         = 4,
@@ -16,6 +17,9 @@ module hvf_fetch_chk #(
     input logic                 dly_span_valid,
     input logic                 dly_span_ready,
     input logic [   SPAN_W-1:0] dly_span_payload,
+    input logic                 dly_span_slot,
+    input logic                 dly_span_sb_last,
+    input logic [    WIN_W-1:0] dly_span_tail,
     input logic [      IDW-1:0] m_axi_arid,
     input logic [   AXI_AW-1:0] m_axi_araddr,
     input logic [          7:0] m_axi_arlen,
@@ -42,11 +46,13 @@ module hvf_fetch_chk #(
     input logic                 fch_bt_token,
     input logic [  FLAGS_W-1:0] fch_bt_flags,
     input logic [ REASON_W-1:0] fch_bt_drop,
-    input logic                 fch_bt_job_end
+    input logic                 fch_bt_job_end,
+    input logic [    WIN_W-1:0] fch_bt_tail
 );
 
   localparam int BURST_BEATS = 8;
 
+  wire span_fire = dly_span_valid && dly_span_ready;
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_fire = m_axi_rvalid && m_axi_rready;
 
@@ -147,7 +153,8 @@ module hvf_fetch_chk #(
         fch_bt_token,
         fch_bt_flags,
         fch_bt_drop,
-        fch_bt_job_end
+        fch_bt_job_end,
+        fch_bt_tail
       }
   ))
   else $error("%m: beat control unknown");
@@ -210,6 +217,50 @@ module hvf_fetch_chk #(
 
   c_stale_return :
   cover property (@(posedge clk) disable iff (!rst_n) r_fire && m_axi_rlast && dly_slot_stale[r_slot]);
+
+  // Subbands leave in the order their spans were accepted, so every beat of a subband, its
+  // token included, carries the tail of the oldest span not yet ended.
+  logic [WIN_W-1:0] span_tails[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_tails.delete();
+    end else begin
+      if (span_fire) span_tails.push_back(dly_span_tail);
+      if (fch_bt_valid && fch_bt_sb_end && span_tails.size() > 0) void'(span_tails.pop_front());
+    end
+  end
+
+  a_bt_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) fch_bt_valid |->
+      span_tails.size() > 0 && fch_bt_tail == span_tails[0])
+  else
+    $error(
+        "%m: beat tail %0d, its span had %0d",
+        fch_bt_tail,
+        span_tails.size() > 0 ? span_tails[0] : '0
+    );
+
+  // The job and tail tables of a slot are read until its job's last beat leaves, so the slot's
+  // next job must not send a span before then.
+  logic [SLOTS-1:0] slot_closed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_closed <= '0;
+    end else begin
+      if (fch_bt_valid && fch_bt_job_end) slot_closed[fch_bt_slot] <= 1'b0;
+      if (span_fire && dly_span_sb_last) slot_closed[dly_span_slot] <= 1'b1;
+    end
+  end
+
+  a_slot_reuse :
+  assert property (@(posedge clk) disable iff (!rst_n) span_fire |-> !slot_closed[dly_span_slot])
+  else $error("%m: span of slot %0d before the slot's last job ended", dly_span_slot);
+
+  c_tail_token :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fch_bt_valid && fch_bt_token && fch_bt_tail != '0);
 
   // credits returned never exceed the pool
   a_credit_words :

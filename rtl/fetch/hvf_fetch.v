@@ -11,6 +11,7 @@ module hvf_fetch (
     dly_span_flags,
     dly_span_sb_last,
     dly_span_job,
+    dly_span_tail,
     dly_slot_stale,
     ing_bc_valid,
     ing_bc_beam,
@@ -60,6 +61,7 @@ module hvf_fetch (
     fch_bt_drop,
     fch_bt_job_end,
     fch_bt_data,
+    fch_bt_tail,
     fch_evt
 );
 
@@ -88,6 +90,7 @@ module hvf_fetch (
   input wire [HVF_FLAGS_W-1:0] dly_span_flags;
   input wire dly_span_sb_last;
   input wire [HVF_JOB_W-1:0] dly_span_job;
+  input wire [HVF_WIN_W-1:0] dly_span_tail;
 
   // jobs whose beam changed generation since dispatch
   input wire [HVF_SLOTS-1:0] dly_slot_stale;
@@ -156,6 +159,7 @@ module hvf_fetch (
   output wire [HVF_REASON_W-1:0] fch_bt_drop;
   output wire fch_bt_job_end;
   output wire [HVF_BEAT_W-1:0] fch_bt_data;
+  output wire [HVF_WIN_W-1:0] fch_bt_tail;
   output wire [HVF_EVT_W-1:0] fch_evt;
 
   // every burst owns a buffer entry from issue, so read data is never refused
@@ -230,6 +234,7 @@ module hvf_fetch (
   wire [HVF_SLOTS*HVF_SEQ_W-1:0] fch_jt_seq;
   wire [HVF_SLOTS*HVF_GEN_W-1:0] fch_jt_gen;
   wire [HVF_SLOTS*FCH_B32_W-1:0] fch_jt_b32;
+  wire [HVF_SLOTS*HVF_SB_MAX*HVF_WIN_W-1:0] fch_jt_sb_tail;
   wire fch_sp_empty;
   wire fch_sp_pop;
   wire fch_sp_slot;
@@ -261,6 +266,7 @@ module hvf_fetch (
       .dly_span_flags  (dly_span_flags),
       .dly_span_sb_last(dly_span_sb_last),
       .dly_span_job    (dly_span_job),
+      .dly_span_tail   (dly_span_tail),
       .cfg_bank_param  (cfg_bank_param),
       .fch_geo_base    (fch_geo_base_q),
       .fch_geo_stride  (fch_geo_stride_q),
@@ -279,6 +285,7 @@ module hvf_fetch (
       .fch_jt_seq      (fch_jt_seq),
       .fch_jt_gen      (fch_jt_gen),
       .fch_jt_b32      (fch_jt_b32),
+      .fch_jt_sb_tail  (fch_jt_sb_tail),
       .fch_sp_empty    (fch_sp_empty),
       .fch_sp_pop      (fch_sp_pop),
       .fch_sp_slot     (fch_sp_slot),
@@ -399,6 +406,7 @@ module hvf_fetch (
       .fch_jt_seq      (fch_jt_seq),
       .fch_jt_gen      (fch_jt_gen),
       .fch_jt_b32      (fch_jt_b32),
+      .fch_jt_sb_tail  (fch_jt_sb_tail),
       .dly_slot_stale  (dly_slot_stale),
       .rv_started      (rv_started),
       .rv_issued       (rv_issued),
@@ -421,6 +429,7 @@ module hvf_fetch (
       .fch_bt_drop     (fch_bt_drop),
       .fch_bt_job_end  (fch_bt_job_end),
       .fch_bt_data     (fch_bt_data),
+      .fch_bt_tail     (fch_bt_tail),
       .fch_evt         (fch_evt)
   );
 

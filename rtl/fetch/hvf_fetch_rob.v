@@ -25,6 +25,7 @@ module hvf_fetch_rob (
     fch_jt_seq,
     fch_jt_gen,
     fch_jt_b32,
+    fch_jt_sb_tail,
     dly_slot_stale,
     rv_started,
     rv_issued,
@@ -47,6 +48,7 @@ module hvf_fetch_rob (
     fch_bt_drop,
     fch_bt_job_end,
     fch_bt_data,
+    fch_bt_tail,
     fch_evt
 );
 
@@ -102,6 +104,7 @@ module hvf_fetch_rob (
   input wire [HVF_SLOTS*HVF_SEQ_W-1:0] fch_jt_seq;
   input wire [HVF_SLOTS*HVF_GEN_W-1:0] fch_jt_gen;
   input wire [HVF_SLOTS*FCH_B32_W-1:0] fch_jt_b32;
+  input wire [HVF_SLOTS*HVF_SB_MAX*HVF_WIN_W-1:0] fch_jt_sb_tail;
   input wire [HVF_SLOTS-1:0] dly_slot_stale;
   input wire [HVF_BEAMS-1:0] rv_started;
   input wire [HVF_BEAMS*HVF_SEQ_W-1:0] rv_issued;
@@ -128,6 +131,7 @@ module hvf_fetch_rob (
   output reg [HVF_REASON_W-1:0] fch_bt_drop;
   output reg fch_bt_job_end;
   output reg [HVF_BEAT_W-1:0] fch_bt_data;
+  output reg [HVF_WIN_W-1:0] fch_bt_tail;
   output wire [HVF_EVT_W-1:0] fch_evt;
 
   genvar entry;
@@ -538,6 +542,10 @@ module hvf_fetch_rob (
     end
   end
 
+  // tails of the subbands of the beat's job
+  wire [HVF_SB_MAX*HVF_WIN_W-1:0] fch_slot_tails_o1 =
+      fch_jt_sb_tail[fch_slot_o1*HVF_SB_MAX*HVF_WIN_W+:HVF_SB_MAX*HVF_WIN_W];
+
   // beat outputs and events
   reg fch_evt_rderr_q;
   reg fch_evt_race_q;
@@ -572,6 +580,7 @@ module hvf_fetch_rob (
       fch_bt_drop    <= fch_drop_o1 ? HVF_DROP_GENERATION : HVF_DROP_NONE;
       fch_bt_job_end <= fch_job_end_o1;
       fch_bt_data    <= fch_data_o1 ? fch_ram_rdata : {HVF_BEAT_W{1'b0}};
+      fch_bt_tail    <= fch_slot_tails_o1[fch_sb_o1*HVF_WIN_W+:HVF_WIN_W];
     end
   end
 

@@ -10,6 +10,7 @@ module hvf_fetch_setup (
     dly_span_flags,
     dly_span_sb_last,
     dly_span_job,
+    dly_span_tail,
     cfg_bank_param,
     fch_geo_base,
     fch_geo_stride,
@@ -28,6 +29,7 @@ module hvf_fetch_setup (
     fch_jt_seq,
     fch_jt_gen,
     fch_jt_b32,
+    fch_jt_sb_tail,
     fch_sp_empty,
     fch_sp_pop,
     fch_sp_slot,
@@ -74,6 +76,7 @@ module hvf_fetch_setup (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [HVF_JOB_W-1:0] dly_span_job;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [HVF_WIN_W-1:0] dly_span_tail;
 
   // layout; only channels per subband are read from the bank parameters
   /* verilator lint_off UNUSEDSIGNAL */
@@ -100,6 +103,7 @@ module hvf_fetch_setup (
   output wire [HVF_SLOTS*HVF_SEQ_W-1:0] fch_jt_seq;
   output wire [HVF_SLOTS*HVF_GEN_W-1:0] fch_jt_gen;
   output wire [HVF_SLOTS*FCH_B32_W-1:0] fch_jt_b32;
+  output wire [HVF_SLOTS*HVF_SB_MAX*HVF_WIN_W-1:0] fch_jt_sb_tail;
 
   // prepared spans
   output wire fch_sp_empty;
@@ -131,6 +135,7 @@ module hvf_fetch_setup (
   localparam integer P_W = HVF_DEPTH_W + FCH_B32_W;
 
   genvar entry;
+  genvar subband;
 
   // span acceptance, gated by room reserved in the prepared queue
   reg [PREP_CNT_W-1:0] fch_prep_used_q;
@@ -163,6 +168,7 @@ module hvf_fetch_setup (
   reg [HVF_SEQ_W-1:0] fch_seq_s1;
   reg [HVF_GEN_W-1:0] fch_gen_s1;
   reg fch_bank_s1;
+  reg [HVF_WIN_W-1:0] fch_sb_tail_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,6 +190,7 @@ module hvf_fetch_setup (
       fch_seq_s1     <= dly_span_job[HVF_JOB_SEQ_LSB+:HVF_SEQ_W];
       fch_gen_s1     <= dly_span_job[HVF_JOB_GEN_LSB+:HVF_GEN_W];
       fch_bank_s1    <= dly_span_job[HVF_JOB_BANK_LSB];
+      fch_sb_tail_s1 <= dly_span_tail;
     end
   end
 
@@ -267,6 +274,27 @@ module hvf_fetch_setup (
       assign fch_jt_seq[entry*HVF_SEQ_W+:HVF_SEQ_W]    = fch_jt_seq_q[entry];
       assign fch_jt_gen[entry*HVF_GEN_W+:HVF_GEN_W]    = fch_jt_gen_q[entry];
       assign fch_jt_b32[entry*FCH_B32_W+:FCH_B32_W]    = fch_jt_b32_q[entry];
+    end
+  endgenerate
+
+  // tail of each subband of the slot's job, read as the subband's beats leave
+  reg [HVF_WIN_W-1:0] fch_jt_sb_tail_q[0:HVF_SLOTS*HVF_SB_MAX-1];
+
+  generate
+    for (entry = 0; entry < HVF_SLOTS; entry = entry + 1) begin : g_tail_slot
+      for (subband = 0; subband < HVF_SB_MAX; subband = subband + 1) begin : g_tail
+        localparam integer INDEX = entry * HVF_SB_MAX + subband;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            fch_jt_sb_tail_q[INDEX] <= {HVF_WIN_W{1'b0}};
+          end else if (fch_valid_s1 && (fch_slot_s1 == entry[0]) &&
+                       (fch_sb_s1 == subband[HVF_SB_W-1:0])) begin
+            fch_jt_sb_tail_q[INDEX] <= fch_sb_tail_s1;
+          end
+        end
+
+        assign fch_jt_sb_tail[INDEX*HVF_WIN_W+:HVF_WIN_W] = fch_jt_sb_tail_q[INDEX];
+      end
     end
   endgenerate
 

@@ -31,6 +31,7 @@ module tb_hvf_fetch;
   logic [   HVF_FLAGS_W-1:0] dly_span_flags = '0;
   logic                      dly_span_sb_last = 1'b0;
   logic [     HVF_JOB_W-1:0] dly_span_job = '0;
+  logic [     HVF_WIN_W-1:0] dly_span_tail = '0;
   logic [     HVF_SLOTS-1:0] dly_slot_stale = '0;
   logic                      ing_bc_valid = 1'b0;
   logic [    HVF_BEAM_W-1:0] ing_bc_beam = '0;
@@ -45,7 +46,7 @@ module tb_hvf_fetch;
   logic [   HVF_RANGE_W-1:0] ing_bc_range_idx = '0;
   logic [     HVF_SEQ_W-1:0] ing_bc_range_first = '0;
   logic [     HVF_SEQ_W-1:0] ing_bc_range_last = '0;
-  logic ing_bc_range_clear = 1'b0;
+  logic                      ing_bc_range_clear = 1'b0;
   logic                      ing_bump_busy = 1'b0;
   logic [    HVF_AXI_AW-1:0] cfg_ring_base = '0;
   logic [    HVF_AXI_AW-1:0] cfg_beam_stride = '0;
@@ -80,6 +81,7 @@ module tb_hvf_fetch;
   logic [  HVF_REASON_W-1:0] fch_bt_drop;
   logic                      fch_bt_job_end;
   logic [    HVF_BEAT_W-1:0] fch_bt_data;
+  logic [     HVF_WIN_W-1:0] fch_bt_tail;
   logic [     HVF_EVT_W-1:0] fch_evt;
 
   always #2 clk = ~clk;
@@ -97,6 +99,7 @@ module tb_hvf_fetch;
       .dly_span_flags    (dly_span_flags),
       .dly_span_sb_last  (dly_span_sb_last),
       .dly_span_job      (dly_span_job),
+      .dly_span_tail     (dly_span_tail),
       .dly_slot_stale    (dly_slot_stale),
       .ing_bc_valid      (ing_bc_valid),
       .ing_bc_beam       (ing_bc_beam),
@@ -146,6 +149,7 @@ module tb_hvf_fetch;
       .fch_bt_drop       (fch_bt_drop),
       .fch_bt_job_end    (fch_bt_job_end),
       .fch_bt_data       (fch_bt_data),
+      .fch_bt_tail       (fch_bt_tail),
       .fch_evt           (fch_evt)
   );
 
@@ -207,6 +211,7 @@ module tb_hvf_fetch;
     longint t_acc;
     int burst_first;
     int burst_count;
+    int tail;
   } span_t;
 
   typedef struct {
@@ -217,6 +222,8 @@ module tb_hvf_fetch;
     int unsigned row_abs;
     int status;
     int ar;
+    bit wrap;
+    bit in_tail;
   } burst_t;
 
   typedef struct {
@@ -354,6 +361,13 @@ module tb_hvf_fetch;
   int n_evt_gap = 0;
   int n_zero_bursts = 0;
   int n_wrap = 0;
+  int n_tail_checks = 0;
+  int n_tail_tokens = 0;
+  int n_tail_wrap = 0;
+  int n_tail_gap = 0;
+  int n_tail_gap_token = 0;
+  int n_tail_race = 0;
+  int n_tail_rderr = 0;
   int max_outstanding = 0;
   longint rate_first = -1;
   longint rate_last = -1;
@@ -398,6 +412,14 @@ module tb_hvf_fetch;
       d[k*32+:32] = mix(addr[31:0] ^ (addr[47:32] << 7) ^ (k << 28) ^ 32'h5a5a1234);
     end
     return d;
+  endfunction
+
+  // tail of a span: its last rows, there only because of the tail; taken from the span's
+  // index, so the random draws stay those of the test without tails
+  function automatic int tail_for(input int index, input int rows);
+    int limit;
+    limit = (rows < HVF_WIN_MAX) ? rows : HVF_WIN_MAX;
+    return int'(mix(32'(index) ^ 32'h7a11) % 32'(limit));
   endfunction
 
   // memory contents, decoded with the layout in force
@@ -746,6 +768,8 @@ module tb_hvf_fetch;
         b.row_abs = spans[s].first_abs + k / l.b32;
         b.status = 0;
         b.ar = -1;
+        b.wrap = (k != 0 && q == 0);
+        b.in_tail = (k / l.b32 >= spans[s].rows - spans[s].tail);
         if (k != 0 && q == 0) n_wrap++;
         bursts.push_back(b);
         spans[s].burst_count++;
@@ -810,6 +834,50 @@ module tb_hvf_fetch;
       s.flags = ($urandom_range(0, 9) == 0) ? (1 << HVF_FLAG_TABLE) : 0;
       s.sb_last = (sb == l.subbands - 1);
       s.t_acc = -1;
+      s.tail = tail_for(spans.size(), slen);
+      spans.push_back(s);
+      make_bursts(spans.size() - 1);
+      send_queue.push_back(spans.size() - 1);
+    end
+    return jid;
+  endfunction
+
+  // a job whose every subband reads base rows from first_abs and then the rows of its tail
+  function automatic int plan_fixed_job(input int beam, input int slot,
+                                        input int unsigned first_abs, input int base_rows,
+                                        input int tail);
+    job_t j;
+    int   jid;
+    int   i;
+    i = history[beam].size() - 1;
+    j.beam = beam;
+    j.seq = first_abs + 2;
+    j.gen = history[beam][i].gen;
+    j.gen_start = history[beam][i].gen_start;
+    j.slot = slot;
+    j.layout = cur_layout;
+    j.spans_sent = 0;
+    j.spans_done = 0;
+    j.drop_seen = 1'b0;
+    j.ended = 1'b0;
+    j.t_acc_last = 0;
+    j.t_last_beat = 0;
+    j.t_stale = -1;
+    jobs.push_back(j);
+    jid = jobs.size() - 1;
+    for (int sb = 0; sb < layouts[cur_layout].subbands; sb++) begin
+      span_t s;
+      s.job = jid;
+      s.sb = sb;
+      s.first_abs = first_abs;
+      s.last_abs = first_abs + base_rows + tail - 1;
+      s.first_off = int'(s.first_abs - j.seq);
+      s.last_off = int'(s.last_abs - j.seq);
+      s.rows = base_rows + tail;
+      s.flags = 0;
+      s.sb_last = (sb == layouts[cur_layout].subbands - 1);
+      s.t_acc = -1;
+      s.tail = tail;
       spans.push_back(s);
       make_bursts(spans.size() - 1);
       send_queue.push_back(spans.size() - 1);
@@ -843,6 +911,7 @@ module tb_hvf_fetch;
     dly_span_job[HVF_JOB_SEQ_LSB+:HVF_SEQ_W] <= jobs[spans[s].job].seq;
     dly_span_job[HVF_JOB_GEN_LSB+:HVF_GEN_W] <= HVF_GEN_W'(jobs[spans[s].job].gen);
     dly_span_job[HVF_JOB_BANK_LSB] <= jobs[spans[s].job].layout[0];
+    dly_span_tail <= HVF_WIN_W'(spans[s].tail);
     send_busy = 1'b1;
   endtask
 
@@ -1037,6 +1106,10 @@ module tb_hvf_fetch;
     if (fch_bt_slot != j.slot[0] || int'(fch_bt_sb) != s.sb)
       fail($sformatf("beat slot %0d sb %0d, expected %0d %0d", fch_bt_slot, fch_bt_sb, j.slot, s.sb
            ));
+    if (int'(fch_bt_tail) != s.tail)
+      fail($sformatf(
+           "span %0d beat %0d tail %0d, expected %0d", sb_span, sb_beat, fch_bt_tail, s.tail));
+    n_tail_checks++;
 
     // a token stands for the whole subband
     if (sb_beat == 0 && fch_bt_token) begin
@@ -1045,11 +1118,23 @@ module tb_hvf_fetch;
       if (!(fch_bt_first && fch_bt_last && fch_bt_sb_end))
         fail($sformatf("span %0d token without first, last and sb_end", sb_span));
       allowed = stale_at(s.job, s.first_abs, s.last_abs, cyc) ||
-          future_at(s.job, s.last_abs, s.t_acc) || gen_bad_at(s.job, cyc) || j.drop_seen || dropped ||
-          stale_by(s.job, cyc);
+          future_at(s.job, s.last_abs, s.t_acc) || gen_bad_at(s.job, cyc) || j.drop_seen ||
+          dropped || stale_by(s.job, cyc);
       if (!allowed) fail($sformatf("span %0d passed as a token without cause", sb_span));
       if (!dropped && !fch_bt_flags[HVF_FLAG_GAP])
         fail($sformatf("span %0d token without GAP", sb_span));
+      if (s.tail > 0) n_tail_tokens++;
+      // a subband whose rows without the tail could be read
+      if (!dropped && s.tail > 0 && !stale_at(
+              s.job, s.first_abs, s.last_abs - s.tail, s.t_acc
+          ) && !future_at(
+              s.job, s.last_abs - s.tail, s.t_acc
+          ) && !gen_bad_at(
+              s.job, cyc
+          ) && !stale_by(
+              s.job, cyc
+          ))
+        n_tail_gap_token++;
       for (int i = s.burst_first; i < s.burst_first + s.burst_count; i++) begin
         if (bursts[i].status == 1)
           fail($sformatf("span %0d token after a read was issued", sb_span));
@@ -1117,6 +1202,7 @@ module tb_hvf_fetch;
         end
         if (bursts[bi].status == 2) begin
           n_zero_bursts++;
+          if (!dropped && bursts[bi].in_tail) n_tail_gap++;
           if (!dropped) begin
             sb_zero_gap++;
             if (!(stale_at(
@@ -1135,6 +1221,11 @@ module tb_hvf_fetch;
           if (!a.done) fail($sformatf("span %0d burst released before its last beat", sb_span));
           if (a.err) sb_err++;
           if (race_at(s.job, bursts[bi].row_abs, a.t_last - 1)) sb_race_req++;
+          if (bursts[bi].in_tail) begin
+            if (race_at(s.job, bursts[bi].row_abs, a.t_last - 1)) n_tail_race++;
+            if (a.err) n_tail_rderr++;
+            if (bursts[bi].wrap) n_tail_wrap++;
+          end
           // with the read address channel free, the issue check is at most a few cycles old
           if (a.strict && (gone_at(
                   s.job, bursts[bi].row_abs, a.t_ar - ISSUE_WINDOW
@@ -1257,6 +1348,18 @@ module tb_hvf_fetch;
       slot_job[s] = jid;
       dly_slot_stale[s] <= 1'b0;
     end
+  endtask
+
+  task automatic start_fixed_job(input int beam, input int unsigned first_abs, input int base_rows,
+                                 input int tail);
+    int s;
+    s = take_slot();
+    while (s < 0) begin
+      @(posedge clk);
+      s = take_slot();
+    end
+    slot_job[s] = plan_fixed_job(beam, s, first_abs, base_rows, tail);
+    dly_slot_stale[s] <= 1'b0;
   endtask
 
   // the newest layout goes to the bank the layout before the current one used, once its
@@ -1406,6 +1509,7 @@ module tb_hvf_fetch;
         s.flags = 0;
         s.sb_last = (sb == layouts[cur_layout].subbands - 1);
         s.t_acc = -1;
+        s.tail = tail_for(spans.size(), s.rows);
         spans.push_back(s);
         make_bursts(spans.size() - 1);
         send_queue.push_back(spans.size() - 1);
@@ -1464,6 +1568,7 @@ module tb_hvf_fetch;
         sp.flags = 0;
         sp.sb_last = (sb == subbands - 1);
         sp.t_acc = -1;
+        sp.tail = tail_for(spans.size(), sp.rows);
         spans.push_back(sp);
         make_bursts(spans.size() - 1);
         send_queue.push_back(spans.size() - 1);
@@ -1471,7 +1576,7 @@ module tb_hvf_fetch;
       slot_job[s] = jid;
       dly_slot_stale[s] <= 1'b0;
       rate_job = jid;
-      rate_on = 1'b1;
+      rate_on  = 1'b1;
     end
     wait_idle();
     begin
@@ -1619,6 +1724,84 @@ module tb_hvf_fetch;
     wait_idle();
     wait_cycles(MAX_LATENCY + 100);
 
+    // rows added by a tail across the ring wrap, in an invalid range, past committed, hit by a
+    // race, a gap at issue and an error response; one row a beat and 64 rows a region
+    begin
+      int unsigned wrap_row;
+      int unsigned first;
+      int jid;
+      ar_ready_pct = 100;
+      err_pct = 0;
+      lat_min = 1;
+      lat_max = 40;
+      writer_pct = 0;
+      invalid_pct = 0;
+      span_gap_pct = 0;
+      credit_delay_min = 1;
+      credit_delay_max = 20;
+      new_layout(1, 4, 64);
+      announce_layout();
+      fill_beam(0, 100);
+
+      // the region's first slot is the third row of the tail
+      wrap_row = tb_committed[0] - 4;
+      while ((wrap_row - tb_gen_start[0]) % 64 != 0) wrap_row--;
+      first = wrap_row - 7;
+      if (older(first, tb_oldest[0])) fail("no readable rows for the tail across the wrap");
+      start_fixed_job(0, first, 5, 6);
+      wait_idle();
+
+      // an invalid range, then rows not yet committed, each met only by the tail
+      first = tb_issued[0];
+      advance(0, 12, 1'b0);
+      advance(0, 3, 1'b1);
+      advance(0, 4, 1'b0);
+      commit(0);
+      while (events.size() > 0) @(posedge clk);
+      start_fixed_job(0, first, 12, 3);
+      wait_idle();
+      first = tb_issued[0];
+      advance(0, 10, 1'b0);
+      commit(0);
+      advance(0, 4, 1'b0);
+      while (events.size() > 0) @(posedge clk);
+      start_fixed_job(0, first, 10, 3);
+      wait_idle();
+      commit(0);
+
+      // three base rows end a block and a tail of 16 rows fills the next two; with the address
+      // channel held, two bursts wait in its register slice and the third at the issue check,
+      // then the writer overtakes every row, so the two return RACE and the third is a GAP
+      fill_beam(0, 40);
+      first = tb_committed[0] - 19;
+      while ((first - tb_gen_start[0]) % 8 != 5) first--;
+      ar_ready_pct = 0;
+      lat_min = 30;
+      lat_max = 30;
+      start_fixed_job(0, first, 3, 16);
+      jid = jobs.size() - 1;
+      while (jobs[jid].spans_sent < layouts[cur_layout].subbands) @(posedge clk);
+      wait_cycles(30);
+      advance(0, 64 + 24, 1'b0);
+      commit(0);
+      while (events.size() > 0) @(posedge clk);
+      wait_cycles(4);
+      ar_ready_pct = 100;
+      wait_idle();
+
+      // an error response on every burst, the tail's own included
+      fill_beam(0, 40);
+      first = tb_committed[0] - 12;
+      while ((first - tb_gen_start[0]) % 8 != 5) first--;
+      err_pct = 100;
+      lat_min = 1;
+      lat_max = 40;
+      start_fixed_job(0, first, 3, 8);
+      wait_idle();
+      err_pct = 0;
+      wait_cycles(MAX_LATENCY);
+    end
+
     // totals
     if (n_evt_rderr > n_err_bursts || n_evt_rderr < n_err_bursts - rderr_slack)
       fail($sformatf("%0d RD_ERROR events for %0d error bursts", n_evt_rderr, n_err_bursts));
@@ -1633,8 +1816,16 @@ module tb_hvf_fetch;
     $display("fetch: %0d tokens took the last credit", n_token_last_credit);
     $display("fetch: %0d bursts read, %0d not read, %0d region wraps, %0d outstanding at most",
              ar_count, n_zero_bursts, n_wrap, max_outstanding);
+    $display("fetch: tails checked on %0d beats and %0d tokens; tail bursts: %0d across the wrap,",
+             n_tail_checks, n_tail_tokens, n_tail_wrap);
+    $display("fetch: %0d not read, %0d RACE, %0d RDERR; %0d tokens from the tail's rows alone",
+             n_tail_gap, n_tail_race, n_tail_rderr, n_tail_gap_token);
     if (n_race_sb == 0 || n_gap_sb == 0 || n_rderr_sb == 0 || n_drop_jobs == 0 || n_wrap == 0)
       fail("a case was not reached: RACE, GAP, RDERR, GENERATION and ring wrap are all needed");
+    if (n_tail_tokens == 0 || n_tail_wrap == 0 || n_tail_gap == 0 || n_tail_gap_token == 0 ||
+        n_tail_race == 0 || n_tail_rderr == 0)
+      fail(
+          "a tail case was not reached: tokens, wrap, GAP, RACE and RDERR in tail rows are needed");
     if (errors == 0 && checks > 1000) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;

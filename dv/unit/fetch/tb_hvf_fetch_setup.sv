@@ -11,53 +11,55 @@ module tb_hvf_fetch_setup;
   localparam int RBLK_W = HVF_DEPTH_W - 3 + B32_W;
   localparam int BCNT_W = HVF_ROWOFF_W + B32_W - 2;
 
-  logic                                     clk = 1'b0;
-  logic                                     rst_n = 1'b1;
-  logic                                     dly_span_valid = 1'b0;
-  logic                                     dly_span_ready;
-  logic                                     dly_span_slot = 1'b0;
-  logic [                     HVF_SB_W-1:0] dly_span_sb = '0;
-  logic [                 HVF_ROWOFF_W-1:0] dly_span_first = '0;
-  logic [                 HVF_ROWOFF_W-1:0] dly_span_last = '0;
-  logic [                  HVF_FLAGS_W-1:0] dly_span_flags = '0;
-  logic                                     dly_span_sb_last = 1'b0;
-  logic [                    HVF_JOB_W-1:0] dly_span_job = '0;
-  logic [                   2*HVF_BP_W-1:0] cfg_bank_param = '0;
-  logic [                        BLK_W-1:0] fch_geo_base = '0;
-  logic [                        BLK_W-1:0] fch_geo_stride = '0;
-  logic [                  HVF_DEPTH_W-1:0] fch_geo_depth = '0;
-  logic [                    HVF_BEAMS-1:0] rv_started = '0;
-  logic [          HVF_BEAMS*HVF_SEQ_W-1:0] rv_issued = '0;
-  logic [          HVF_BEAMS*HVF_SEQ_W-1:0] rv_committed = '0;
-  logic [          HVF_BEAMS*HVF_SEQ_W-1:0] rv_oldest = '0;
-  logic [        HVF_BEAMS*HVF_DEPTH_W-1:0] rv_issued_slot = '0;
-  logic [          HVF_BEAMS*HVF_GEN_W-1:0] rv_gen = '0;
-  logic [           HVF_INVALID_RANGES-1:0] rv_range_valid = '0;
-  logic [HVF_INVALID_RANGES*HVF_BEAM_W-1:0] rv_range_beam = '0;
-  logic [ HVF_INVALID_RANGES*HVF_SEQ_W-1:0] rv_range_first = '0;
-  logic [ HVF_INVALID_RANGES*HVF_SEQ_W-1:0] rv_range_last = '0;
-  logic [         HVF_SLOTS*HVF_BEAM_W-1:0] fch_jt_beam;
-  logic [          HVF_SLOTS*HVF_SEQ_W-1:0] fch_jt_seq;
-  logic [          HVF_SLOTS*HVF_GEN_W-1:0] fch_jt_gen;
-  logic [              HVF_SLOTS*B32_W-1:0] fch_jt_b32;
-  logic                                     fch_sp_empty;
-  logic                                     fch_sp_pop = 1'b0;
-  logic                                     fch_sp_slot;
-  logic [                     HVF_SB_W-1:0] fch_sp_sb;
-  logic                                     fch_sp_sb_last;
-  logic [                  HVF_FLAGS_W-1:0] fch_sp_flags;
-  logic                                     fch_sp_token;
-  logic                                     fch_sp_drop;
-  logic [                 HVF_ROWOFF_W-1:0] fch_sp_first;
-  logic [                 HVF_ROWOFF_W-1:0] fch_sp_last;
-  logic [                  HVF_GROUP_W-1:0] fch_sp_chgroup;
-  logic [                        BLK_W-1:0] fch_sp_base;
-  logic [                       RBLK_W-1:0] fch_sp_blocks;
-  logic [                       RBLK_W-1:0] fch_sp_block;
-  logic [                              2:0] fch_sp_head;
-  logic [                              2:0] fch_sp_tail;
-  logic [                       BCNT_W-1:0] fch_sp_bursts;
-  logic [                        B32_W-1:0] fch_sp_b32;
+  logic                                      clk = 1'b0;
+  logic                                      rst_n = 1'b1;
+  logic                                      dly_span_valid = 1'b0;
+  logic                                      dly_span_ready;
+  logic                                      dly_span_slot = 1'b0;
+  logic [                      HVF_SB_W-1:0] dly_span_sb = '0;
+  logic [                  HVF_ROWOFF_W-1:0] dly_span_first = '0;
+  logic [                  HVF_ROWOFF_W-1:0] dly_span_last = '0;
+  logic [                   HVF_FLAGS_W-1:0] dly_span_flags = '0;
+  logic                                      dly_span_sb_last = 1'b0;
+  logic [                     HVF_JOB_W-1:0] dly_span_job = '0;
+  logic [                     HVF_WIN_W-1:0] dly_span_tail = '0;
+  logic [                    2*HVF_BP_W-1:0] cfg_bank_param = '0;
+  logic [                         BLK_W-1:0] fch_geo_base = '0;
+  logic [                         BLK_W-1:0] fch_geo_stride = '0;
+  logic [                   HVF_DEPTH_W-1:0] fch_geo_depth = '0;
+  logic [                     HVF_BEAMS-1:0] rv_started = '0;
+  logic [           HVF_BEAMS*HVF_SEQ_W-1:0] rv_issued = '0;
+  logic [           HVF_BEAMS*HVF_SEQ_W-1:0] rv_committed = '0;
+  logic [           HVF_BEAMS*HVF_SEQ_W-1:0] rv_oldest = '0;
+  logic [         HVF_BEAMS*HVF_DEPTH_W-1:0] rv_issued_slot = '0;
+  logic [           HVF_BEAMS*HVF_GEN_W-1:0] rv_gen = '0;
+  logic [            HVF_INVALID_RANGES-1:0] rv_range_valid = '0;
+  logic [ HVF_INVALID_RANGES*HVF_BEAM_W-1:0] rv_range_beam = '0;
+  logic [  HVF_INVALID_RANGES*HVF_SEQ_W-1:0] rv_range_first = '0;
+  logic [  HVF_INVALID_RANGES*HVF_SEQ_W-1:0] rv_range_last = '0;
+  logic [          HVF_SLOTS*HVF_BEAM_W-1:0] fch_jt_beam;
+  logic [           HVF_SLOTS*HVF_SEQ_W-1:0] fch_jt_seq;
+  logic [           HVF_SLOTS*HVF_GEN_W-1:0] fch_jt_gen;
+  logic [               HVF_SLOTS*B32_W-1:0] fch_jt_b32;
+  logic [HVF_SLOTS*HVF_SB_MAX*HVF_WIN_W-1:0] fch_jt_sb_tail;
+  logic                                      fch_sp_empty;
+  logic                                      fch_sp_pop = 1'b0;
+  logic                                      fch_sp_slot;
+  logic [                      HVF_SB_W-1:0] fch_sp_sb;
+  logic                                      fch_sp_sb_last;
+  logic [                   HVF_FLAGS_W-1:0] fch_sp_flags;
+  logic                                      fch_sp_token;
+  logic                                      fch_sp_drop;
+  logic [                  HVF_ROWOFF_W-1:0] fch_sp_first;
+  logic [                  HVF_ROWOFF_W-1:0] fch_sp_last;
+  logic [                   HVF_GROUP_W-1:0] fch_sp_chgroup;
+  logic [                         BLK_W-1:0] fch_sp_base;
+  logic [                        RBLK_W-1:0] fch_sp_blocks;
+  logic [                        RBLK_W-1:0] fch_sp_block;
+  logic [                               2:0] fch_sp_head;
+  logic [                               2:0] fch_sp_tail;
+  logic [                        BCNT_W-1:0] fch_sp_bursts;
+  logic [                         B32_W-1:0] fch_sp_b32;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
 
@@ -73,6 +75,7 @@ module tb_hvf_fetch_setup;
       .dly_span_flags  (dly_span_flags),
       .dly_span_sb_last(dly_span_sb_last),
       .dly_span_job    (dly_span_job),
+      .dly_span_tail   (dly_span_tail),
       .cfg_bank_param  (cfg_bank_param),
       .fch_geo_base    (fch_geo_base),
       .fch_geo_stride  (fch_geo_stride),
@@ -91,6 +94,7 @@ module tb_hvf_fetch_setup;
       .fch_jt_seq      (fch_jt_seq),
       .fch_jt_gen      (fch_jt_gen),
       .fch_jt_b32      (fch_jt_b32),
+      .fch_jt_sb_tail  (fch_jt_sb_tail),
       .fch_sp_empty    (fch_sp_empty),
       .fch_sp_pop      (fch_sp_pop),
       .fch_sp_slot     (fch_sp_slot),
@@ -122,6 +126,7 @@ module tb_hvf_fetch_setup;
     logic [HVF_SEQ_W-1:0] seq;
     logic [HVF_GEN_W-1:0] gen;
     logic [B32_W-1:0] b32;
+    int tail;
   } span_t;
 
   int errors = 0;
@@ -136,6 +141,7 @@ module tb_hvf_fetch_setup;
   // job table as written: the fields of the last span accepted for each slot, shown from the
   // second edge after its acceptance
   span_t written[HVF_SLOTS];
+  int tail_written[HVF_SLOTS][HVF_SB_MAX];
   span_t writes[$];
   longint write_time[$];
   span_t prepared[$];
@@ -158,6 +164,7 @@ module tb_hvf_fetch_setup;
     s.seq = '0;
     s.gen = '0;
     s.b32 = '0;
+    s.tail = 0;
     return s;
   endfunction
 
@@ -173,12 +180,15 @@ module tb_hvf_fetch_setup;
     s.seq = 32'($urandom);
     s.gen = HVF_GEN_W'($urandom);
     s.b32 = B32_W'(b32_of_bank[s.seq[0]]);
+    // taken from the sequence number, so the random draws stay those of the test without tails
+    s.tail = int'(s.seq[31:16]) % (HVF_WIN_MAX + 1);
     return s;
   endfunction
 
   // the table is zero after reset
   task automatic clear_model();
     for (int k = 0; k < HVF_SLOTS; k++) written[k] = zero_span();
+    tail_written = '{default: 0};
     writes.delete();
     write_time.delete();
     prepared.delete();
@@ -197,6 +207,7 @@ module tb_hvf_fetch_setup;
     dly_span_job[HVF_JOB_SEQ_LSB+:HVF_SEQ_W] <= s.seq;
     dly_span_job[HVF_JOB_GEN_LSB+:HVF_GEN_W] <= s.gen;
     dly_span_job[HVF_JOB_BANK_LSB] <= s.seq[0];
+    dly_span_tail <= HVF_WIN_W'(s.tail);
   endtask
 
   span_t offered;
@@ -217,6 +228,7 @@ module tb_hvf_fetch_setup;
         w = writes.pop_front();
         void'(write_time.pop_front());
         written[w.slot] = w;
+        tail_written[w.slot][w.sb] = w.tail;
       end
       for (int k = 0; k < HVF_SLOTS; k++) begin
         if (fch_jt_beam[k*HVF_BEAM_W+:HVF_BEAM_W] !== written[k].beam ||
@@ -236,6 +248,16 @@ module tb_hvf_fetch_setup;
                written[k].b32
                ));
         checks++;
+      end
+      foreach (tail_written[k, sb]) begin
+        if (fch_jt_sb_tail[(k*HVF_SB_MAX+sb)*HVF_WIN_W+:HVF_WIN_W] !== HVF_WIN_W'(tail_written[k][sb]))
+          fail($sformatf(
+               "tail table slot %0d subband %0d holds %0d, expected %0d",
+               k,
+               sb,
+               fch_jt_sb_tail[(k*HVF_SB_MAX+sb)*HVF_WIN_W+:HVF_WIN_W],
+               tail_written[k][sb]
+               ));
       end
 
       // prepared spans in order, fields passed through
