@@ -448,8 +448,15 @@ Inputs: the span stream, ``dly_slot_stale``, the ring broadcast with ``ing_bump_
    * - ``fch_bt_data``
      - ``HVF_BEAT_W``
      - channel ``32 * chgroup + i`` in byte i
+   * - ``fch_bt_tail``
+     - ``HVF_WIN_W``
+     - tail ``X_j`` of the subband, the same on every beat of the subband and on its token
 
 hvf_fetch_setup keeps a job table with one entry per delay slot (``fch_jt_beam``, ``fch_jt_seq``, ``fch_jt_gen`` and ``fch_jt_b32``), read by the issue and return checks. Every entry is zero after reset. A span writes the job's beam, sequence number, generation and channel groups per row into the entry of its slot in the cycle after it is accepted, so the entry shows them from the second cycle on, well before any burst of the span is issued.
+
+The span's ``dly_span_tail`` is written in the same cycle into a tail table of ``HVF_SLOTS x HVF_SB_MAX`` entries (``fch_jt_sb_tail``, entry ``slot * HVF_SB_MAX + sb``), which is also zero after reset. The reorder buffer reads the entry of each beat's slot and subband in the cycle before the beat leaves and registers it as ``fch_bt_tail``. The tail is not carried through the span queue, the burst generator or the buffer entries, which keeps its cost to one table of flops and a read multiplexer. Both tables rely on the slot rule of hvf_delay. A slot takes its next job only after the job-end word of its current job has left hvf_integ, and no span of the next job can reach the fetch while a beat of the current one is still to be released. The fetch checker asserts this rule at the span input.
+
+The fetch does not use the tail otherwise. A span with a tail is ``X_j`` rows longer and lies within the job's rows ``first`` to ``last`` like any other, so its rows are split into bursts, wrap at the end of the region and are checked for GAP, RACE and RDERR as the rows before them are. The row counts of the fetch are bounded by the ring depth, not by the window, and need no change.
 
 The generation check at each burst issue (s9) and at each burst return (r3) also fails when ``dly_slot_stale`` of the burst's slot is set. Both stages sample the mark in the same cycle as the ring view's generation. The check before a subband's first burst (s4 of the setup) does not use the mark, because the issue check of that burst makes the same decision.
 
@@ -458,9 +465,9 @@ Beats of a subband come row by row, and within a row in group order. Every subba
 hvf_integ
 ---------
 
-Inputs: the beat interface, ``dly_rd_data`` and ``dly_slot_job``. Outputs: ``int_dly_rd_*``, ``int_slot_free``/``int_slot_free_id`` and the final word interface (valid-only).
+Inputs: the beat interface with ``fch_bt_tail``, ``dly_rd_data`` and ``dly_slot_job``. Outputs: ``int_dly_rd_*``, ``int_slot_free``/``int_slot_free_id`` and the final word interface (valid-only).
 
-The integrator is a pipeline of six stages that never stalls, so every final word leaves six cycles after the clock edge that samples the beat ending it. Stage 1 registers the beat and reads the delay RAM, and stage 2 forms the job's window offsets. Stage 3 compares each lane's delay with the row bounds and gives the on-pulse weight ``a_k(p)``, the moment weight ``t_k(p)`` (``HVF_TWT_W`` bits, signed) and the off-pulse select. The lag ``2p - on + 1`` is formed modulo ``2^(HVF_TWT_W - 8)`` from ``2 * row - on + 1`` of stage 2, which is exact because ``|t_k(p)| <= 256 * (on - 1)``. The two edge rows of linear mode share one multiply per lane, ``(f_k - 256) * (on - 1)`` at p = 0 and ``f_k * (on - 1)`` at p = on.
+The integrator is a pipeline of six stages that never stalls, so every final word leaves six cycles after the clock edge that samples the beat ending it. Stage 1 registers the beat and its tail and reads the delay RAM. The on-pulse width of the beat's subband, ``W = on + X_j``, is added in stage 1 from the registered tail and the ``on`` of the job's window entry. The ``tail`` field of the entry itself is not read. Stage 2 forms the window offsets from W, so the bounds follow the tail of each beat and change at a subband boundary without a lost cycle, one-beat subbands at back-to-back rows included. Stage 3 compares each lane's delay with the row bounds and gives the on-pulse weight ``a_k(p)``, the moment weight ``t_k(p)`` (``HVF_TWT_W`` bits, signed) and the off-pulse select. The on-pulse rows are ``0 <= p < W + L``, the end weight of linear mode falls at p = W and the post-flank starts at ``W + L + guard``, while the pre-flank does not depend on the tail. The lag ``2p - W + 1`` is formed modulo ``2^(HVF_TWT_W - 8)`` from ``2 * row - W + 1`` of stage 2, which is exact because ``|t_k(p)| <= 256 * (W - 1)`` and W is at most ``HVF_MAX_WINDOW``. The two edge rows of linear mode share one multiply per lane, ``(f_k - 256) * (W - 1)`` at p = 0 and ``f_k * (W - 1)`` at p = W. No width of the state changes, and nothing is added to the read-modify-write of stage 5.
 
 Stage 4 issues the state read and multiplies each sample by both weights, and stage 5 adds the registered products to the state word. The state word of a lane is ``{M, S_2, S_1, S_on}`` (``HVF_STATE_W`` bits) and the state RAM holds one word per channel group of a subband. A read misses the writes of the two beats ahead of it, so stage 5 takes the word from stage 6 or stage 7 when the group matches. The products are ready before the read-modify-write, so a one-beat subband at back-to-back rows keeps one beat per cycle and the loop adds one term per field. Under ``HVF_ASAP7_MACROS`` the state RAM is tiled from 32 x 46 register files, 76 of them in the default build.
 
@@ -494,6 +501,9 @@ Stage 4 issues the state read and multiplies each sample by both weights, and st
    * - ``int_fw_job``
      - ``HVF_JOB_W``
      - descriptor
+   * - ``int_fw_tail``
+     - ``HVF_WIN_W``
+     - tail ``X_j`` of the subband, from the beat that ends the word
 
 hvf_mask
 --------
