@@ -467,7 +467,7 @@ hvf_integ
 
 Inputs: the beat interface with ``fch_bt_tail``, ``dly_rd_data`` and ``dly_slot_job``. Outputs: ``int_dly_rd_*``, ``int_slot_free``/``int_slot_free_id`` and the final word interface (valid-only).
 
-The integrator is a pipeline of six stages that never stalls, so every final word leaves six cycles after the clock edge that samples the beat ending it. Stage 1 registers the beat and its tail and reads the delay RAM. The on-pulse width of the beat's subband, ``W = on + X_j``, is added in stage 1 from the registered tail and the ``on`` of the job's window entry. The ``tail`` field of the entry itself is not read. Stage 2 forms the window offsets from W, so the bounds follow the tail of each beat and change at a subband boundary without a lost cycle, one-beat subbands at back-to-back rows included. Stage 3 compares each lane's delay with the row bounds and gives the on-pulse weight ``a_k(p)``, the moment weight ``t_k(p)`` (``HVF_TWT_W`` bits, signed) and the off-pulse select. The on-pulse rows are ``0 <= p < W + L``, the end weight of linear mode falls at p = W and the post-flank starts at ``W + L + guard``, while the pre-flank does not depend on the tail. The lag ``2p - W + 1`` is formed modulo ``2^(HVF_TWT_W - 8)`` from ``2 * row - W + 1`` of stage 2, which is exact because ``|t_k(p)| <= 256 * (W - 1)`` and W is at most ``HVF_MAX_WINDOW``. The two edge rows of linear mode share one multiply per lane, ``(f_k - 256) * (W - 1)`` at p = 0 and ``f_k * (W - 1)`` at p = W. No width of the state changes, and nothing is added to the read-modify-write of stage 5.
+The integrator is a pipeline of six stages that never stalls, so every final word leaves six cycles after the clock edge that samples the beat ending it. Stage 1 registers the beat and reads the delay RAM. The on-pulse width of the beat's subband, ``W = on + X_j``, is added from ``fch_bt_tail`` and the ``on`` of the slot's descriptor as the beat is registered, so the window offsets of stage 2 have no more terms than they had without the tail. This is safe because a slot's descriptor is loaded well before the first beat of its job. The ``tail`` field of the window entry itself is not read. Stage 2 forms the window offsets from W, so the bounds follow the tail of each beat and change at a subband boundary without a lost cycle, one-beat subbands at back-to-back rows included. Stage 3 compares each lane's delay with the row bounds and gives the on-pulse weight ``a_k(p)``, the moment weight ``t_k(p)`` (``HVF_TWT_W`` bits, signed) and the off-pulse select. The on-pulse rows are ``0 <= p < W + L``, the end weight of linear mode falls at p = W and the post-flank starts at ``W + L + guard``, while the pre-flank does not depend on the tail. The lag ``2p - W + 1`` is formed modulo ``2^(HVF_TWT_W - 8)`` from ``2 * row - W + 1`` of stage 2, which is exact because ``|t_k(p)| <= 256 * (W - 1)`` and W is at most ``HVF_MAX_WINDOW``. The two edge rows of linear mode share one multiply per lane, ``(f_k - 256) * (W - 1)`` at p = 0 and ``f_k * (W - 1)`` at p = W. No width of the state changes, and nothing is added to the read-modify-write of stage 5.
 
 Stage 4 issues the state read and multiplies each sample by both weights, and stage 5 adds the registered products to the state word. The state word of a lane is ``{M, S_2, S_1, S_on}`` (``HVF_STATE_W`` bits) and the state RAM holds one word per channel group of a subband. A read misses the writes of the two beats ahead of it, so stage 5 takes the word from stage 6 or stage 7 when the group matches. The products are ready before the read-modify-write, so a one-beat subband at back-to-back rows keeps one beat per cycle and the loop adds one term per field. Under ``HVF_ASAP7_MACROS`` the state RAM is tiled from 32 x 46 register files, 76 of them in the default build.
 

@@ -106,14 +106,24 @@ module hvf_integ (
   localparam integer CTL_W = 6;
   localparam integer TAG_W = HVF_SB_W + HVF_SBGRP_W + HVF_FLAGS_W + HVF_REASON_W;
 
+  // on-pulse width of the beat's subband, W = on + tail, added as the beat arrives so that the
+  // window offsets of stage 2 have no more terms than without the tail; the slot descriptor is
+  // loaded well before the first beat of its job
+  wire [HVF_WIN_W-1:0] int_on_s0 = fch_bt_slot ?
+      dly_slot_job[HVF_JOB_W+HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] :
+      dly_slot_job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W];
+  wire [OFFSET_W-1:0] int_width_s0 = {{(OFFSET_W - HVF_WIN_W) {1'b0}}, int_on_s0} +
+      {{(OFFSET_W - HVF_WIN_W) {1'b0}}, fch_bt_tail};
+
   // stage 1: registered beat, delay read
-  reg                    int_valid_s1;
-  reg [       CTL_W-1:0] int_ctl_s1;
-  reg [       TAG_W-1:0] int_tag_s1;
+  reg int_valid_s1;
+  reg [CTL_W-1:0] int_ctl_s1;
+  reg [TAG_W-1:0] int_tag_s1;
   reg [HVF_ROWOFF_W-1:0] int_row_s1;
-  reg [ HVF_GROUP_W-1:0] int_chgroup_s1;
-  reg [  HVF_BEAT_W-1:0] int_data_s1;
-  reg [   HVF_WIN_W-1:0] int_tail_s1;
+  reg [HVF_GROUP_W-1:0] int_chgroup_s1;
+  reg [HVF_BEAT_W-1:0] int_data_s1;
+  reg [HVF_WIN_W-1:0] int_tail_s1;
+  reg [OFFSET_W-1:0] int_width_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,6 +145,7 @@ module hvf_integ (
     int_chgroup_s1          <= fch_bt_chgroup;
     int_data_s1             <= fch_bt_data;
     int_tail_s1             <= fch_bt_tail;
+    int_width_s1            <= int_width_s0;
   end
 
   assign int_dly_rd_en    = int_valid_s1 & ~int_ctl_s1[CTL_TOKEN];
@@ -144,12 +155,10 @@ module hvf_integ (
   // window and delay mode of the beat's job
   wire [HVF_JOB_W-1:0] int_job_s1 = int_ctl_s1[CTL_SLOT] ? dly_slot_job[HVF_JOB_W+:HVF_JOB_W] :
       dly_slot_job[0+:HVF_JOB_W];
-  // the entry's own tail is not read, since each beat brings the tail of its subband
-  wire [HVF_WENT_TAIL_LSB-1:0] int_win_s1 = int_job_s1[HVF_JOB_WIN_LSB+:HVF_WENT_TAIL_LSB];
+  // on was taken as the beat arrived, and the entry's own tail is not read
+  wire [HVF_WENT_TAIL_LSB-1:HVF_WENT_PRE_LSB] int_win_s1 =
+      int_job_s1[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WENT_TAIL_LSB-HVF_WENT_PRE_LSB];
   wire int_linear_s1 = (int_job_s1[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR);
-  wire [OFFSET_W-1:0] int_on_s1 = {
-    {(OFFSET_W - HVF_WIN_W) {1'b0}}, int_win_s1[HVF_WENT_ON_LSB+:HVF_WIN_W]
-  };
   wire [OFFSET_W-1:0] int_pre_s1 = {
     {(OFFSET_W - HVF_WIN_W) {1'b0}}, int_win_s1[HVF_WENT_PRE_LSB+:HVF_WIN_W]
   };
@@ -159,14 +168,9 @@ module hvf_integ (
   wire [OFFSET_W-1:0] int_guard_s1 = {
     {(OFFSET_W - HVF_GUARD_W) {1'b0}}, int_win_s1[HVF_WENT_GUARD_LSB+:HVF_GUARD_W]
   };
-  wire [OFFSET_W-1:0] int_tail_ext_s1 = {{(OFFSET_W - HVF_WIN_W) {1'b0}}, int_tail_s1};
-
-  // on-pulse width of the subband, W = on + tail, at most HVF_MAX_WINDOW
-  wire [OFFSET_W-1:0] int_width_s1 = int_on_s1 + int_tail_ext_s1;
 
   // linear mode keeps one more row on-pulse and moves the post-flank with it
-  wire [OFFSET_W-1:0] int_span_s1 = int_on_s1 + int_tail_ext_s1 +
-      {{(OFFSET_W - 1) {1'b0}}, int_linear_s1};
+  wire [OFFSET_W-1:0] int_span_s1 = int_width_s1 + {{(OFFSET_W - 1) {1'b0}}, int_linear_s1};
 
   // stage 2: window offsets, delay word arrives
   reg int_valid_s2;
