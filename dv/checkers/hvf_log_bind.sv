@@ -14,6 +14,7 @@ bind hvf_log hvf_log_chk u_hvf_log_chk (
     .msk_sb_idx  (msk_sb_idx),
     .msk_sb_last (msk_sb_last),
     .msk_sb_job  (msk_sb_job),
+    .msk_sb_tail (msk_sb_tail),
     .log_sb_valid(log_sb_valid),
     .log_sb_ready(log_sb_ready),
     .log_sb_y    (log_sb_y),
@@ -33,5 +34,6 @@ bind hvf_log hvf_log_chk u_hvf_log_chk (
     .log_sb_drop (log_sb_drop),
     .log_sb_idx  (log_sb_idx),
     .log_sb_last (log_sb_last),
-    .log_sb_job  (log_sb_job)
+    .log_sb_job  (log_sb_job),
+    .log_sb_tail (log_sb_tail)
 );

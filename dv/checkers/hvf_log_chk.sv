@@ -14,6 +14,7 @@ module hvf_log_chk (
     msk_sb_idx,
     msk_sb_last,
     msk_sb_job,
+    msk_sb_tail,
     log_sb_valid,
     log_sb_ready,
     log_sb_y,
@@ -33,7 +34,8 @@ module hvf_log_chk (
     log_sb_drop,
     log_sb_idx,
     log_sb_last,
-    log_sb_job
+    log_sb_job,
+    log_sb_tail
 );
 
   `include "hvf_params.vh"
@@ -41,7 +43,7 @@ module hvf_log_chk (
 
   localparam int QUEUE_DEPTH = 32;
   localparam int SIDE_W = HVF_F_W + HVF_Q_W + HVF_P_W + HVF_T_W + HVF_LF_W + HVF_SBCH_W +
-      HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
+      HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W + HVF_WIN_W;
   localparam int ARRIVAL_W = HVF_TAU_W + HVF_WM_W + HVF_WE_W + HVF_RES_W;
 
   input logic clk;
@@ -59,6 +61,7 @@ module hvf_log_chk (
   input logic [HVF_SB_W-1:0] msk_sb_idx;
   input logic msk_sb_last;
   input logic [HVF_JOB_W-1:0] msk_sb_job;
+  input logic [HVF_WIN_W-1:0] msk_sb_tail;
   input logic log_sb_valid;
   input logic log_sb_ready;
   input logic [HVF_Y_W-1:0] log_sb_y;
@@ -79,6 +82,7 @@ module hvf_log_chk (
   input logic [HVF_SB_W-1:0] log_sb_idx;
   input logic log_sb_last;
   input logic [HVF_JOB_W-1:0] log_sb_job;
+  input logic [HVF_WIN_W-1:0] log_sb_tail;
 
   // handshakes
   hvf_hs_chk #(
@@ -99,7 +103,8 @@ module hvf_log_chk (
         msk_sb_drop,
         msk_sb_idx,
         msk_sb_last,
-        msk_sb_job
+        msk_sb_job,
+        msk_sb_tail
       })
   );
 
@@ -122,6 +127,7 @@ module hvf_log_chk (
         log_sb_idx,
         log_sb_last,
         log_sb_job,
+        log_sb_tail,
         log_sb_y,
         log_sb_wm,
         log_sb_we,
@@ -194,7 +200,14 @@ module hvf_log_chk (
   assign out_measured = $signed(
       log_sb_f
   ) > 0 && log_sb_q != 0 && (log_sb_flags & unmeasured_mask) == 0;
-  assign out_timed = out_measured && log_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] >= 2;
+  assign out_timed = out_measured &&
+      int'(log_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]) + int'(log_sb_tail) >= 2;
+
+  a_tail_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) msk_sb_valid |->
+      int'(msk_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]) + int'(msk_sb_tail) <=
+      HVF_WIN_MAX)
+  else $error("%m: on and tail %0d exceed the window", msk_sb_tail);
 
   a_arrival_measured_only :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -256,7 +269,8 @@ module hvf_log_chk (
     msk_sb_drop,
     msk_sb_idx,
     msk_sb_last,
-    msk_sb_job
+    msk_sb_job,
+    msk_sb_tail
   };
   assign out_fields = {
     log_sb_f,
@@ -269,7 +283,8 @@ module hvf_log_chk (
     log_sb_drop,
     log_sb_idx,
     log_sb_last,
-    log_sb_job
+    log_sb_job,
+    log_sb_tail
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -300,6 +315,11 @@ module hvf_log_chk (
   cover property (@(posedge clk) disable iff (!rst_n) log_sb_valid && out_timed && $signed(
       log_sb_tau
   ) < 0);
+
+  c_arrival_tail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      log_sb_valid && out_timed && log_sb_tail != 0 &&
+      log_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] == 1);
 
   c_arrival_flag :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -14,6 +14,7 @@ module hvf_log (
     msk_sb_idx,
     msk_sb_last,
     msk_sb_job,
+    msk_sb_tail,
     log_sb_valid,
     log_sb_ready,
     log_sb_y,
@@ -33,7 +34,8 @@ module hvf_log (
     log_sb_drop,
     log_sb_idx,
     log_sb_last,
-    log_sb_job
+    log_sb_job,
+    log_sb_tail
 );
 
   // shared include files, not every constant is used here
@@ -59,6 +61,7 @@ module hvf_log (
   input wire [HVF_SB_W-1:0] msk_sb_idx;
   input wire msk_sb_last;
   input wire [HVF_JOB_W-1:0] msk_sb_job;
+  input wire [HVF_WIN_W-1:0] msk_sb_tail;
 
   // log-domain subbands out
   output wire log_sb_valid;
@@ -81,6 +84,7 @@ module hvf_log (
   output wire [HVF_SB_W-1:0] log_sb_idx;
   output wire log_sb_last;
   output wire [HVF_JOB_W-1:0] log_sb_job;
+  output wire [HVF_WIN_W-1:0] log_sb_tail;
 
   localparam integer MAG_W = HVF_F_W - 1;
   localparam integer NW_W = $clog2(3 * HVF_WIN_MAX + 1);
@@ -101,9 +105,6 @@ module hvf_log (
   localparam integer PAD_W = SLICES * SLICE_W;
   localparam integer NP_W = HVF_N_W + SLICE_W;
   localparam integer TERM_W = A_W + SLICE_W + 15 + 1;
-  localparam integer LO_W = HVF_U_W - HVF_U_W / 2;
-  localparam integer HI_W = HVF_U_W - LO_W;
-  localparam integer LO_SUM_W = LO_W + $clog2(SLICES);
 
   // stages from the input register to the weight exponent
   localparam integer U_STAGES = 4;
@@ -115,7 +116,7 @@ module hvf_log (
 
   // side fields and results, queued in arrival order
   localparam integer SIDE_W = HVF_F_W + HVF_Q_W + HVF_P_W + HVF_T_W + HVF_LF_W + HVF_SBCH_W +
-      HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
+      HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W + HVF_WIN_W;
   localparam integer RES_W = HVF_Y_W + HVF_WM_W + HVF_WE_W;
   localparam integer ARR_W = HVF_TAU_W + HVF_WM_W + HVF_WE_W + HVF_RES_W;
   localparam [HVF_FLAGS_W-1:0] UNMEASURED = (1 << HVF_FLAG_GAP) | (1 << HVF_FLAG_RACE) |
@@ -125,13 +126,14 @@ module hvf_log (
   wire log_accept = msk_sb_valid & msk_sb_ready;
   wire log_release = log_sb_valid & log_sb_ready;
 
-  // window of the job
+  // window of the subband; a valid entry keeps on + tail within HVF_WIN_W bits
   wire [HVF_WIN_W-1:0] log_on = msk_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] log_pre = msk_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] log_post = msk_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W];
+  wire [HVF_WIN_W-1:0] log_w = log_on + msk_sb_tail;
   wire [HVF_N_W-1:0] log_flank = {1'b0, log_pre} + {1'b0, log_post};
   wire [NW_W-1:0] log_flank_on = {{(NW_W - HVF_N_W) {1'b0}}, log_flank} +
-      {{(NW_W - HVF_WIN_W) {1'b0}}, log_on};
+      {{(NW_W - HVF_WIN_W) {1'b0}}, log_w};
   wire [HVF_N_W-1:0] log_flank_less = log_flank - {{(HVF_N_W - 1) {1'b0}}, 1'b1};
 
   // nonpositive fluence or zero variance, on a subband with no other flag
@@ -141,7 +143,7 @@ module hvf_log (
 
   // measured subbands of a window of two rows or more carry an arrival
   wire log_measured = ~msk_sb_f[HVF_F_W-1] & |msk_sb_f & |msk_sb_q & ~|(msk_sb_flags & UNMEASURED);
-  wire log_timed = log_measured & |log_on[HVF_WIN_W-1:1];
+  wire log_timed = log_measured & |log_w[HVF_WIN_W-1:1];
 
   // no subband is taken while in reset
   reg log_run_q;
@@ -163,7 +165,7 @@ module hvf_log (
   reg [HVF_Q_W-1:0] log_q_a;
   reg [HVF_P_W-1:0] log_p_a;
   reg [HVF_SBCH_W-1:0] log_count_a;
-  reg [HVF_WIN_W-1:0] log_on_a;
+  reg [HVF_WIN_W-1:0] log_w_a;
   reg [HVF_N_W-1:0] log_flank_a;
   reg [NW_W-1:0] log_flank_on_a;
   reg [HVF_N_W-1:0] log_flank_less_a;
@@ -182,7 +184,7 @@ module hvf_log (
       log_q_a          <= msk_sb_q;
       log_p_a          <= msk_sb_p;
       log_count_a      <= msk_sb_count;
-      log_on_a         <= log_on;
+      log_w_a          <= log_w;
       log_flank_a      <= log_flank;
       log_flank_on_a   <= log_flank_on;
       log_flank_less_a <= log_flank_less;
@@ -204,9 +206,7 @@ module hvf_log (
   reg [PAD_W-1:0] log_q_b;
   reg [SLICES*NP_W-1:0] log_np_b;
   reg [SLICES*TERM_W-1:0] log_term_c;
-  reg [LO_SUM_W-1:0] log_lo_d;
-  reg [SLICES*HI_W-1:0] log_hi_d;
-  reg [HVF_U_W-1:0] log_u;
+  wire [HVF_U_W-1:0] log_u;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,38 +237,6 @@ module hvf_log (
     end
   end
 
-  // the sum is split at LO_W, and the low half carries into the high half a cycle later
-  // the sum is taken modulo 2^HVF_U_W, where U always lies
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [HVF_U_W+TERM_W-1:0] log_term_ext;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [HVF_U_W-1:0] log_term_wide;
-  reg [LO_SUM_W-1:0] log_lo_sum;
-  reg [SLICES*HI_W-1:0] log_hi;
-  integer sum_slice;
-
-  always @(*) begin
-    log_lo_sum = {LO_SUM_W{1'b0}};
-    log_hi = {(SLICES * HI_W) {1'b0}};
-    for (sum_slice = 0; sum_slice < SLICES; sum_slice = sum_slice + 1) begin
-      log_term_ext = {{HVF_U_W{log_term_c[sum_slice*TERM_W+TERM_W-1]}},
-                      log_term_c[sum_slice*TERM_W+:TERM_W]} << (sum_slice * SLICE_W);
-      log_term_wide = log_term_ext[HVF_U_W-1:0];
-      log_lo_sum = log_lo_sum + {{(LO_SUM_W - LO_W) {1'b0}}, log_term_wide[LO_W-1:0]};
-      log_hi[sum_slice*HI_W+:HI_W] = log_term_wide[HVF_U_W-1:LO_W];
-    end
-  end
-
-  reg [HI_W-1:0] log_hi_sum;
-  integer high_slice;
-
-  always @(*) begin
-    log_hi_sum = {{(HI_W - LO_SUM_W + LO_W) {1'b0}}, log_lo_d[LO_SUM_W-1:LO_W]};
-    for (high_slice = 0; high_slice < SLICES; high_slice = high_slice + 1) begin
-      log_hi_sum = log_hi_sum + log_hi_d[high_slice*HI_W+:HI_W];
-    end
-  end
-
   reg [SLICES*NP_W-1:0] log_np;
   integer np_slice;
 
@@ -279,14 +247,22 @@ module hvf_log (
   end
 
   always @(posedge clk) begin
-    log_area_b <= log_on_a * log_flank_on_a;
+    log_area_b <= log_w_a * log_flank_on_a;
     log_q_b    <= log_q_pad;
     log_np_b   <= log_np;
     log_term_c <= log_term;
-    log_lo_d   <= log_lo_sum;
-    log_hi_d   <= log_hi;
-    log_u      <= {log_hi_sum, log_lo_d[LO_W-1:0]};
   end
+
+  hvf_log_slice_sum #(
+      .SLICES (SLICES),
+      .SLICE_W(SLICE_W),
+      .TERM_W (TERM_W),
+      .SUM_W  (HVF_U_W)
+  ) u_u_sum (
+      .clk     (clk),
+      .in_terms(log_term_c),
+      .out_sum (log_u)
+  );
 
   // logarithms
   wire log_valid_lu;
@@ -433,7 +409,7 @@ module hvf_log (
       .in_t      (log_t_a),
       .in_q      (log_q_a),
       .in_p      (log_p_a),
-      .in_on     (log_on_a),
+      .in_w      (log_w_a),
       .in_lf     (log_lf_fine),
       .in_ln     (log_lflank_fine),
       .in_ln_less(log_lflank_less_fine),
@@ -458,7 +434,8 @@ module hvf_log (
     msk_sb_drop,
     msk_sb_idx,
     msk_sb_last,
-    msk_sb_job
+    msk_sb_job,
+    msk_sb_tail
   };
   wire [SIDE_W-1:0] log_side_out;
   wire log_side_full;
@@ -521,7 +498,7 @@ module hvf_log (
   assign msk_sb_ready = log_run_q & ~log_side_full;
   assign log_sb_valid = ~log_arr_empty;
   assign {log_sb_f, log_sb_q, log_sb_p, log_sb_t, log_sb_x, log_sb_count, log_sb_flags, log_sb_drop,
-          log_sb_idx, log_sb_last, log_sb_job} = log_side_out;
+          log_sb_idx, log_sb_last, log_sb_job, log_sb_tail} = log_side_out;
   assign log_sb_y = log_res_out[RES_W-1-:HVF_Y_W];
   assign log_sb_wm = log_res_out[HVF_WE_W+:HVF_WM_W];
   assign log_sb_we = log_res_out[HVF_WE_W-1:0];

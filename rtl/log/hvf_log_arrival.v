@@ -9,7 +9,7 @@ module hvf_log_arrival #(
     in_t,
     in_q,
     in_p,
-    in_on,
+    in_w,
     in_lf,
     in_ln,
     in_ln_less,
@@ -37,7 +37,7 @@ module hvf_log_arrival #(
   input wire [HVF_T_W-1:0] in_t;
   input wire [HVF_Q_W-1:0] in_q;
   input wire [HVF_P_W-1:0] in_p;
-  input wire [HVF_WIN_W-1:0] in_on;
+  input wire [HVF_WIN_W-1:0] in_w;
 
   // logarithms with 20 fraction bits, log2 U four cycles after the others
   input wire [HVF_Y_W-1:0] in_lf;
@@ -79,9 +79,6 @@ module hvf_log_arrival #(
   localparam integer WQ_W = HVF_WIN_W + SLICE_W;
   localparam integer TP_W = SLICE_W + 2;
   localparam integer TERM_W = WQ_W + 15 + 1;
-  localparam integer LO_W = HVF_UT_W - HVF_UT_W / 2;
-  localparam integer HI_W = HVF_UT_W - LO_W;
-  localparam integer LO_SUM_W = LO_W + $clog2(SLICES);
 
   // the error is m 2^(e - 1) in units of 2^-16, with one bit kept for rounding
   localparam integer ERR_WIDE_W = HVF_RES_W + 1;
@@ -130,7 +127,7 @@ module hvf_log_arrival #(
     arr_t_mag_s1    <= arr_t_mag;
     arr_t_neg_s1    <= arr_t_neg;
     arr_f_s1        <= in_f;
-    arr_wsq_less_s1 <= in_on * in_on - {{(WSQ_W - 1) {1'b0}}, 1'b1};
+    arr_wsq_less_s1 <= in_w * in_w - {{(WSQ_W - 1) {1'b0}}, 1'b1};
     arr_tzero_d     <= {arr_tzero_d[TZERO_STAGE-2:0], ~|in_t};
   end
 
@@ -144,7 +141,7 @@ module hvf_log_arrival #(
 
   always @(*) begin
     for (product_slice = 0; product_slice < SLICES; product_slice = product_slice + 1) begin
-      arr_wq[product_slice*WQ_W+:WQ_W] = in_on * arr_q_pad[product_slice*SLICE_W+:SLICE_W];
+      arr_wq[product_slice*WQ_W+:WQ_W] = in_w * arr_q_pad[product_slice*SLICE_W+:SLICE_W];
       arr_tp[product_slice*TP_W+:TP_W] =
           {2'b00, arr_p_pad[product_slice*SLICE_W+:SLICE_W]} +
           {1'b0, arr_p_pad[product_slice*SLICE_W+:SLICE_W], 1'b0};
@@ -164,50 +161,25 @@ module hvf_log_arrival #(
     end
   end
 
-  // the sum is split at LO_W like that of U, modulo 2^HVF_UT_W
   reg [SLICES*TERM_W-1:0] arr_term_s2;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [HVF_UT_W+TERM_W-1:0] arr_term_ext;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [HVF_UT_W-1:0] arr_term_wide;
-  reg [LO_SUM_W-1:0] arr_lo_sum;
-  reg [SLICES*HI_W-1:0] arr_hi;
-  integer sum_slice;
-
-  always @(*) begin
-    arr_lo_sum = {LO_SUM_W{1'b0}};
-    arr_hi = {(SLICES * HI_W) {1'b0}};
-    for (sum_slice = 0; sum_slice < SLICES; sum_slice = sum_slice + 1) begin
-      arr_term_ext = {{HVF_UT_W{arr_term_s2[sum_slice*TERM_W+TERM_W-1]}},
-                      arr_term_s2[sum_slice*TERM_W+:TERM_W]} << (sum_slice * SLICE_W);
-      arr_term_wide = arr_term_ext[HVF_UT_W-1:0];
-      arr_lo_sum = arr_lo_sum + {{(LO_SUM_W - LO_W) {1'b0}}, arr_term_wide[LO_W-1:0]};
-      arr_hi[sum_slice*HI_W+:HI_W] = arr_term_wide[HVF_UT_W-1:LO_W];
-    end
-  end
-
-  reg [LO_SUM_W-1:0] arr_lo_s3;
-  reg [SLICES*HI_W-1:0] arr_hi_s3;
-  reg [HI_W-1:0] arr_hi_sum;
-  integer high_slice;
-
-  always @(*) begin
-    arr_hi_sum = {{(HI_W - LO_SUM_W + LO_W) {1'b0}}, arr_lo_s3[LO_SUM_W-1:LO_W]};
-    for (high_slice = 0; high_slice < SLICES; high_slice = high_slice + 1) begin
-      arr_hi_sum = arr_hi_sum + arr_hi_s3[high_slice*HI_W+:HI_W];
-    end
-  end
-
-  reg [HVF_UT_W-1:0] arr_ut_s4;
+  wire [HVF_UT_W-1:0] arr_ut_s4;
 
   always @(posedge clk) begin
     arr_wq_s1   <= arr_wq;
     arr_tp_s1   <= arr_tp;
     arr_term_s2 <= arr_term;
-    arr_lo_s3   <= arr_lo_sum;
-    arr_hi_s3   <= arr_hi;
-    arr_ut_s4   <= {arr_hi_sum, arr_lo_s3[LO_W-1:0]};
   end
+
+  hvf_log_slice_sum #(
+      .SLICES (SLICES),
+      .SLICE_W(SLICE_W),
+      .TERM_W (TERM_W),
+      .SUM_W  (HVF_UT_W)
+  ) u_ut_sum (
+      .clk     (clk),
+      .in_terms(arr_term_s2),
+      .out_sum (arr_ut_s4)
+  );
 
   // logarithms of |T|, W^2 - 1 and U_T
   wire [HVF_Y_W-1:0] arr_lt_core;

@@ -38,6 +38,7 @@ module tb_hvf_log;
     logic [HVF_SB_W-1:0]     idx;
     logic                    last;
     logic [HVF_JOB_W-1:0]    job;
+    logic [HVF_WIN_W-1:0]    tail;
   } subband_t;
 
   logic                        clk = 1'b0;
@@ -65,6 +66,7 @@ module tb_hvf_log;
   logic     [    HVF_SB_W-1:0] log_sb_idx;
   logic                        log_sb_last;
   logic     [   HVF_JOB_W-1:0] log_sb_job;
+  logic     [   HVF_WIN_W-1:0] log_sb_tail;
 
   subband_t                    stimulus               [$];
   subband_t                    expected               [$];
@@ -104,6 +106,9 @@ module tb_hvf_log;
   real                         worst_tw = 0.0;
   real                         worst_terr = 0.0;
   real                         worst_terr_tol = 0.0;
+  int                          tail_timed = 0;
+  int                          tail_window_two = 0;
+  int                          tail_weighted = 0;
 
   always #5 clk = ~clk;
 
@@ -123,6 +128,7 @@ module tb_hvf_log;
       .msk_sb_idx  (in_sb.idx),
       .msk_sb_last (in_sb.last),
       .msk_sb_job  (in_sb.job),
+      .msk_sb_tail (in_sb.tail),
       .log_sb_valid(log_sb_valid),
       .log_sb_ready(log_sb_ready),
       .log_sb_y    (log_sb_y),
@@ -142,7 +148,8 @@ module tb_hvf_log;
       .log_sb_drop (log_sb_drop),
       .log_sb_idx  (log_sb_idx),
       .log_sb_last (log_sb_last),
-      .log_sb_job  (log_sb_job)
+      .log_sb_job  (log_sb_job),
+      .log_sb_tail (log_sb_tail)
   );
 
   task automatic fail(input string what);
@@ -163,11 +170,16 @@ module tb_hvf_log;
     return $ln(value) / $ln(2.0);
   endfunction
 
+  // on-pulse width of the subband, its on plus its tail
+  function automatic int width_of(input subband_t sb);
+    return int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]) + int'(sb.tail);
+  endfunction
+
   // exact U = 2^15 W (N + W) Q - N P
   function automatic logic [WIDE_W-1:0] model_u(input subband_t sb);
     logic [WIDE_W-1:0] on;
     logic [WIDE_W-1:0] flank;
-    on = WIDE_W'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    on = WIDE_W'(width_of(sb));
     flank = WIDE_W'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]) +
         WIDE_W'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
     return (WIDE_W'(1) << 15) * on * (flank + on) * WIDE_W'(sb.q) - flank * WIDE_W'(sb.p);
@@ -181,7 +193,7 @@ module tb_hvf_log;
   // exact U_T = 2^15 W Q - 3 P
   function automatic logic [WIDE_W-1:0] model_ut(input subband_t sb);
     logic [WIDE_W-1:0] on;
-    on = WIDE_W'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    on = WIDE_W'(width_of(sb));
     return (WIDE_W'(1) << 15) * on * WIDE_W'(sb.q) - WIDE_W'(3) * WIDE_W'(sb.p);
   endfunction
 
@@ -256,7 +268,7 @@ module tb_hvf_log;
     real tw_got;
     real terr_got;
     real error;
-    on = int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    on = width_of(sb);
     flank = int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]) +
         int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
     if (!measured(sb) || on < 2) begin
@@ -290,6 +302,8 @@ module tb_hvf_log;
     if (real_abs(f * $sqrt(real'(flank - 1) / (2.0 * u)) / SNR_LARGEST - 1.0) < 0.01)
       timed_largest_snr++;
     if (sb.flags[HVF_FLAG_ARRIVAL]) timed_arrival_flag++;
+    if (sb.tail != 0) tail_timed++;
+    if (sb.tail != 0 && on == 2) tail_window_two++;
 
     // tau, saturating at the format's ends
     tau_expect = tau_ref;
@@ -357,7 +371,7 @@ module tb_hvf_log;
     if (log_sb_f !== sb.f || log_sb_q !== sb.q || log_sb_p !== sb.p || log_sb_t !== sb.t ||
         log_sb_x !== sb.x || log_sb_count !== sb.count ||
         log_sb_drop !== sb.drop || log_sb_idx !== sb.idx || log_sb_last !== sb.last ||
-        log_sb_job !== sb.job) begin
+        log_sb_job !== sb.job || log_sb_tail !== sb.tail) begin
       fail("side fields changed");
     end
     if (log_sb_flags !== flags) fail($sformatf("flags %b, expected %b", log_sb_flags, flags));
@@ -370,7 +384,7 @@ module tb_hvf_log;
         fail("flagged subband with a weight");
       return;
     end
-    on = int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    on = width_of(sb);
     flank = int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]) +
         int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
     f = wide_real(128'(sb.f));
@@ -389,6 +403,7 @@ module tb_hvf_log;
     if (y_error > worst_y) worst_y = y_error;
     if (w_error > worst_w) worst_w = w_error;
     weighted++;
+    if (sb.tail != 0) tail_weighted++;
     mode_weighted[sb.job[HVF_JOB_DMODE_LSB]]++;
     if (log_sb_wm[HVF_WM_W-1] !== 1'b1) fail("weight mantissa not normalized");
     if (y_error > Y_LIMIT) fail($sformatf("y %f, expected %f", y_got, y_ref));
@@ -555,6 +570,7 @@ module tb_hvf_log;
       sb.idx = HVF_SB_W'(k);
       sb.last = (k == 7);
       sb.job = job;
+      sb.tail = '0;
       stimulus.push_back(sb);
     end
   endtask
@@ -584,12 +600,14 @@ module tb_hvf_log;
       sb.idx  = HVF_SB_W'(i);
       sb.last = (i == subbands - 1);
       sb.job  = job;
+      sb.tail = '0;
       stimulus.push_back(sb);
     end
   endtask
 
   // a measured subband of a given window and mode with random F, Q and P
-  function automatic subband_t timed_subband(input int on, input logic mode, input int index);
+  function automatic subband_t timed_subband(input int on, input logic mode, input int index,
+                                             input int tail = 0);
     subband_t sb;
     logic [HVF_JOB_W-1:0] job;
     job = random_job();
@@ -602,11 +620,12 @@ module tb_hvf_log;
     sb.x = HVF_LF_W'($urandom);
     sb.count = HVF_SBCH_W'($urandom_range(HVF_SBCH_MAX, 1));
     sb.flags = '0;
-    if (mode == HVF_DELAY_LINEAR && on <= 2) sb.flags[HVF_FLAG_ARRIVAL] = 1'b1;
+    if (mode == HVF_DELAY_LINEAR && on + tail <= 2) sb.flags[HVF_FLAG_ARRIVAL] = 1'b1;
     sb.drop = HVF_DROP_NONE;
     sb.idx  = HVF_SB_W'(index);
     sb.last = 1'b0;
     sb.job  = job;
+    sb.tail = HVF_WIN_W'(tail);
     return sb;
   endfunction
 
@@ -618,7 +637,7 @@ module tb_hvf_log;
     real tau;
     real magnitude;
     logic [127:0] value;
-    on = int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    on = width_of(sb);
     flank = int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]) +
         int'(sb.job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
     a = real'(flank) * (real'(on) * real'(on) - 1.0) * wide_to_real(model_ut(sb)) / 6.0;
@@ -701,6 +720,86 @@ module tb_hvf_log;
     end
   endtask
 
+  // a job whose on-pulse width changes at every subband, so no two neighbours share W
+  task automatic add_tail_job(input int subbands);
+    subband_t sb;
+    logic [HVF_JOB_W-1:0] job;
+    int on;
+    int tail_max;
+    int tail;
+    int previous;
+    job = random_job();
+    on = ($urandom % 4 == 0) ? 1 : $urandom_range(HVF_WIN_MAX - 1, 1);
+    tail_max = HVF_WIN_MAX - on;
+    job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(on);
+    job[HVF_JOB_WIN_LSB+HVF_WENT_TAIL_LSB+:HVF_WIN_W] = HVF_WIN_W'(tail_max);
+    previous = -1;
+    for (int i = 0; i < subbands; i++) begin
+      do begin
+        case ($urandom % 4)
+          0: tail = 0;
+          1: tail = 1;
+          2: tail = tail_max;
+          default: tail = $urandom_range(tail_max, 0);
+        endcase
+      end while (tail == previous);
+      previous = tail;
+      sb.tail = HVF_WIN_W'(tail);
+      sb.f = HVF_F_W'(random_magnitude(HVF_F_W - 1));
+      if ($urandom % 10 == 0) sb.f = -sb.f;
+      sb.q = HVF_Q_W'(random_magnitude(HVF_Q_W));
+      sb.p = random_p(sb.q, job[HVF_JOB_DMODE_LSB]);
+      sb.t = random_t(sb.f, on + tail);
+      sb.x = HVF_LF_W'($urandom);
+      sb.count = HVF_SBCH_W'($urandom_range(HVF_SBCH_MAX, 1));
+      sb.flags = '0;
+      if ($urandom % 8 == 0) sb.flags = HVF_FLAGS_W'(1 << $urandom_range(5, 0));
+      if (measured(sb) &&
+          ((job[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR && on + tail <= 2) || $urandom % 5 == 0))
+        sb.flags[HVF_FLAG_ARRIVAL] = 1'b1;
+      sb.drop = HVF_DROP_NONE;
+      sb.idx  = HVF_SB_W'(i);
+      sb.last = (i == subbands - 1);
+      sb.job  = job;
+      stimulus.push_back(sb);
+    end
+  endtask
+
+  // W = 1 next to W = 2 made by a tail of one, and W = 2 without a tail, in both modes
+  task automatic add_tail_windows();
+    subband_t sb;
+    int tails[6];
+    int ons[6];
+    tails = '{0, 1, 0, 1, 0, 1};
+    ons   = '{1, 1, 1, 1, 2, 1};
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int round = 0; round < 8; round++) begin
+        foreach (tails[k]) begin
+          sb = timed_subband(ons[k], mode[0], k, tails[k]);
+          sb.t = (round == 0) ? '0 : random_t(sb.f, ons[k] + tails[k]);
+          stimulus.push_back(sb);
+        end
+      end
+    end
+  endtask
+
+  task automatic measure_tail_stream();
+    int moved;
+    valid_percent = 100;
+    ready_percent = 100;
+    for (int i = 0; i < STREAM_CYCLES + 100; i += HVF_SB_MAX) add_tail_job(HVF_SB_MAX);
+    repeat (50) @(posedge clk);
+    moved = 0;
+    repeat (STREAM_CYCLES) begin
+      @(posedge clk);
+      if (log_sb_valid && log_sb_ready) moved++;
+    end
+    while (stimulus.size() != 0) @(posedge clk);
+    $display("FIGURE log_tail_throughput %0.3f", real'(moved) / STREAM_CYCLES);
+    if (moved < STREAM_CYCLES * 99 / 100)
+      fail($sformatf("%0d subbands with tails in %0d cycles", moved, STREAM_CYCLES));
+  endtask
+
   task automatic run_jobs(input int valid_p, input int ready_p, input int count);
     valid_percent = valid_p;
     ready_percent = ready_p;
@@ -771,6 +870,19 @@ module tb_hvf_log;
     run_jobs(90, 90, 500);
     drain();
 
+    // per-subband widths from tails
+    measure_tail_stream();
+    drain();
+    valid_percent = 100;
+    add_tail_windows();
+    while (stimulus.size() != 0) @(posedge clk);
+    drain();
+    valid_percent = 70;
+    ready_percent = 60;
+    for (int job = 0; job < 40; job++) add_tail_job(HVF_SB_MAX);
+    while (stimulus.size() != 0) @(posedge clk);
+    drain();
+
     if (negatives == 0 || weighted < SUBBANDS_PER_PHASE) fail("too few cases checked");
     if (mode_weighted[0] < SUBBANDS_PER_PHASE / 4 || mode_weighted[1] < SUBBANDS_PER_PHASE / 4)
       fail($sformatf("weights checked per mode %0d and %0d", mode_weighted[0], mode_weighted[1]));
@@ -784,6 +896,11 @@ module tb_hvf_log;
         timed_a_larger < 20 || timed_equal < 20 || timed_b_larger < 20 || timed_largest_snr < 32 ||
         timed_arrival_flag == 0 || tau_saturated == 0)
       fail("too few arrival cases checked");
+    if (tail_timed < 500 || tail_weighted < 500 || tail_window_two < 16)
+      fail($sformatf("tails: %0d arrivals, %0d weights, %0d of W = 2", tail_timed, tail_weighted,
+                     tail_window_two));
+    $display("tails: %0d arrivals, %0d weights, %0d arrivals of W = 2 from a tail of one",
+             tail_timed, tail_weighted, tail_window_two);
     $display(
         "arrivals %0d (nearest %0d, linear %0d), T = 0 %0d, T < 0 %0d, W = 2, 3, max %0d %0d %0d, W = 1 %0d",
         timed, timed_mode[0], timed_mode[1], timed_zero_t, timed_negative_t, timed_window_two,
