@@ -19,7 +19,7 @@ bind hvf_mask hvf_mask_chk #(
     .ON_LSB(HVF_JOB_WIN_LSB + HVF_WENT_ON_LSB),
     .WIN_W(HVF_WIN_W),
     .OUT_W     (HVF_F_W + HVF_Q_W + HVF_P_W + HVF_T_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
-                HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W),
+                HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W + HVF_WIN_W),
     .ARR_IN_W(PAY_W),
     .ARR_LAT(ARR_LAT),
     .MID_DEPTH(MID_DEPTH),
@@ -33,6 +33,7 @@ bind hvf_mask hvf_mask_chk #(
     .int_fw_group(int_fw_group),
     .int_fw_data(int_fw_data),
     .int_fw_job(int_fw_job),
+    .int_fw_tail(int_fw_tail),
     .msk_credit_valid(msk_credit_valid),
     .msk_credit_words(msk_credit_words),
     .msk_sb_valid(msk_sb_valid),
@@ -48,7 +49,8 @@ bind hvf_mask hvf_mask_chk #(
       msk_sb_drop,
       msk_sb_idx,
       msk_sb_last,
-      msk_sb_job
+      msk_sb_job,
+      msk_sb_tail
     }),
     .msk_sb_count(msk_sb_count),
     .msk_sb_f(msk_sb_f),
@@ -57,6 +59,7 @@ bind hvf_mask hvf_mask_chk #(
     .msk_sb_t(msk_sb_t),
     .msk_sb_flags(msk_sb_flags),
     .msk_sb_job(msk_sb_job),
+    .msk_sb_tail(msk_sb_tail),
     .pool_wen(msk_pool_wen),
     .pool_waddr(msk_pool_waddr),
     .p1_ren(msk_p1_ren),

@@ -32,6 +32,7 @@ module hvf_mask_chk #(
     input logic [     SBGRP_W-1:0] int_fw_group,
     input logic [LANES*LANE_W-1:0] int_fw_data,
     input logic [       JOB_W-1:0] int_fw_job,
+    input logic [       WIN_W-1:0] int_fw_tail,
     input logic                    msk_credit_valid,
     input logic [   POOLCNT_W-1:0] msk_credit_words,
     input logic                    msk_sb_valid,
@@ -44,6 +45,7 @@ module hvf_mask_chk #(
     input logic [         T_W-1:0] msk_sb_t,
     input logic [     FLAGS_W-1:0] msk_sb_flags,
     input logic [       JOB_W-1:0] msk_sb_job,
+    input logic [       WIN_W-1:0] msk_sb_tail,
     input logic                    pool_wen,
     input logic [      POOL_W-1:0] pool_waddr,
     input logic                    p1_ren,
@@ -105,6 +107,38 @@ module hvf_mask_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       int_fw_valid && int_fw_token |-> int_fw_sb_end && next_group_q == '0)
   else $error("%m: token word inside a subband");
+
+  // the tail holds over the words of a subband and keeps on + tail within the window
+  logic [WIN_W-1:0] sb_tail_q;
+  always_ff @(posedge clk) if (int_fw_valid) sb_tail_q <= int_fw_tail;
+
+  a_tail_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && !int_fw_token && next_group_q != '0 |-> int_fw_tail == sb_tail_q)
+  else $error("%m: tail %0d changed to %0d inside a subband", sb_tail_q, int_fw_tail);
+
+  a_tail_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid |-> int'(int_fw_job[ON_LSB+:WIN_W]) + int'(int_fw_tail) <= HVF_WIN_MAX)
+  else $error("%m: on %0d and tail %0d exceed the window", int_fw_job[ON_LSB+:WIN_W], int_fw_tail);
+
+  // each subband leaves with the tail it came with
+  logic [WIN_W-1:0] tails_q[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tails_q.delete();
+    end else begin
+      if (msk_sb_valid && msk_sb_ready) begin
+        a_tail_passes :
+        assert (tails_q.size() != 0 && tails_q[0] == msk_sb_tail)
+        else $error("%m: subband leaves with tail %0d, entered with %0d", msk_sb_tail,
+                    (tails_q.size() != 0) ? tails_q[0] : '0);
+        if (tails_q.size() != 0) void'(tails_q.pop_front());
+      end
+      if (int_fw_valid && int_fw_sb_end) tails_q.push_back(int_fw_tail);
+    end
+  end
 
   // pool words are live from their write until their credit returns; a token's credit frees none
   logic [POOL_WORDS-1:0] live_q;
@@ -204,7 +238,7 @@ module hvf_mask_chk #(
   // ARRIVAL
   wire measured = !msk_sb_f[F_W-1] && msk_sb_f != '0 && msk_sb_q != '0 &&
       (msk_sb_flags & FLAGS_W'(UNMEASURED)) == '0;
-  wire [WIN_W-1:0] sb_on = msk_sb_job[ON_LSB+:WIN_W];
+  wire [WIN_W-1:0] sb_w = msk_sb_job[ON_LSB+:WIN_W] + msk_sb_tail;
 
   a_arrival_measured :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,9 +247,9 @@ module hvf_mask_chk #(
 
   a_arrival_narrow_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msk_sb_valid && measured && (sb_on == 1 || (sb_on == 2 && msk_sb_job[DMODE_LSB])) |->
+      msk_sb_valid && measured && (sb_w == 1 || (sb_w == 2 && msk_sb_job[DMODE_LSB])) |->
       msk_sb_flags[HVF_FLAG_ARRIVAL])
-  else $error("%m: measured subband of window %0d without ARRIVAL", sb_on);
+  else $error("%m: measured subband of window %0d without ARRIVAL", sb_w);
 
   // the compare is sampled with the divider's result, so its inputs must have held long enough
   logic [ARR_IN_W-1:0] arr_in_q;
@@ -241,7 +275,28 @@ module hvf_mask_chk #(
 
   c_arrival_compare :
   cover property (@(posedge clk) disable iff (!rst_n)
-      msk_sb_valid && measured && sb_on > 2 && msk_sb_flags[HVF_FLAG_ARRIVAL]);
+      msk_sb_valid && measured && sb_w > 2 && msk_sb_flags[HVF_FLAG_ARRIVAL]);
+
+  c_arrival_tail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      msk_sb_valid && measured && msk_sb_tail != '0 && msk_sb_flags[HVF_FLAG_ARRIVAL]);
+
+  // a subband right behind one with another tail
+  logic [WIN_W-1:0] ended_tail_q;
+  logic             ended_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_tail_q <= '0;
+      ended_q      <= 1'b0;
+    end else begin
+      ended_q <= int_fw_valid && int_fw_sb_end;
+      if (int_fw_valid && int_fw_sb_end) ended_tail_q <= int_fw_tail;
+    end
+  end
+
+  c_tail_change_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      int_fw_valid && ended_q && int_fw_tail != ended_tail_q);
 
   // edge terms: none in nearest mode, and h <= 2^14 bounds P by Q
   function automatic bit edge_terms_zero(input logic [LANES*LANE_W-1:0] data);

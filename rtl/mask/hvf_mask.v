@@ -11,6 +11,7 @@ module hvf_mask (
     int_fw_drop,
     int_fw_job_end,
     int_fw_job,
+    int_fw_tail,
     cfg_bank_param,
     cfg_bank_edge,
     msk_tbl_rd_en,
@@ -34,7 +35,8 @@ module hvf_mask (
     msk_sb_drop,
     msk_sb_idx,
     msk_sb_last,
-    msk_sb_job
+    msk_sb_job,
+    msk_sb_tail
 );
 
   // shared include files, not every constant is used here
@@ -54,8 +56,11 @@ module hvf_mask (
   localparam integer SHIFT_MAX = (HVF_HIST_BINS - 1) / 2 + HVF_HIST_OFFSET / 2 - 1;
   localparam integer THR_W = HVF_MULT_W + 2 + SHIFT_MAX;
   // register stages of hvf_mask_arrival, read by the bound checker
+  localparam integer MUL_LAT = 3;
+  localparam integer ARR_IN_STAGES = 1;
+  localparam integer ARR_CMP_STAGES = 2;
   /* verilator lint_off UNUSEDPARAM */
-  localparam integer ARR_LAT = 6;
+  localparam integer ARR_LAT = ARR_IN_STAGES + MUL_LAT + ARR_CMP_STAGES;
   /* verilator lint_on UNUSEDPARAM */
 
   // queue depths: a subband holds a pool credit from entry until pass two
@@ -82,6 +87,7 @@ module hvf_mask (
   input wire [HVF_REASON_W-1:0] int_fw_drop;
   input wire int_fw_job_end;
   input wire [HVF_JOB_W-1:0] int_fw_job;
+  input wire [HVF_WIN_W-1:0] int_fw_tail;
   // only MASK_MULT of each bank is read here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [2*HVF_BP_W-1:0] cfg_bank_param;
@@ -109,6 +115,7 @@ module hvf_mask (
   output wire [HVF_SB_W-1:0] msk_sb_idx;
   output wire msk_sb_last;
   output wire [HVF_JOB_W-1:0] msk_sb_job;
+  output wire [HVF_WIN_W-1:0] msk_sb_tail;
 
   // final words registered
   reg                    msk_in_valid_q;
@@ -121,6 +128,7 @@ module hvf_mask (
   reg [HVF_REASON_W-1:0] msk_in_drop_q;
   reg                    msk_in_job_end_q;
   reg [   HVF_JOB_W-1:0] msk_in_job_q;
+  reg [   HVF_WIN_W-1:0] msk_in_tail_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,6 +148,7 @@ module hvf_mask (
     msk_in_drop_q    <= int_fw_drop;
     msk_in_job_end_q <= int_fw_job_end;
     msk_in_job_q     <= int_fw_job;
+    msk_in_tail_q    <= int_fw_tail;
   end
 
   // pool allocation: a subband takes consecutive words from the write base
@@ -173,13 +182,17 @@ module hvf_mask (
   localparam integer D_LAST = D_DROP + HVF_REASON_W;
   localparam integer D_WCODE = D_LAST + 1;
   localparam integer D_DMODE = D_WCODE + HVF_WCODE_W;
-  localparam integer DESC_W = D_DMODE + 1;
+  localparam integer D_TAIL = D_DMODE + 1;
+  localparam integer DESC_W = D_TAIL + HVF_WIN_W;
 
   wire [HVF_WIN_W-1:0] msk_in_on = msk_in_job_q[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] msk_in_pre = msk_in_job_q[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] msk_in_post = msk_in_job_q[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W];
   wire [HVF_N_W-1:0] msk_in_n = {{(HVF_N_W - HVF_WIN_W) {1'b0}}, msk_in_pre} +
       {{(HVF_N_W - HVF_WIN_W) {1'b0}}, msk_in_post};
+
+  // on-pulse width of the subband, which a valid window entry keeps within HVF_WIN_W bits
+  wire [HVF_WIN_W-1:0] msk_in_w = msk_in_on + msk_in_tail_q;
   // subband j starts at table row 4 * words * j
   localparam integer CHBASE_PROD_W = HVF_SB_W + HVF_SBGRPCNT_W;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -193,7 +206,7 @@ module hvf_mask (
   assign msk_desc_in[D_WORDS+:HVF_SBGRPCNT_W] = msk_in_words;
   assign msk_desc_in[D_CHBASE+:TBL_AW] = msk_in_chbase[TBL_AW-1:0];
   assign msk_desc_in[D_N+:HVF_N_W] = msk_in_n;
-  assign msk_desc_in[D_W+:HVF_WIN_W] = msk_in_on;
+  assign msk_desc_in[D_W+:HVF_WIN_W] = msk_in_w;
   assign msk_desc_in[D_BANK] = msk_in_job_q[HVF_JOB_BANK_LSB];
   assign msk_desc_in[D_BEAM+:HVF_BEAM_W] = msk_in_job_q[HVF_JOB_BEAM_LSB+:HVF_BEAM_W];
   assign msk_desc_in[D_SB+:HVF_SB_W] = msk_in_sb_q;
@@ -202,6 +215,7 @@ module hvf_mask (
   assign msk_desc_in[D_LAST] = msk_in_job_end_q;
   assign msk_desc_in[D_WCODE+:HVF_WCODE_W] = msk_in_job_q[HVF_JOB_WCODE_LSB+:HVF_WCODE_W];
   assign msk_desc_in[D_DMODE] = msk_in_job_q[HVF_JOB_DMODE_LSB];
+  assign msk_desc_in[D_TAIL+:HVF_WIN_W] = msk_in_tail_q;
 
   wire [DESC_W-1:0] msk_desc_head;
   wire              msk_desc_empty;
@@ -417,7 +431,8 @@ module hvf_mask (
   localparam integer C_FLAGS = C_SB + HVF_SB_W;
   localparam integer C_DROP = C_FLAGS + HVF_FLAGS_W;
   localparam integer C_LAST = C_DROP + HVF_REASON_W;
-  localparam integer CTX2_W = C_LAST + 1;
+  localparam integer C_TAIL = C_LAST + 1;
+  localparam integer CTX2_W = C_TAIL + HVF_WIN_W;
 
   wire [ CTX2_W-1:0] msk_ctx2_head;
   wire [HVF_F_W-1:0] msk_p2_f;
@@ -437,6 +452,7 @@ module hvf_mask (
       .rst_n(rst_n),
       .push(msk_p2_start),
       .push_data({
+        msk_ctx1_head[D_TAIL+:HVF_WIN_W],
         msk_ctx1_head[D_LAST],
         msk_ctx1_head[D_DROP+:HVF_REASON_W],
         msk_ctx1_head[D_FLAGS+:HVF_FLAGS_W],
@@ -482,8 +498,8 @@ module hvf_mask (
       .p2_res_count   (msk_p2_count)
   );
 
-  // edge margin and window of each subband, looked up as pass two starts and taken with it
-  // into the divider
+  // edge margin and on-pulse width of each subband, looked up as pass two starts and taken
+  // with it into the divider
   localparam integer E_EDGE = 0;
   localparam integer E_WIN = E_EDGE + HVF_EDGE_W;
   localparam integer E_LINEAR = E_WIN + HVF_WIN_W;
@@ -633,6 +649,7 @@ module hvf_mask (
   assign msk_sb_idx   = msk_ctx2_head[C_SB+:HVF_SB_W];
   assign msk_sb_last  = msk_ctx2_head[C_LAST];
   assign msk_sb_job   = msk_job_head;
+  assign msk_sb_tail  = msk_ctx2_head[C_TAIL+:HVF_WIN_W];
   assign msk_job_pop  = msk_out_fire & msk_ctx2_head[C_LAST];
 
 endmodule

@@ -22,6 +22,7 @@ module tb_hvf_mask;
     logic [HVF_REASON_W-1:0] drop;
     logic                    job_end;
     logic [HVF_JOB_W-1:0]    job;
+    logic [HVF_WIN_W-1:0]    tail;
     int                      words;
   } word_t;
 
@@ -41,7 +42,8 @@ module tb_hvf_mask;
     int                      reason;
     int                      boundary;
     int                      margin;
-    int                      on;
+    int                      width;
+    int                      tail;
     bit                      linear;
   } result_t;
 
@@ -57,6 +59,7 @@ module tb_hvf_mask;
   logic [           HVF_REASON_W-1:0] int_fw_drop = '0;
   logic                               int_fw_job_end = 1'b0;
   logic [              HVF_JOB_W-1:0] int_fw_job = '0;
+  logic [              HVF_WIN_W-1:0] int_fw_tail = '0;
   logic [             2*HVF_BP_W-1:0] cfg_bank_param = '0;
   logic [2*HVF_WCODES*HVF_EDGE_W-1:0] cfg_bank_edge = '0;
   wire                                msk_tbl_rd_en;
@@ -81,6 +84,7 @@ module tb_hvf_mask;
   wire  [               HVF_SB_W-1:0] msk_sb_idx;
   wire                                msk_sb_last;
   wire  [              HVF_JOB_W-1:0] msk_sb_job;
+  wire  [              HVF_WIN_W-1:0] msk_sb_tail;
 
   hvf_mask dut (
       .clk             (clk),
@@ -95,6 +99,7 @@ module tb_hvf_mask;
       .int_fw_drop     (int_fw_drop),
       .int_fw_job_end  (int_fw_job_end),
       .int_fw_job      (int_fw_job),
+      .int_fw_tail     (int_fw_tail),
       .cfg_bank_param  (cfg_bank_param),
       .cfg_bank_edge   (cfg_bank_edge),
       .msk_tbl_rd_en   (msk_tbl_rd_en),
@@ -118,7 +123,8 @@ module tb_hvf_mask;
       .msk_sb_drop     (msk_sb_drop),
       .msk_sb_idx      (msk_sb_idx),
       .msk_sb_last     (msk_sb_last),
-      .msk_sb_job      (msk_sb_job)
+      .msk_sb_job      (msk_sb_job),
+      .msk_sb_tail     (msk_sb_tail)
   );
 
   always #5 clk = ~clk;
@@ -160,6 +166,14 @@ module tb_hvf_mask;
   int                           boundary_report = 0;
   int                           t_bits_max = 0;
   int                           idle_pct = 10;
+  int                           tail_results = 0;
+  int                           tail_changes = 0;
+  int                           tail_tokens = 0;
+  int                           tail_boundary_seen        [3];
+  int                           tail_forced = 0;
+  int                           tail_compare_two = 0;
+  int                           tail_widest = 0;
+  int                           previous_tail = -1;
   logic                         in_reset = 1'b0;
   word_t                        words                     [$];
   result_t                      expected                  [$];
@@ -352,10 +366,10 @@ module tb_hvf_mask;
                                 input logic [HVF_FLAGS_W-1:0] flags,
                                 input logic [HVF_REASON_W-1:0] drop, input bit job_end,
                                 input longint son[], input longint s1[], input longint s2[],
-                                input longint h[], input longint moment[]);
+                                input longint h[], input longint moment[], input int tail = 0);
     int      bank = int'(job[HVF_JOB_BANK_LSB]);
     int      beam = int'(job[HVF_JOB_BEAM_LSB+:HVF_BEAM_W]);
-    int      on = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    int      width = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]) + tail;
     int      pre = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]);
     int      post = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
     int      code = int'(job[HVF_JOB_WCODE_LSB+:HVF_WCODE_W]);
@@ -388,7 +402,8 @@ module tb_hvf_mask;
     r.token = 1'b0;
     r.boundary = -1;
     r.margin = tbl_edge[bank][code];
-    r.on = on;
+    r.width = width;
+    r.tail = tail;
     r.linear = linear;
     v = new[sb_ch];
     foreach (hist[bin]) hist[bin] = 0;
@@ -411,7 +426,7 @@ module tb_hvf_mask;
     threshold = longint'(bank_mult[bank]) * m_value;
     for (int ch = 0; ch < sb_ch; ch++) begin
       longint gain = longint'(tbl_gain[bank][beam*GAIN_GROUPS+(ch0+ch)/HVF_GAIN_GRP]);
-      longint x = longint'(n_off) * son[ch] - 256 * longint'(on) * s1[ch];
+      longint x = longint'(n_off) * son[ch] - 256 * longint'(width) * s1[ch];
       logic signed [127:0] x_wide = x;
       logic signed [127:0] m_wide = moment[ch];
       logic signed [127:0] gain_wide = gain;
@@ -438,7 +453,7 @@ module tb_hvf_mask;
     end else begin
       r.x = int'(floor_div(2 * lsum + r.count, 2 * r.count));
     end
-    if (arrival_of(r, on, linear, tbl_edge[bank][code], reason)) begin
+    if (arrival_of(r, width, linear, tbl_edge[bank][code], reason)) begin
       r.flags[HVF_FLAG_ARRIVAL] = 1'b1;
     end
     r.reason = reason;
@@ -462,6 +477,7 @@ module tb_hvf_mask;
       w.drop = drop;
       w.job_end = job_end && w.sb_end;
       w.job = job;
+      w.tail = HVF_WIN_W'(tail);
       w.words = groups;
       words.push_back(w);
     end
@@ -470,7 +486,8 @@ module tb_hvf_mask;
 
   task automatic make_token(input logic [HVF_JOB_W-1:0] job, input int sb,
                             input logic [HVF_FLAGS_W-1:0] flags,
-                            input logic [HVF_REASON_W-1:0] drop, input bit job_end);
+                            input logic [HVF_REASON_W-1:0] drop, input bit job_end,
+                            input int tail = 0);
     word_t   w;
     result_t r;
     r.f = '0;
@@ -488,7 +505,8 @@ module tb_hvf_mask;
     r.reason = 0;
     r.boundary = -1;
     r.margin = 0;
-    r.on = 0;
+    r.width = 0;
+    r.tail = tail;
     r.linear = 1'b0;
     w.data = '0;
     w.sb = HVF_SB_W'(sb);
@@ -499,6 +517,7 @@ module tb_hvf_mask;
     w.drop = drop;
     w.job_end = job_end;
     w.job = job;
+    w.tail = HVF_WIN_W'(tail);
     w.words = 0;
     words.push_back(w);
     expected.push_back(r);
@@ -507,8 +526,9 @@ module tb_hvf_mask;
   task automatic make_subband(input logic [HVF_JOB_W-1:0] job, input int sb, input int sb_ch,
                               input bit token, input logic [HVF_FLAGS_W-1:0] flags,
                               input logic [HVF_REASON_W-1:0] drop, input bit job_end,
-                              input int noisy_pct, input int full_pct, input bit linear);
-    int     on = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+                              input int noisy_pct, input int full_pct, input bit linear,
+                              input int tail = 0);
+    int     width = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]) + tail;
     int     pre = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]);
     int     post = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
     int     n_off = pre + post;
@@ -518,7 +538,7 @@ module tb_hvf_mask;
     longint h                                                              [];
     longint moment                                                         [];
     if (token) begin
-      make_token(job, sb, flags, drop, job_end);
+      make_token(job, sb, flags, drop, job_end, tail);
       return;
     end
     son    = new[sb_ch];
@@ -539,19 +559,19 @@ module tb_hvf_mask;
         longint first_x = (kind == 3) ? 255 : longint'($urandom % 256);
         longint next_x = (kind == 3) ? 255 : longint'($urandom % 256);
         f = pick_frac();
-        make_sums(on - 1, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
-        if (kind == 3) son[ch] = longint'(on - 1) * 255;
+        make_sums(width - 1, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
+        if (kind == 3) son[ch] = longint'(width - 1) * 255;
         son[ch] = longint'(256 - f) * first_x + 256 * son[ch] + longint'(f) * next_x;
         h[ch]   = longint'(f) * (256 - f);
       end else begin
-        make_sums(on, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
-        if (kind == 3) son[ch] = longint'(on) * 255;
+        make_sums(width, (kind == 3) ? 3 : int'($urandom % 3), son[ch], on_sq);
+        if (kind == 3) son[ch] = longint'(width) * 255;
         son[ch] = 256 * son[ch];
       end
       // full-scale channels push T to one end, the sign set by the subband
-      moment[ch] = make_moment(on, linear, f, (kind == 3) ? 3 + (sb % 2) : 0);
+      moment[ch] = make_moment(width, linear, f, (kind == 3) ? 3 + (sb % 2) : 0);
     end
-    finish_subband(job, sb, sb_ch, flags, drop, job_end, son, s1, s2, h, moment);
+    finish_subband(job, sb, sb_ch, flags, drop, job_end, son, s1, s2, h, moment, tail);
   endtask
 
   function automatic logic [HVF_JOB_W-1:0] make_desc(input int bank, input int beam, input int on,
@@ -569,9 +589,24 @@ module tb_hvf_mask;
     return bits[HVF_JOB_W-1:0];
   endfunction
 
+  // a tail for each subband, never the one of the subband before it when there is a choice
+  function automatic int pick_tail(input int tail_max, input int previous);
+    int tail;
+    if (tail_max == 0) return 0;
+    do begin
+      case ($urandom % 4)
+        0: tail = 0;
+        1: tail = 1;
+        2: tail = tail_max;
+        default: tail = int'($urandom % (tail_max + 1));
+      endcase
+    end while (tail == previous);
+    return tail;
+  endfunction
+
   task automatic make_job(input int sb_ch, input int subbands, input int token_pct,
                           input int drop_at, input int noisy_pct, input int full_pct,
-                          input bit max_window);
+                          input bit max_window, input bit tails = 1'b0);
     int bank = int'($urandom % 2);
     int beam = int'($urandom % HVF_BEAMS);
     int on = 1 + int'($urandom % ((HVF_WIN_MAX < 48) ? HVF_WIN_MAX : 48));
@@ -579,6 +614,8 @@ module tb_hvf_mask;
     int post = int'($urandom % 33);
     logic [HVF_JOB_W-1:0] job;
     bit linear = (int'($urandom % 100) < linear_pct);
+    int tail_max = 0;
+    int tail = -1;
     if (pre > HVF_WIN_MAX) pre = HVF_WIN_MAX;
     if (post > HVF_WIN_MAX) post = HVF_WIN_MAX;
     if (pre + post < 2) post = 2;
@@ -587,7 +624,15 @@ module tb_hvf_mask;
       pre  = HVF_WIN_MAX;
       post = HVF_WIN_MAX;
     end
+    // the sum of on and every tail stays within the window, up to it for the largest window
+    if (tails) begin
+      if (max_window) on = 1 + int'($urandom % (HVF_WIN_MAX - 1));
+      else if (on == HVF_WIN_MAX) on = HVF_WIN_MAX - 1;
+      tail_max = HVF_WIN_MAX - on;
+      if (!max_window && tail_max > 48) tail_max = 1 + int'($urandom % 48);
+    end
     job = make_desc(bank, beam, on, pre, post, linear);
+    if (tails) job[HVF_JOB_WIN_LSB+HVF_WENT_TAIL_LSB+:HVF_WIN_W] = HVF_WIN_W'(tail_max);
     for (int sb = 0; sb < subbands; sb++) begin
       bit                      token = (int'($urandom % 100) < token_pct);
       logic [ HVF_FLAGS_W-1:0] flags = '0;
@@ -604,8 +649,9 @@ module tb_hvf_mask;
           default: flags[HVF_FLAG_TABLE] = 1'b1;
         endcase
       end
+      tail = tails ? pick_tail(tail_max, tail) : 0;
       make_subband(job, sb, sb_ch, token, flags, drop, sb == subbands - 1, noisy_pct, full_pct,
-                   linear);
+                   linear, tail);
     end
   endtask
 
@@ -615,15 +661,16 @@ module tb_hvf_mask;
   // equality, 1 just above and 2 just below.
   task automatic make_boundary_subband(
       input logic [HVF_JOB_W-1:0] job, input int sb, input int sb_ch, input bit job_end,
-      input int cls, input bit negative, input logic [HVF_FLAGS_W-1:0] flags = '0);
+      input int cls, input bit negative, input logic [HVF_FLAGS_W-1:0] flags = '0,
+      input int tail = 0);
     int     bank = int'(job[HVF_JOB_BANK_LSB]);
-    int     on = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    int     width = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]) + tail;
     int     pre = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W]);
     int     post = int'(job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W]);
     int     code = int'(job[HVF_JOB_WCODE_LSB+:HVF_WCODE_W]);
     bit     linear = (job[HVF_JOB_DMODE_LSB] == HVF_DELAY_LINEAR);
     int     n_off = pre + post;
-    longint scale = 256 * longint'(on) - 2 * longint'(tbl_edge[bank][code]);
+    longint scale = 256 * longint'(width) - 2 * longint'(tbl_edge[bank][code]);
     longint modulus = 256 * longint'(n_off);
     longint level = 5 + longint'($urandom % 50);
     longint mixed = 1 + longint'($urandom % (n_off - 1));
@@ -652,15 +699,15 @@ module tb_hvf_mask;
     s1[0]  = longint'(n_off) * level + mixed;
     s2[0]  = longint'(n_off - mixed) * level * level + mixed * (level + 1) * (level + 1);
     h[0]   = longint'(f) * (256 - f);
-    son[1] = 256 * longint'(on) * (level + 1);
+    son[1] = 256 * longint'(width) * (level + 1);
     // a second channel without moment moves S_1 so that equality can be reached for every N
     for (int other = 0; other < n_off && best_gap != 0; other++) begin
-      longint x_other = longint'(n_off) * son[1] - 256 * longint'(on) *
+      longint x_other = longint'(n_off) * son[1] - 256 * longint'(width) *
           (longint'(n_off) * level + other);
       for (int step = 0; step < 1024; step++) begin
-        longint son_try = linear ? 256 * longint'(on) * (level + 1) + 1 + step :
-            256 * (longint'(on) * (level + 1) + 1 + step);
-        longint x = longint'(n_off) * son_try - 256 * longint'(on) * s1[0] + x_other;
+        longint son_try = linear ? 256 * longint'(width) * (level + 1) + 1 + step :
+            256 * (longint'(width) * (level + 1) + 1 + step);
+        longint x = longint'(n_off) * son_try - 256 * longint'(width) * s1[0] + x_other;
         longint product = scale * x;
         longint rem;
         longint gap;
@@ -700,20 +747,20 @@ module tb_hvf_mask;
     end
     if (best_son == 0) begin
       errors++;
-      $error("no boundary subband of class %0d for W %0d, N %0d, E %0d", cls, on, n_off,
+      $error("no boundary subband of class %0d for W %0d, N %0d, E %0d", cls, width, n_off,
              tbl_edge[bank][code]);
     end
     s1[1] = longint'(n_off) * level + best_other;
     s2[1] = longint'(n_off - best_other) * level * level + best_other * (level + 1) * (level + 1);
     son[0] = best_son;
     moment[0] = negative ? -best_mag : best_mag;
-    finish_subband(job, sb, sb_ch, flags, '0, job_end, son, s1, s2, h, moment);
-    if (scale > 0 && !(on == 1 || (linear && on <= 2)) && flags == '0) begin
+    finish_subband(job, sb, sb_ch, flags, '0, job_end, son, s1, s2, h, moment, tail);
+    if (scale > 0 && !(width == 1 || (linear && width <= 2)) && flags == '0) begin
       expected[$].boundary = cls;
       if (boundary_report < 64) begin
         boundary_report++;
         $display(
-            "boundary class %0d: W %0d N %0d E %0d %s, 256|T| - KF = %0d", cls, on, n_off,
+            "boundary class %0d: W %0d N %0d E %0d %s, 256|T| - KF = %0d", cls, width, n_off,
             tbl_edge[bank][code], linear ? "linear" : "nearest",
             256 * ((expected[$].t < 0) ? -expected[$].t : expected[$].t) - 128'(scale) * expected[$].f);
       end
@@ -722,17 +769,24 @@ module tb_hvf_mask;
 
   // six boundary subbands (each class with both signs), one flagged TABLE and a token
   task automatic make_boundary_job(input int bank, input int code, input int on, input int pre,
-                                   input int post, input bit linear, input int margin);
+                                   input int post, input bit linear, input int margin,
+                                   input int tail_even = 0, input int tail_odd = 0);
     logic [  HVF_JOB_W-1:0] job;
     logic [HVF_FLAGS_W-1:0] flags = '0;
     set_edge(bank, code, margin);
     job = make_desc(bank, int'($urandom % HVF_BEAMS), on, pre, post, linear, code);
-    for (int sb = 0; sb < 6; sb++) make_boundary_subband(job, sb, 32, 1'b0, sb / 2, sb % 2);
+    if (tail_even != 0 || tail_odd != 0) begin
+      job[HVF_JOB_WIN_LSB+HVF_WENT_TAIL_LSB+:HVF_WIN_W] =
+          HVF_WIN_W'((tail_even > tail_odd) ? tail_even : tail_odd);
+    end
+    for (int sb = 0; sb < 6; sb++) begin
+      make_boundary_subband(job, sb, 32, 1'b0, sb / 2, sb % 2, '0, (sb % 2) ? tail_odd : tail_even);
+    end
     flags[HVF_FLAG_TABLE] = 1'b1;
-    make_boundary_subband(job, 6, 32, 1'b0, 1, 1'b0, flags);
+    make_boundary_subband(job, 6, 32, 1'b0, 1, 1'b0, flags, tail_even);
     flags = '0;
     flags[HVF_FLAG_GAP] = 1'b1;
-    make_token(job, 7, flags, '0, 1'b1);
+    make_token(job, 7, flags, '0, 1'b1, tail_odd);
   endtask
 
   // driver: credits are taken before the words of a subband, one before a token
@@ -749,6 +803,7 @@ module tb_hvf_mask;
     int_fw_drop    <= w.drop;
     int_fw_job_end <= w.job_end;
     int_fw_job     <= w.job;
+    int_fw_tail    <= w.tail;
   endtask
 
   function automatic bit can_send(input word_t w);
@@ -841,7 +896,7 @@ module tb_hvf_mask;
         if (msk_sb_flags[HVF_FLAG_ARRIVAL] !== r.flags[HVF_FLAG_ARRIVAL]) begin
           errors++;
           $error("subband %0d: ARRIVAL %b, expected %b (W %0d, E %0d, %s, T %0d, F %0d)", r.idx,
-                 msk_sb_flags[HVF_FLAG_ARRIVAL], r.flags[HVF_FLAG_ARRIVAL], r.on, r.margin,
+                 msk_sb_flags[HVF_FLAG_ARRIVAL], r.flags[HVF_FLAG_ARRIVAL], r.width, r.margin,
                  r.linear ? "linear" : "nearest", r.t, r.f);
         end
         if (r.t < 0) negative_t++;
@@ -853,10 +908,10 @@ module tb_hvf_mask;
         if (r.reason != 0) begin
           if (r.flags[HVF_FLAG_ARRIVAL]) arrival_set++;
           else arrival_clear++;
-          if (r.reason == 1 && r.on == 1) forced_seen[r.linear?1 : 0]++;
-          if (r.reason == 1 && r.on == 2) forced_seen[2]++;
+          if (r.reason == 1 && r.width == 1) forced_seen[r.linear?1 : 0]++;
+          if (r.reason == 1 && r.width == 2) forced_seen[2]++;
           if (r.reason == 2 && r.margin == 0) edge_zero_measured++;
-          if (r.reason == 2 && 2 * r.margin >= 256 * r.on) edge_wide_measured++;
+          if (r.reason == 2 && 2 * r.margin >= 256 * r.width) edge_wide_measured++;
           if (r.reason == 2 && r.flags[HVF_FLAG_ARRIVAL]) arrival_by_margin++;
           if (r.reason == 1) arrival_by_window++;
         end
@@ -881,6 +936,20 @@ module tb_hvf_mask;
           errors++;
           $error("subband %0d: job descriptor differs", r.idx);
         end
+        if (msk_sb_tail !== HVF_WIN_W'(r.tail)) begin
+          errors++;
+          $error("subband %0d: tail %0d, expected %0d", r.idx, msk_sb_tail, r.tail);
+        end
+        if (r.tail != 0) begin
+          if (r.token) tail_tokens++;
+          else tail_results++;
+          if (r.boundary >= 0) tail_boundary_seen[r.boundary]++;
+          if (r.reason == 1) tail_forced++;
+          if (r.reason == 2 && r.width == 2) tail_compare_two++;
+          if (!r.token && r.width == HVF_WIN_MAX) tail_widest++;
+        end
+        if (previous_tail >= 0 && r.tail != previous_tail) tail_changes++;
+        previous_tail = r.tail;
       end
     end
   end
@@ -1099,6 +1168,64 @@ module tb_hvf_mask;
     for (int index = 0; index < 8; index++) make_job(random_sb_ch(4), 4, 10, -1, 15, 0, 1'b0);
     wait_drained(400000);
 
+    // tails: one-word subbands back to back, each with another width than the one before
+    ready_pct = 100;
+    idle_pct  = 0;
+    for (int index = 0; index < 8; index++) make_job(32, 8, 0, -1, 10, 20, 1'b0, 1'b1);
+    make_job(64, 4, 0, -1, 10, 20, 1'b0, 1'b1);
+    make_job(256, 4, 0, -1, 10, 20, 1'b0, 1'b1);
+    wait_drained(200000);
+
+    // tails with tokens, drops and output backpressure
+    for (int phase = 0; phase < 2; phase++) begin
+      ready_pct = (phase == 0) ? 90 : 40;
+      idle_pct  = (phase == 0) ? 0 : 20;
+      for (int index = 0; index < 12; index++) begin
+        automatic int subbands = 4 + int'($urandom % 5);
+        automatic int sb_ch = random_sb_ch(subbands);
+        automatic int drop_at = (($urandom % 6) == 0) ? int'($urandom % subbands) : -1;
+        make_job(sb_ch, subbands, 15, drop_at, 15, 10, 1'b0, 1'b1);
+      end
+      wait_drained(600000);
+    end
+
+    // on and tail filling the largest window at full scale
+    fill_tables(0);
+    for (int e = 0; e < HVF_BEAMS * GAIN_GROUPS; e++) begin
+      tbl_gain[0][e] = '1;
+      tbl_gain[1][e] = '1;
+    end
+    set_mult(0, 65535);
+    set_mult(1, 65535);
+    ready_pct  = 80;
+    linear_pct = 0;
+    make_job(1024, HVF_CH_MAX / 1024, 0, -1, 0, 100, 1'b1, 1'b1);
+    make_job(256, 4, 0, -1, 50, 50, 1'b1, 1'b1);
+    linear_pct = 100;
+    make_job(1024, HVF_CH_MAX / 1024, 0, -1, 0, 100, 1'b1, 1'b1);
+    make_job(256, 4, 0, -1, 50, 50, 1'b1, 1'b1);
+    linear_pct = 50;
+    wait_drained(200000);
+
+    // arrival boundaries with another tail on every other subband, and W = 1 or 2 from a tail
+    for (int e = 0; e < HVF_BEAMS * GAIN_GROUPS; e++) begin
+      tbl_gain[0][e] = 1;
+      tbl_gain[1][e] = 1;
+    end
+    idle_pct = 10;
+    make_boundary_job(0, 8, 2, 1, 1, 1'b0, 0, 0, 3);
+    make_boundary_job(1, 8, 3, 2, 2, 1'b1, 100, 5, 1);
+    make_boundary_job(0, 9, 4, 2, 3, 1'b1, 301, 2, 9);
+    make_boundary_job(1, 9, 5, 3, 4, 1'b0, 767, 7, 0);
+    make_boundary_job(0, 10, 3, 16, 16, 1'b1, 512, 0, 12);
+    make_boundary_job(1, 10, 6, 4, 4, 1'b0, 1000, 3, 2);
+    make_boundary_job(0, 11, 1, 2, 2, 1'b0, 0, 0, 1);
+    make_boundary_job(1, 11, 1, 3, 2, 1'b1, 0, 0, 1);
+    make_boundary_job(0, 12, 1, 2, 3, 1'b1, 200, 1, 2);
+    make_boundary_job(1, 12, 2, 1, 2, 1'b0, 383, 1, 0);
+    wait_drained(200000);
+    fill_edges();
+
     if (words.size() != 0 || expected.size() != 0) begin
       errors++;
       $error("%0d words and %0d results left over", words.size(), expected.size());
@@ -1136,6 +1263,18 @@ module tb_hvf_mask;
              linear_results, p_nonzero, p_masked_h, h_peak_kept);
     end
     $display("%0d linear subbands, %0d with nonzero P", linear_results, p_nonzero);
+    if (tail_results < 100 || tail_changes < 100 || tail_tokens == 0 || tail_widest == 0 ||
+        tail_boundary_seen[0] < 6 || tail_boundary_seen[1] < 6 || tail_boundary_seen[2] < 6 ||
+        tail_forced == 0 || tail_compare_two == 0) begin
+      errors++;
+      $error({"coverage hole: tails on %0d subbands, %0d tokens, %0d changes, %0d at the ",
+              "largest window, boundary %0d %0d %0d, W = 2 from a tail %0d forced %0d compared"},
+               tail_results, tail_tokens, tail_changes, tail_widest, tail_boundary_seen[0],
+               tail_boundary_seen[1], tail_boundary_seen[2], tail_forced, tail_compare_two);
+    end
+    $display("tails: %0d subbands, %0d tokens, %0d changes, boundary %0d %0d %0d", tail_results,
+             tail_tokens, tail_changes, tail_boundary_seen[0], tail_boundary_seen[1],
+             tail_boundary_seen[2]);
     $display("%0d subbands checked, %0d masked subbands, %0d channels over threshold",
              results_checked, masked_seen, thresh_masked);
     if (errors == 0) $display("TEST PASSED");
