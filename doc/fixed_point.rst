@@ -56,8 +56,8 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - 2^-15 against 2^-7.5 for log2 U
    * - y
      - 28 bits, 20 fraction bits, the 8 fraction bits of F taken off exactly
-     - three logarithms of 2^-19 each, at most 0.074 x 2^-15 measured (``make test-tb_hvf_log__narrow``)
-     - 2^-18.8 against 2^-8.5
+     - three logarithms of 2^-19 each, at most 0.077 x 2^-15 measured (``make test-tb_hvf_log__narrow``, seeds 1 to 4)
+     - 2^-18.7 against 2^-8.5
    * - exp2 (hvf_exp2)
      - 32 segments with quadratic interpolation on 16 fraction bits, 18-bit mantissa rounded to nearest
      - 0.26 x 2^-16 relative
@@ -152,6 +152,8 @@ Delay interpolation
 
 In linear mode each on-pulse sample is weighted by an integer from 0 to 256, so ``S_on`` and F carry 8 fractional bits in both modes and stay exact. The widths below are those of the widest build parameters (window 1,024, 1,024 channels per subband), where N is at most 2,048 and N + W at most 3,072.
 
+In this section and the next, W is the on-pulse width ``W_j = on + X_j`` of the subband. A window entry is valid only when ``on + tail <= HVF_MAX_WINDOW``, so ``W_j`` has the same bound as ``on`` had before tails, and every width at the widest build is unchanged.
+
 .. list-table::
    :header-rows: 1
 
@@ -184,7 +186,7 @@ In nearest mode F is 256 times the fluence numerator of the first release and U 
 Arrival sums
 ------------
 
-The moment weight ``t_k(p)`` is at most ``256 * (on - 1)`` in magnitude, a 19-bit signed integer at the largest window. The widths below are those of the widest build parameters, where they are largest.
+The moment weight ``t_k(p)`` is at most ``256 * (W - 1)`` in magnitude, a 19-bit signed integer at the largest window. The widths below are those of the widest build parameters, where they are largest.
 
 .. list-table::
    :header-rows: 1

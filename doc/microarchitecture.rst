@@ -498,7 +498,9 @@ Stage 4 issues the state read and multiplies each sample by both weights, and st
 hvf_mask
 --------
 
-Inputs: the final word interface, ``cfg_bank_param``, ``cfg_bank_edge``, ``cfg_lf_rd_data``, ``cfg_mask_rd_data``, ``cfg_gain_rd_data``. Outputs: ``msk_tbl_rd_*``, ``msk_credit_valid``/``msk_credit_words`` (returned when pass two of a subband ends) and the subband stream.
+Inputs: the final word interface with ``int_fw_tail``, ``cfg_bank_param``, ``cfg_bank_edge``, ``cfg_lf_rd_data``, ``cfg_mask_rd_data``, ``cfg_gain_rd_data``. Outputs: ``msk_tbl_rd_*``, ``msk_credit_valid``/``msk_credit_words`` (returned when pass two of a subband ends) and the subband stream.
+
+The tail ``X_j`` of a subband arrives on ``int_fw_tail`` with each of its final words. The input register adds it to the job's ``on``, and the subband descriptor carries the sum ``W_j`` and the tail through both passes, so every per-subband use of W in this unit (``X_k``, the ARRIVAL compare and its one- and two-row rules) takes the subband's own width even while pass two of one subband overlaps pass one of the next.
 
 .. list-table::
    :header-rows: 1
@@ -530,19 +532,24 @@ Inputs: the final word interface, ``cfg_bank_param``, ``cfg_bank_edge``, ``cfg_l
    * - ``msk_sb_job``
      - ``HVF_JOB_W``
      - descriptor
+   * - ``msk_sb_tail``
+     - ``HVF_WIN_W``
+     - tail ``X_j`` of the subband, as received
 
 Pass one reads a subband's words from the pool to find the median bin, and pass two reads them again, one row of 8 channels per cycle, to mask the channels and form the sums. T is formed beside F in pass two. The signed ``M`` of the unmasked channels is summed per row and per 64-channel gain group like ``S_on``, each group sum is multiplied by its gain, the products are accumulated over the subband and the total is multiplied by N. T therefore leaves pass two in the same cycle as F.
 
-The edge margin E of the subband's window entry is selected from ``cfg_bank_edge`` by the job's bank and width code when pass two starts. It waits in a queue of four entries, with W and the delay mode, until the subband enters the divider that forms the mean log-frequency. The ARRIVAL compare (``hvf_mask_arrival``) has no valid and works on the payload that the divider holds. It forms ``256 W - 2 E`` and ``|T|``, multiplies the margin term by F in three stages and compares the two sides in halves, six register stages in all. A subband with unmasked channels holds the divider for 12 cycles, so the flag is settled when its x leaves. Tokens and empty subbands leave after one cycle with an unsettled flag, which the output clears together with the flags that make a subband unmeasured. The bound checker asserts that the compare's inputs have held for six cycles whenever a subband with unmasked channels leaves the divider.
+The edge margin E of the subband's window entry is selected from ``cfg_bank_edge`` by the job's bank and width code when pass two starts. It waits in a queue of four entries, with ``W_j`` and the delay mode, until the subband enters the divider that forms the mean log-frequency. The ARRIVAL compare (``hvf_mask_arrival``) has no valid and works on the payload that the divider holds. It forms ``256 W_j - 2 E`` and ``|T|`` in an input register, multiplies the margin term by F in three stages and compares the two sides in halves over two more, six register stages in all (``ARR_LAT``, the sum of the three counts). A subband with unmasked channels holds the divider for 12 cycles, so the flag is settled when its x leaves. Tokens and empty subbands leave after one cycle with an unsettled flag, which the output clears together with the flags that make a subband unmeasured. The bound checker asserts that the compare's inputs have held for six cycles whenever a subband with unmasked channels leaves the divider.
 
 The divider takes a subband with unmasked channels every 12 cycles, which sets the rate of subbands of 32 channels. From 128 channels on, pass two sets it at one cycle a row plus one (33 cycles for 256 channels). The arrival uses three multipliers of its own (gain by group moment, N by subband moment, margin term by F) and adds no cycle to the subband path.
 
 hvf_log
 -------
 
-Takes the subband stream and gives ``log_sb_*`` with the same fields (``log_sb_p`` and ``log_sb_t`` included) plus ``log_sb_y`` (``HVF_Y_W``, 20 fractional bits), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), the arrival ``log_sb_tau`` (``HVF_TAU_W``, signed, 16 fractional bits), its weight ``log_sb_twm`` and ``log_sb_twe`` (``HVF_WM_W``, ``HVF_WE_W``) and its error ``log_sb_terr`` (``HVF_RES_W``, unsigned, 16 fractional bits), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined. ``hvf_log2`` rounds one sum twice, to 16 fractional bits (``out_data``) for the weight and to 20 (``out_fine``) for y.
+Takes the subband stream and gives ``log_sb_*`` with the same fields (``log_sb_p``, ``log_sb_t`` and ``log_sb_tail`` included) plus ``log_sb_y`` (``HVF_Y_W``, 20 fractional bits), ``log_sb_wm`` (``HVF_WM_W``) and ``log_sb_we`` (``HVF_WE_W``), the arrival ``log_sb_tau`` (``HVF_TAU_W``, signed, 16 fractional bits), its weight ``log_sb_twm`` and ``log_sb_twe`` (``HVF_WM_W``, ``HVF_WE_W``) and its error ``log_sb_terr`` (``HVF_RES_W``, unsigned, 16 fractional bits), and NEG added to the flags. The log2 and exp2 cores are ``hvf_log2`` and ``hvf_exp2``, each fully pipelined. ``hvf_log2`` rounds one sum twice, to 16 fractional bits (``out_data``) for the weight and to 20 (``out_fine``) for y.
 
-The arrival is formed in ``hvf_log_arrival`` beside the weight, from the same input register. A subband carries an arrival when it is measured and its window has two rows or more. Every other subband leaves with tau, ``w_tau`` and ``err_tau`` at zero. A subband whose only flag is ARRIVAL keeps its y and w, because the spectral fit still uses it. The weight of the arrival is formed in the log domain from logarithms with 20 fraction bits, in the steps below, counted in cycles after the input register.
+W in this unit is the subband's width ``W_j``, the job's ``on`` plus ``msk_sb_tail``, which is added before the input register and used for U, ``U_T``, A and the one-row rule. Every subband takes its own width, so a stream whose width changes at every subband still passes one subband per cycle.
+
+The arrival is formed in ``hvf_log_arrival`` beside the weight, from the same input register. A subband carries an arrival when it is measured and ``W_j`` is two rows or more. Every other subband leaves with tau, ``w_tau`` and ``err_tau`` at zero. A subband whose only flag is ARRIVAL keeps its y and w, because the spectral fit still uses it. The weight of the arrival is formed in the log domain from logarithms with 20 fraction bits, in the steps below, counted in cycles after the input register.
 
 .. list-table::
    :header-rows: 1
@@ -552,7 +559,7 @@ The arrival is formed in ``hvf_log_arrival`` beside the weight, from the same in
    * - 1
      - magnitude of T, ``W^2 - 1``, slice products ``W * Q_i`` and ``3 * P_i``
    * - 4
-     - ``U_T``, summed from the slices as U is
+     - ``U_T``, summed from the slices as U is (both in ``hvf_log_slice_sum``, the low halves in one cycle and the high halves with their carry in the next)
    * - 5 to 9
      - log2 of F, N and N - 1 (cycle 5), of ``|T|`` and ``W^2 - 1`` (6), of ``U_T`` and U (9)
    * - 10
@@ -576,7 +583,7 @@ The arrival is formed in ``hvf_log_arrival`` beside the weight, from the same in
 
 tau is divided in ``hvf_log_div`` in cycles 1 to 13 and waits for the weight. Both ``|T|`` and F are normalized to 24-bit mantissas after a leading-one detect, a restoring division gives 28 quotient bits at four per stage, and the quotient is shifted back by the difference of the exponents, rounded to nearest and saturated to a magnitude of 2^31 - 1 before the sign of T is applied. T = 0 gives tau = 0.
 
-A subband is held for 27 cycles from acceptance to output when the sink is ready, against 15 before the arrival was added. The queues are 32 deep, so one subband per cycle still passes. The side fields (F, Q, P, T, x, n, flags, drop reason, index, last and the descriptor) are too wide for flops at that depth and are held in an ``hvf_fifo_ram``. The spectral results (y, w) and the arrival results each have a queue of flops. The output is valid when the arrival queue holds a word, since the arrival of a subband is always queued after its spectral results.
+A subband is held for 27 cycles from acceptance to output when the sink is ready, against 15 before the arrival was added. The queues are 32 deep, so one subband per cycle still passes. The side fields (F, Q, P, T, x, n, flags, drop reason, index, last, the descriptor and the tail) are too wide for flops at that depth and are held in an ``hvf_fifo_ram``. The spectral results (y, w) and the arrival results each have a queue of flops. The output is valid when the arrival queue holds a word, since the arrival of a subband is always queued after its spectral results.
 
 hvf_fit
 -------
