@@ -126,7 +126,7 @@ module hvf_log (
   wire log_accept = msk_sb_valid & msk_sb_ready;
   wire log_release = log_sb_valid & log_sb_ready;
 
-  // window of the subband; a valid entry keeps on + tail within HVF_WIN_W bits
+  // window of the subband, whose on + tail fits HVF_WIN_W bits in every valid entry
   wire [HVF_WIN_W-1:0] log_on = msk_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] log_pre = msk_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W];
   wire [HVF_WIN_W-1:0] log_post = msk_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W];
