@@ -6,6 +6,7 @@ rtl/fit/hvf_fit_fpdiv.v
 rtl/fit/hvf_fit_tofp.v
 rtl/fit/hvf_fit_fromfp.v
 rtl/fit/hvf_fit_root.v
+rtl/fit/hvf_fit_engine.v
 rtl/fit/hvf_fit_moments.v
 rtl/fit/hvf_fit_solve.v
 rtl/fit/hvf_fit_dm_moments.v

@@ -36,8 +36,6 @@ module hvf_fit_dm_solve (
   localparam integer MANT_W = 32;
   localparam integer FEXP_W = 12;
   localparam integer FP_W = 1 + FEXP_W + MANT_W;
-  localparam integer REGS = 32;
-  localparam integer REG_W = 5;
   localparam integer OPND_W = 6;
   localparam integer OP_W = 4;
   localparam integer PC_W = 6;
@@ -45,7 +43,6 @@ module hvf_fit_dm_solve (
   localparam integer FIX_W = 48;
   localparam integer FIX_TAG_W = 3;
   localparam integer PROGRAM_W = 2;
-  localparam integer OUTSTANDING_W = 5;
   localparam integer DR_W = HVF_CONST_W + 1;
   localparam integer DT_W = HVF_TAU_W + 1;
   localparam integer ALPHA_W = 40;
@@ -173,12 +170,20 @@ module hvf_fit_dm_solve (
     end
   endfunction
 
+  // engine state seen by the program and its selects
+  wire [PC_W-1:0] dms_pc;
+  wire [OPND_W-1:0] dms_dst;
+  wire [OPND_W-1:0] dms_src_a;
+  wire [OPND_W-1:0] dms_src_b;
+  wire [FP_W-1:0] dms_reg_a;
+  wire [FP_W-1:0] dms_reg_b;
+  reg [FIX_W-1:0] dms_fixed[0:FIXED-1];
+
   // program store; as in the spectral solve, a register is written again only
   // after every reader of its old value has issued
-  reg [PC_W-1:0] dms_pc_q;
   reg [INSTR_W-1:0] dms_rom;
   always @(*) begin
-    case (dms_pc_q)
+    case (dms_pc)
       // means of r and tau
       6'd0: dms_rom = instr(OP_LDM, R0, M_W, NONE);
       6'd1: dms_rom = instr(OP_LDM, R1, M_WR, NONE);
@@ -252,38 +257,6 @@ module hvf_fit_dm_solve (
     endcase
   end
 
-  // fetched instruction
-  reg dms_run_q;
-  reg dms_fetched_q;
-  reg dms_abort_q;
-  reg dms_done_q;
-  reg dms_singular_q;
-  reg dms_root_second_q;
-  reg [INSTR_W-1:0] dms_instr_q;
-  reg [REGS-1:0] dms_pending_q;
-  reg [OUTSTANDING_W-1:0] dms_outstanding_q;
-  reg [FP_W-1:0] dms_reg[0:REGS-1];
-  reg [FIX_W-1:0] dms_fixed[0:FIXED-1];
-  reg [HVF_RES_W-1:0] dms_dm_err_q;
-  reg [HVF_RES_W-1:0] dms_arr_err_q;
-
-  wire [OP_W-1:0] dms_op = dms_instr_q[INSTR_W-1-:OP_W];
-  wire [OPND_W-1:0] dms_dst = dms_instr_q[3*OPND_W-1-:OPND_W];
-  wire [OPND_W-1:0] dms_src_a = dms_instr_q[2*OPND_W-1-:OPND_W];
-  wire [OPND_W-1:0] dms_src_b = dms_instr_q[OPND_W-1:0];
-
-  wire dms_op_mul = (dms_op == OP_MUL);
-  wire dms_op_add = (dms_op == OP_ADD) | (dms_op == OP_SUB);
-  wire dms_op_div = (dms_op == OP_DIV);
-  wire dms_op_ldm = (dms_op == OP_LDM);
-  wire dms_op_cvt = (dms_op == OP_CVT);
-  wire dms_op_err = (dms_op == OP_ERR);
-  wire dms_op_chk = (dms_op == OP_CHKP) | (dms_op == OP_CHKN);
-  wire dms_op_end = (dms_op == OP_END);
-  wire dms_reads_a = dms_op_mul | dms_op_add | dms_op_div | dms_op_cvt | dms_op_err | dms_op_chk;
-  wire dms_reads_b = dms_op_mul | dms_op_add | dms_op_div;
-  wire dms_writes = dms_op_mul | dms_op_add | dms_op_div | dms_op_ldm;
-
   // constants and the job's weight scale, each a power of two
   wire signed [FEXP_W-1:0] dms_weight_max = {
     {(FEXP_W - HVF_WE_W) {weight_max[HVF_WE_W-1]}}, weight_max
@@ -300,34 +273,16 @@ module hvf_fit_dm_solve (
       K_TWO:   dms_value_a = {1'b0, 12'sd1, dms_unit};
       S_VAR:   dms_value_a = {1'b0, -dms_weight_shift, dms_unit};
       S_CHI:   dms_value_a = {1'b0, dms_weight_shift, dms_unit};
-      default: dms_value_a = dms_reg[dms_src_a[REG_W-1:0]];
+      default: dms_value_a = dms_reg_a;
     endcase
     case (dms_src_b)
       K_ONE:   dms_value_b = {1'b0, 12'sd0, dms_unit};
       K_TWO:   dms_value_b = {1'b0, 12'sd1, dms_unit};
       S_VAR:   dms_value_b = {1'b0, -dms_weight_shift, dms_unit};
       S_CHI:   dms_value_b = {1'b0, dms_weight_shift, dms_unit};
-      default: dms_value_b = dms_reg[dms_src_b[REG_W-1:0]];
+      default: dms_value_b = dms_reg_b;
     endcase
   end
-
-  wire dms_a_pending = ~dms_src_a[OPND_W-1] & dms_pending_q[dms_src_a[REG_W-1:0]];
-  wire dms_b_pending = ~dms_src_b[OPND_W-1] & dms_pending_q[dms_src_b[REG_W-1:0]];
-  wire dms_dst_pending = dms_pending_q[dms_dst[REG_W-1:0]];
-  wire dms_div_busy;
-  wire dms_idle = ~|dms_pending_q & ~|dms_outstanding_q;
-
-  // issue in order
-  wire dms_blocked = (dms_reads_a & dms_a_pending) | (dms_reads_b & dms_b_pending) |
-      (dms_writes & dms_dst_pending) | (dms_op_div & dms_div_busy);
-  wire dms_issue = dms_run_q & dms_fetched_q & ~dms_abort_q & ~dms_op_end & ~dms_blocked;
-  wire dms_finish = dms_run_q & dms_fetched_q & (dms_abort_q | dms_op_end) & dms_idle;
-
-  // singular when the checked value is negative, or also zero for CHKP
-  wire dms_value_zero = ~|dms_value_a[MANT_W-1:0];
-  wire dms_value_negative = dms_value_a[FP_W-1] & ~dms_value_zero;
-  wire dms_check_fails = dms_issue & dms_op_chk &
-      (dms_value_negative | ((dms_op == OP_CHKP) & dms_value_zero));
 
   reg [PC_W-1:0] dms_entry;
   always @(*) begin
@@ -398,194 +353,51 @@ module hvf_fit_dm_solve (
     endcase
   end
 
-  // units
-  wire dms_mul_valid;
-  wire [REG_W-1:0] dms_mul_tag;
-  wire [FP_W-1:0] dms_mul_value;
-  wire dms_add_valid;
-  wire [REG_W-1:0] dms_add_tag;
-  wire [FP_W-1:0] dms_add_value;
-  wire dms_div_valid;
-  wire [REG_W-1:0] dms_div_tag;
-  wire [FP_W-1:0] dms_div_value;
-  wire dms_load_valid;
-  wire [REG_W-1:0] dms_load_tag;
-  wire [FP_W-1:0] dms_load_fp;
   wire dms_cvt_valid;
   wire [FIX_TAG_W-1:0] dms_cvt_tag;
   wire [FIX_W-1:0] dms_cvt_value;
   wire dms_root_valid;
   wire [HVF_RES_W-1:0] dms_root_value;
 
-  hvf_fit_fpmul #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .TAG_W (REG_W)
-  ) u_fpmul (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dms_issue & dms_op_mul),
-      .in_tag   (dms_dst[REG_W-1:0]),
-      .in_a     (dms_value_a),
-      .in_b     (dms_value_b),
-      .out_valid(dms_mul_valid),
-      .out_tag  (dms_mul_tag),
-      .out_value(dms_mul_value)
+  hvf_fit_engine #(
+      .SUM_W    (SUM_W),
+      .PC_W     (PC_W),
+      .FIX_W    (FIX_W),
+      .FIX_TAG_W(FIX_TAG_W),
+      .ROOT_W   (HVF_RES_W)
+  ) u_engine (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_start   (job_start),
+      .start       (start),
+      .entry       (dms_entry),
+      .pc          (dms_pc),
+      .program_word(dms_rom),
+      .dst         (dms_dst),
+      .src_a       (dms_src_a),
+      .src_b       (dms_src_b),
+      .reg_a       (dms_reg_a),
+      .reg_b       (dms_reg_b),
+      .value_a     (dms_value_a),
+      .value_b     (dms_value_b),
+      .load_value  (dms_load_value),
+      .load_lsb    (dms_load_lsb),
+      .cvt_frac    (dms_cvt_frac),
+      .cvt_unsigned(dms_dst == F_CHI2),
+      .done        (done),
+      .singular    (singular),
+      .cvt_valid   (dms_cvt_valid),
+      .cvt_tag     (dms_cvt_tag),
+      .cvt_value   (dms_cvt_value),
+      .root_valid  (dms_root_valid),
+      .root_value  (dms_root_value)
   );
-
-  hvf_fit_fpadd #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .TAG_W (REG_W)
-  ) u_fpadd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (dms_issue & dms_op_add),
-      .in_tag     (dms_dst[REG_W-1:0]),
-      .in_subtract(dms_op == OP_SUB),
-      .in_a       (dms_value_a),
-      .in_b       (dms_value_b),
-      .out_valid  (dms_add_valid),
-      .out_tag    (dms_add_tag),
-      .out_value  (dms_add_value)
-  );
-
-  hvf_fit_fpdiv #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .TAG_W (REG_W)
-  ) u_fpdiv (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dms_issue & dms_op_div),
-      .in_tag   (dms_dst[REG_W-1:0]),
-      .in_a     (dms_value_a),
-      .in_b     (dms_value_b),
-      .busy     (dms_div_busy),
-      .out_valid(dms_div_valid),
-      .out_tag  (dms_div_tag),
-      .out_value(dms_div_value)
-  );
-
-  hvf_fit_tofp #(
-      .IN_W  (SUM_W),
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .TAG_W (REG_W)
-  ) u_tofp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dms_issue & dms_op_ldm),
-      .in_tag   (dms_dst[REG_W-1:0]),
-      .in_value (dms_load_value),
-      .in_lsb   (dms_load_lsb),
-      .out_valid(dms_load_valid),
-      .out_tag  (dms_load_tag),
-      .out_value(dms_load_fp)
-  );
-
-  hvf_fit_fromfp #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .OUT_W (FIX_W),
-      .TAG_W (FIX_TAG_W)
-  ) u_fromfp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (dms_issue & dms_op_cvt),
-      .in_tag     (dms_dst[FIX_TAG_W-1:0]),
-      .in_value   (dms_value_a),
-      .in_frac    (dms_cvt_frac),
-      .in_unsigned(dms_dst == F_CHI2),
-      .out_valid  (dms_cvt_valid),
-      .out_tag    (dms_cvt_tag),
-      .out_value  (dms_cvt_value)
-  );
-
-  hvf_fit_root #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .OUT_W (HVF_RES_W)
-  ) u_root (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dms_issue & dms_op_err),
-      .in_value (dms_value_a),
-      .out_valid(dms_root_valid),
-      .out_value(dms_root_value)
-  );
-
-  // scoreboard
-  reg [REGS-1:0] dms_set_mask;
-  reg [REGS-1:0] dms_clear_mask;
-  always @(*) begin
-    dms_set_mask   = {REGS{1'b0}};
-    dms_clear_mask = {REGS{1'b0}};
-    if (dms_issue & dms_writes) dms_set_mask[dms_dst[REG_W-1:0]] = 1'b1;
-    if (dms_mul_valid) dms_clear_mask[dms_mul_tag] = 1'b1;
-    if (dms_add_valid) dms_clear_mask[dms_add_tag] = 1'b1;
-    if (dms_div_valid) dms_clear_mask[dms_div_tag] = 1'b1;
-    if (dms_load_valid) dms_clear_mask[dms_load_tag] = 1'b1;
-  end
-
-  wire dms_out_start = dms_issue & (dms_op_cvt | dms_op_err);
-  wire [OUTSTANDING_W-1:0] dms_outstanding_next = dms_outstanding_q +
-      {{(OUTSTANDING_W - 1) {1'b0}}, dms_out_start} -
-      {{(OUTSTANDING_W - 1) {1'b0}}, dms_cvt_valid} -
-      {{(OUTSTANDING_W - 1) {1'b0}}, dms_root_valid};
-
-  // control
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dms_pc_q          <= {PC_W{1'b0}};
-      dms_run_q         <= 1'b0;
-      dms_fetched_q     <= 1'b0;
-      dms_abort_q       <= 1'b0;
-      dms_done_q        <= 1'b0;
-      dms_singular_q    <= 1'b0;
-      dms_instr_q       <= {INSTR_W{1'b0}};
-      dms_pending_q     <= {REGS{1'b0}};
-      dms_outstanding_q <= {OUTSTANDING_W{1'b0}};
-    end else begin
-      dms_done_q        <= dms_finish;
-      dms_pending_q     <= (dms_pending_q & ~dms_clear_mask) | dms_set_mask;
-      dms_outstanding_q <= dms_outstanding_next;
-      if (job_start) begin
-        dms_singular_q <= 1'b0;
-      end else if (dms_check_fails) begin
-        dms_singular_q <= 1'b1;
-      end
-      if (start) begin
-        dms_run_q     <= 1'b1;
-        dms_fetched_q <= 1'b0;
-        dms_abort_q   <= 1'b0;
-        dms_pc_q      <= dms_entry;
-      end else if (dms_finish) begin
-        dms_run_q     <= 1'b0;
-        dms_fetched_q <= 1'b0;
-      end else begin
-        if (dms_check_fails) begin
-          dms_abort_q <= 1'b1;
-        end
-        if (dms_run_q & (~dms_fetched_q | dms_issue)) begin
-          dms_instr_q   <= dms_rom;
-          dms_pc_q      <= dms_pc_q + 1'b1;
-          dms_fetched_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // register file
-  always @(posedge clk) begin
-    if (dms_mul_valid) dms_reg[dms_mul_tag] <= dms_mul_value;
-    if (dms_add_valid) dms_reg[dms_add_tag] <= dms_add_value;
-    if (dms_div_valid) dms_reg[dms_div_tag] <= dms_div_value;
-    if (dms_load_valid) dms_reg[dms_load_tag] <= dms_load_fp;
-  end
 
   // fixed-point results, cleared for every job; the roots come back in
   // issue order, the slope's first
+  reg dms_root_second_q;
+  reg [HVF_RES_W-1:0] dms_dm_err_q;
+  reg [HVF_RES_W-1:0] dms_arr_err_q;
   integer fixed_index;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -639,8 +451,6 @@ module hvf_fit_dm_solve (
   wire [FIX_W-1:0] dms_alpha_fixed = dms_fixed[F_ALPHA[FIX_TAG_W-1:0]];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign done        = dms_done_q;
-  assign singular    = dms_singular_q;
   assign centre_ref  = dms_centre_ref_fixed[DR_W-1:0];
   assign centre_tau  = dms_centre_tau_fixed[DT_W-1:0];
   assign coef_alpha  = dms_alpha_fixed[ALPHA_W-1:0];

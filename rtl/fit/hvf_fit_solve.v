@@ -40,8 +40,6 @@ module hvf_fit_solve (
   localparam integer MANT_W = 32;
   localparam integer FEXP_W = 12;
   localparam integer FP_W = 1 + FEXP_W + MANT_W;
-  localparam integer REGS = 32;
-  localparam integer REG_W = 5;
   localparam integer OPND_W = 6;
   localparam integer OP_W = 4;
   localparam integer PC_W = 8;
@@ -49,7 +47,6 @@ module hvf_fit_solve (
   localparam integer FIX_W = 32;
   localparam integer FIX_TAG_W = 4;
   localparam integer PROGRAM_W = 2;
-  localparam integer OUTSTANDING_W = 5;
 
   // programs
   localparam [PROGRAM_W-1:0] PROG_MEANS = 2'd0;
@@ -186,12 +183,20 @@ module hvf_fit_solve (
     end
   endfunction
 
-  // prog_select store; a register is written again only after every reader of
+  // engine state seen by the program and its selects
+  wire [PC_W-1:0] slv_pc;
+  wire [OPND_W-1:0] slv_dst;
+  wire [OPND_W-1:0] slv_src_a;
+  wire [OPND_W-1:0] slv_src_b;
+  wire [FP_W-1:0] slv_reg_a;
+  wire [FP_W-1:0] slv_reg_b;
+  reg [FIX_W-1:0] slv_fixed[0:FIXED-1];
+
+  // program store; a register is written again only after every reader of
   // its old value has issued, so issue waits on true dependences alone
-  reg [PC_W-1:0] slv_pc_q;
   reg [INSTR_W-1:0] slv_rom;
   always @(*) begin
-    case (slv_pc_q)
+    case (slv_pc)
       // means
       8'd0: slv_rom = instr(OP_LDM, R0, M_W, NONE);
       8'd1: slv_rom = instr(OP_LDM, R1, M_WX, NONE);
@@ -344,35 +349,6 @@ module hvf_fit_solve (
     endcase
   end
 
-  // fetched instruction
-  reg slv_run_q;
-  reg slv_fetched_q;
-  reg slv_abort_q;
-  reg slv_done_q;
-  reg slv_singular_q;
-  reg [INSTR_W-1:0] slv_instr_q;
-  reg [REGS-1:0] slv_pending_q;
-  reg [OUTSTANDING_W-1:0] slv_outstanding_q;
-  reg [FP_W-1:0] slv_reg[0:REGS-1];
-  reg [FIX_W-1:0] slv_fixed[0:FIXED-1];
-
-  wire [OP_W-1:0] slv_op = slv_instr_q[INSTR_W-1-:OP_W];
-  wire [OPND_W-1:0] slv_dst = slv_instr_q[3*OPND_W-1-:OPND_W];
-  wire [OPND_W-1:0] slv_src_a = slv_instr_q[2*OPND_W-1-:OPND_W];
-  wire [OPND_W-1:0] slv_src_b = slv_instr_q[OPND_W-1:0];
-
-  wire slv_op_mul = (slv_op == OP_MUL);
-  wire slv_op_add = (slv_op == OP_ADD) | (slv_op == OP_SUB);
-  wire slv_op_div = (slv_op == OP_DIV);
-  wire slv_op_ldm = (slv_op == OP_LDM);
-  wire slv_op_cvt = (slv_op == OP_CVT);
-  wire slv_op_err = (slv_op == OP_ERR);
-  wire slv_op_chk = (slv_op == OP_CHKP) | (slv_op == OP_CHKN);
-  wire slv_op_end = (slv_op == OP_END);
-  wire slv_reads_a = slv_op_mul | slv_op_add | slv_op_div | slv_op_cvt | slv_op_err | slv_op_chk;
-  wire slv_reads_b = slv_op_mul | slv_op_add | slv_op_div;
-  wire slv_writes = slv_op_mul | slv_op_add | slv_op_div | slv_op_ldm;
-
   // constants and job scales, each a power of two
   wire signed [FEXP_W-1:0] slv_weight_max = {
     {(FEXP_W - HVF_WE_W) {weight_max[HVF_WE_W-1]}}, weight_max
@@ -398,7 +374,7 @@ module hvf_fit_solve (
       S_CHI: slv_value_a = {1'b0, slv_weight_shift, slv_unit};
       S_X1: slv_value_a = {1'b0, -slv_shift_once, slv_unit};
       S_X2: slv_value_a = {1'b0, -slv_shift_twice, slv_unit};
-      default: slv_value_a = slv_reg[slv_src_a[REG_W-1:0]];
+      default: slv_value_a = slv_reg_a;
     endcase
     case (slv_src_b)
       K_ONE: slv_value_b = {1'b0, 12'sd0, slv_unit};
@@ -408,27 +384,9 @@ module hvf_fit_solve (
       S_CHI: slv_value_b = {1'b0, slv_weight_shift, slv_unit};
       S_X1: slv_value_b = {1'b0, -slv_shift_once, slv_unit};
       S_X2: slv_value_b = {1'b0, -slv_shift_twice, slv_unit};
-      default: slv_value_b = slv_reg[slv_src_b[REG_W-1:0]];
+      default: slv_value_b = slv_reg_b;
     endcase
   end
-
-  wire slv_a_pending = ~slv_src_a[OPND_W-1] & slv_pending_q[slv_src_a[REG_W-1:0]];
-  wire slv_b_pending = ~slv_src_b[OPND_W-1] & slv_pending_q[slv_src_b[REG_W-1:0]];
-  wire slv_dst_pending = slv_pending_q[slv_dst[REG_W-1:0]];
-  wire slv_div_busy;
-  wire slv_idle = ~|slv_pending_q & ~|slv_outstanding_q;
-
-  // issue in order
-  wire slv_blocked = (slv_reads_a & slv_a_pending) | (slv_reads_b & slv_b_pending) |
-      (slv_writes & slv_dst_pending) | (slv_op_div & slv_div_busy);
-  wire slv_issue = slv_run_q & slv_fetched_q & ~slv_abort_q & ~slv_op_end & ~slv_blocked;
-  wire slv_finish = slv_run_q & slv_fetched_q & (slv_abort_q | slv_op_end) & slv_idle;
-
-  // singular when the checked value is negative, or also zero for CHKP
-  wire slv_value_zero = ~|slv_value_a[MANT_W-1:0];
-  wire slv_value_negative = slv_value_a[FP_W-1] & ~slv_value_zero;
-  wire slv_check_fails = slv_issue & slv_op_chk &
-      (slv_value_negative | ((slv_op == OP_CHKP) & slv_value_zero));
 
   reg [PC_W-1:0] slv_entry;
   always @(*) begin
@@ -508,193 +466,45 @@ module hvf_fit_solve (
     endcase
   end
 
-  // units
-  wire slv_mul_valid;
-  wire [REG_W-1:0] slv_mul_tag;
-  wire [FP_W-1:0] slv_mul_value;
-  wire slv_add_valid;
-  wire [REG_W-1:0] slv_add_tag;
-  wire [FP_W-1:0] slv_add_value;
-  wire slv_div_valid;
-  wire [REG_W-1:0] slv_div_tag;
-  wire [FP_W-1:0] slv_div_value;
-  wire slv_load_valid;
-  wire [REG_W-1:0] slv_load_tag;
-  wire [FP_W-1:0] slv_load_fp;
   wire slv_cvt_valid;
   wire [FIX_TAG_W-1:0] slv_cvt_tag;
   wire [FIX_W-1:0] slv_cvt_value;
   wire slv_root_valid;
   wire [FIX_W-1:0] slv_root_value;
 
-  hvf_fit_fpmul #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .TAG_W (REG_W)
-  ) u_fpmul (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (slv_issue & slv_op_mul),
-      .in_tag   (slv_dst[REG_W-1:0]),
-      .in_a     (slv_value_a),
-      .in_b     (slv_value_b),
-      .out_valid(slv_mul_valid),
-      .out_tag  (slv_mul_tag),
-      .out_value(slv_mul_value)
+  hvf_fit_engine #(
+      .SUM_W    (SUM_W),
+      .PC_W     (PC_W),
+      .FIX_W    (FIX_W),
+      .FIX_TAG_W(FIX_TAG_W),
+      .ROOT_W   (FIX_W)
+  ) u_engine (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_start   (job_start),
+      .start       (start),
+      .entry       (slv_entry),
+      .pc          (slv_pc),
+      .program_word(slv_rom),
+      .dst         (slv_dst),
+      .src_a       (slv_src_a),
+      .src_b       (slv_src_b),
+      .reg_a       (slv_reg_a),
+      .reg_b       (slv_reg_b),
+      .value_a     (slv_value_a),
+      .value_b     (slv_value_b),
+      .load_value  (slv_load_value),
+      .load_lsb    (slv_load_lsb),
+      .cvt_frac    (slv_cvt_frac),
+      .cvt_unsigned(slv_dst == F_CHI2),
+      .done        (done),
+      .singular    (singular),
+      .cvt_valid   (slv_cvt_valid),
+      .cvt_tag     (slv_cvt_tag),
+      .cvt_value   (slv_cvt_value),
+      .root_valid  (slv_root_valid),
+      .root_value  (slv_root_value)
   );
-
-  hvf_fit_fpadd #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .TAG_W (REG_W)
-  ) u_fpadd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (slv_issue & slv_op_add),
-      .in_tag     (slv_dst[REG_W-1:0]),
-      .in_subtract(slv_op == OP_SUB),
-      .in_a       (slv_value_a),
-      .in_b       (slv_value_b),
-      .out_valid  (slv_add_valid),
-      .out_tag    (slv_add_tag),
-      .out_value  (slv_add_value)
-  );
-
-  hvf_fit_fpdiv #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .TAG_W (REG_W)
-  ) u_fpdiv (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (slv_issue & slv_op_div),
-      .in_tag   (slv_dst[REG_W-1:0]),
-      .in_a     (slv_value_a),
-      .in_b     (slv_value_b),
-      .busy     (slv_div_busy),
-      .out_valid(slv_div_valid),
-      .out_tag  (slv_div_tag),
-      .out_value(slv_div_value)
-  );
-
-  hvf_fit_tofp #(
-      .IN_W  (SUM_W),
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .TAG_W (REG_W)
-  ) u_tofp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (slv_issue & slv_op_ldm),
-      .in_tag   (slv_dst[REG_W-1:0]),
-      .in_value (slv_load_value),
-      .in_lsb   (slv_load_lsb),
-      .out_valid(slv_load_valid),
-      .out_tag  (slv_load_tag),
-      .out_value(slv_load_fp)
-  );
-
-  hvf_fit_fromfp #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .OUT_W (FIX_W),
-      .TAG_W (FIX_TAG_W)
-  ) u_fromfp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (slv_issue & slv_op_cvt),
-      .in_tag     (slv_dst[FIX_TAG_W-1:0]),
-      .in_value   (slv_value_a),
-      .in_frac    (slv_cvt_frac),
-      .in_unsigned(slv_dst == F_CHI2),
-      .out_valid  (slv_cvt_valid),
-      .out_tag    (slv_cvt_tag),
-      .out_value  (slv_cvt_value)
-  );
-
-  hvf_fit_root #(
-      .MANT_W(MANT_W),
-      .EXP_W (FEXP_W),
-      .OUT_W (FIX_W)
-  ) u_root (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (slv_issue & slv_op_err),
-      .in_value (slv_value_a),
-      .out_valid(slv_root_valid),
-      .out_value(slv_root_value)
-  );
-
-  // scoreboard
-  reg [REGS-1:0] slv_set_mask;
-  reg [REGS-1:0] slv_clear_mask;
-  always @(*) begin
-    slv_set_mask   = {REGS{1'b0}};
-    slv_clear_mask = {REGS{1'b0}};
-    if (slv_issue & slv_writes) slv_set_mask[slv_dst[REG_W-1:0]] = 1'b1;
-    if (slv_mul_valid) slv_clear_mask[slv_mul_tag] = 1'b1;
-    if (slv_add_valid) slv_clear_mask[slv_add_tag] = 1'b1;
-    if (slv_div_valid) slv_clear_mask[slv_div_tag] = 1'b1;
-    if (slv_load_valid) slv_clear_mask[slv_load_tag] = 1'b1;
-  end
-
-  wire slv_out_start = slv_issue & (slv_op_cvt | slv_op_err);
-  wire slv_out_end_cvt = slv_cvt_valid;
-  wire slv_out_end_root = slv_root_valid;
-  wire [OUTSTANDING_W-1:0] slv_outstanding_next = slv_outstanding_q +
-      {{(OUTSTANDING_W - 1) {1'b0}}, slv_out_start} -
-      {{(OUTSTANDING_W - 1) {1'b0}}, slv_out_end_cvt} -
-      {{(OUTSTANDING_W - 1) {1'b0}}, slv_out_end_root};
-
-  // control
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slv_pc_q          <= {PC_W{1'b0}};
-      slv_run_q         <= 1'b0;
-      slv_fetched_q     <= 1'b0;
-      slv_abort_q       <= 1'b0;
-      slv_done_q        <= 1'b0;
-      slv_singular_q    <= 1'b0;
-      slv_instr_q       <= {INSTR_W{1'b0}};
-      slv_pending_q     <= {REGS{1'b0}};
-      slv_outstanding_q <= {OUTSTANDING_W{1'b0}};
-    end else begin
-      slv_done_q        <= slv_finish;
-      slv_pending_q     <= (slv_pending_q & ~slv_clear_mask) | slv_set_mask;
-      slv_outstanding_q <= slv_outstanding_next;
-      if (job_start) begin
-        slv_singular_q <= 1'b0;
-      end else if (slv_check_fails) begin
-        slv_singular_q <= 1'b1;
-      end
-      if (start) begin
-        slv_run_q     <= 1'b1;
-        slv_fetched_q <= 1'b0;
-        slv_abort_q   <= 1'b0;
-        slv_pc_q      <= slv_entry;
-      end else if (slv_finish) begin
-        slv_run_q     <= 1'b0;
-        slv_fetched_q <= 1'b0;
-      end else begin
-        if (slv_check_fails) begin
-          slv_abort_q <= 1'b1;
-        end
-        if (slv_run_q & (~slv_fetched_q | slv_issue)) begin
-          slv_instr_q   <= slv_rom;
-          slv_pc_q      <= slv_pc_q + 1'b1;
-          slv_fetched_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // register file
-  always @(posedge clk) begin
-    if (slv_mul_valid) slv_reg[slv_mul_tag] <= slv_mul_value;
-    if (slv_add_valid) slv_reg[slv_add_tag] <= slv_add_value;
-    if (slv_div_valid) slv_reg[slv_div_tag] <= slv_div_value;
-    if (slv_load_valid) slv_reg[slv_load_tag] <= slv_load_fp;
-  end
 
   // fixed-point results, cleared for every job
   integer fixed_index;
@@ -713,8 +523,6 @@ module hvf_fit_solve (
     end
   end
 
-  assign done       = slv_done_q;
-  assign singular   = slv_singular_q;
   assign centre_x   = slv_fixed[F_MX[FIX_TAG_W-1:0]];
   assign centre_y   = slv_fixed[F_MY[FIX_TAG_W-1:0]];
   assign coef_alpha = slv_fixed[F_ALPHA[FIX_TAG_W-1:0]];
