@@ -14,6 +14,7 @@ module hvf_fit (
     log_sb_twm,
     log_sb_twe,
     log_sb_terr,
+    log_sb_tail,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -72,6 +73,7 @@ module hvf_fit (
   input wire [HVF_WM_W-1:0] log_sb_twm;
   input wire [HVF_WE_W-1:0] log_sb_twe;
   input wire [HVF_RES_W-1:0] log_sb_terr;
+  input wire [HVF_WIN_W-1:0] log_sb_tail;
   input wire [HVF_LF_W-1:0] log_sb_x;
   input wire [HVF_SBCH_W-1:0] log_sb_count;
   input wire [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -148,7 +150,8 @@ module hvf_fit (
   localparam integer E_TERR_LSB = E_TAU_LSB + HVF_TAU_W;
   localparam integer E_TWM_LSB = E_TERR_LSB + HVF_RES_W;
   localparam integer E_TWE_LSB = E_TWM_LSB + HVF_WM_W;
-  localparam integer ENTRY_W = E_TWE_LSB + HVF_WE_W;
+  localparam integer E_TAIL_LSB = E_TWE_LSB + HVF_WE_W;
+  localparam integer ENTRY_W = E_TAIL_LSB + HVF_WIN_W;
 
   // control states
   localparam [3:0] ST_IDLE = 4'd0;
@@ -219,6 +222,7 @@ module hvf_fit (
   wire fit_xmax_raise = fit_first_used | ($signed(log_sb_x) > $signed(fit_buf_xmax_q[fit_wr_buf]));
 
   wire [ENTRY_W-1:0] fit_wr_entry = {
+    log_sb_tail,
     log_sb_twe,
     log_sb_twm,
     log_sb_terr,
@@ -510,7 +514,8 @@ module hvf_fit (
       cfg_bank_ref[REF_BANK_W-1:0];
   reg [HVF_CONST_W-1:0] fit_rd_ref_q;
   always @(posedge clk) begin
-    if (fit_pass_read) fit_rd_ref_q <= fit_ref_bank[fit_rd_index[HVF_SB_W-1:0]*HVF_CONST_W+:HVF_CONST_W];
+    if (fit_pass_read)
+      fit_rd_ref_q <= fit_ref_bank[fit_rd_index[HVF_SB_W-1:0]*HVF_CONST_W+:HVF_CONST_W];
   end
 
   // moments
@@ -625,6 +630,7 @@ module hvf_fit (
       .in_we     (fit_rd_entry[E_TWE_LSB+:HVF_WE_W]),
       .in_ref    (fit_rd_ref_q),
       .in_tau    (fit_rd_entry[E_TAU_LSB+:HVF_TAU_W]),
+      .in_tail   (fit_rd_entry[E_TAIL_LSB+:HVF_WIN_W]),
       .weight_max(fit_dm_emax_q),
       .centre_ref(fit_dm_centre_ref),
       .centre_tau(fit_dm_centre_tau),

@@ -8,6 +8,7 @@ module hvf_fit_dm_moments (
     in_we,
     in_ref,
     in_tau,
+    in_tail,
     weight_max,
     centre_ref,
     centre_tau,
@@ -59,6 +60,7 @@ module hvf_fit_dm_moments (
   input wire [HVF_WE_W-1:0] in_we;
   input wire [HVF_CONST_W-1:0] in_ref;
   input wire [HVF_TAU_W-1:0] in_tau;
+  input wire [HVF_WIN_W-1:0] in_tail;
   input wire [HVF_WE_W-1:0] weight_max;
   input wire [DR_W-1:0] centre_ref;
   input wire [DT_W-1:0] centre_tau;
@@ -85,9 +87,11 @@ module hvf_fit_dm_moments (
   wire [WEIGHT_W-1:0] dmm_weight = (~in_used | dmm_gap_far) ? {WEIGHT_W{1'b0}} :
       dmm_weight_full >> dmm_gap[4:0];
 
-  // centring
+  // centring, the arrival moved by half the subband's tail
+  wire signed [DT_W-1:0] dmm_half_tail = {{(DT_W - HVF_WIN_W - 15) {1'b0}}, in_tail, 15'd0};
   wire signed [DR_W-1:0] dmm_dr = $signed({1'b0, in_ref}) - $signed(centre_ref);
-  wire signed [DT_W-1:0] dmm_dt = $signed({in_tau[HVF_TAU_W-1], in_tau}) - $signed(centre_tau);
+  wire signed [DT_W-1:0] dmm_tau = {in_tau[HVF_TAU_W-1], in_tau};
+  wire signed [DT_W-1:0] dmm_dt = dmm_tau + dmm_half_tail - $signed(centre_tau);
 
   // delay lines, index by stage
   reg dmm_valid[1:LATENCY];
