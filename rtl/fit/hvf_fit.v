@@ -364,6 +364,9 @@ module hvf_fit (
       fit_spec_done_q <= 1'b0;
       fit_dm_run_q    <= 1'b0;
       fit_dm_done_q   <= 1'b0;
+      fit_spec_few_q  <= 1'b0;
+      fit_dm_on_q     <= 1'b0;
+      fit_dm_few_q    <= 1'b0;
     end else begin
       fit_rd_valid_q <= fit_pass_read;
 
@@ -389,6 +392,9 @@ module hvf_fit (
         ST_IDLE: begin
           if (fit_job_start) begin
             fit_few_q <= fit_start_spec_few & (~fit_start_dm_on | fit_start_dm_few);
+            fit_spec_few_q <= fit_start_spec_few;
+            fit_dm_on_q <= fit_start_dm_on;
+            fit_dm_few_q <= fit_start_dm_few;
             fit_spec_run_q <= ~fit_start_spec_few;
             fit_dm_run_q <= fit_start_dm_on & ~fit_start_dm_few;
             fit_pass_q <= PASS_MEANS;
@@ -461,7 +467,9 @@ module hvf_fit (
     end
   end
 
-  // per-buffer job values
+  // per-buffer and per-job values, none with a reset. fit_mode_q is read only
+  // when a solve starts, after the job start that loads it, and the others
+  // leave the unit only as the payload of a result or a vector word.
   always @(posedge clk) begin
     if (fit_accept) begin
       fit_buf_job_q[fit_wr_buf] <= log_sb_job;
@@ -485,9 +493,6 @@ module hvf_fit (
       fit_mode_q <= fit_mode;
       fit_det_q <= fit_param[HVF_BP_DET_LSB+:HVF_DET_W];
       fit_shift_q <= fit_span_shift;
-      fit_spec_few_q <= fit_start_spec_few;
-      fit_dm_on_q <= fit_start_dm_on;
-      fit_dm_few_q <= fit_start_dm_few;
       fit_dm_used_q <= fit_buf_dm_used_q[fit_rd_buf];
       fit_dm_emax_q <= fit_buf_dm_emax_q[fit_rd_buf];
       fit_window_q <= fit_buf_job_q[fit_rd_buf][HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W];
