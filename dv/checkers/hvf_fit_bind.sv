@@ -14,6 +14,7 @@ bind hvf_fit hvf_fit_chk u_hvf_fit_chk (
     .log_sb_twm         (log_sb_twm),
     .log_sb_twe         (log_sb_twe),
     .log_sb_terr        (log_sb_terr),
+    .log_sb_tail        (log_sb_tail),
     .log_sb_x           (log_sb_x),
     .log_sb_count       (log_sb_count),
     .log_sb_flags       (log_sb_flags),

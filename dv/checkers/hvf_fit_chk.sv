@@ -14,6 +14,7 @@ module hvf_fit_chk (
     log_sb_twm,
     log_sb_twe,
     log_sb_terr,
+    log_sb_tail,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -50,8 +51,8 @@ module hvf_fit_chk (
   `include "hvf_defs.vh"
 
   localparam int IN_W = HVF_Y_W + HVF_WM_W + HVF_WE_W + HVF_F_W + HVF_Q_W + HVF_P_W + HVF_T_W +
-      HVF_TAU_W + HVF_WM_W + HVF_WE_W + HVF_RES_W + HVF_LF_W + HVF_SBCH_W + HVF_FLAGS_W +
-      HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
+      HVF_TAU_W + HVF_WM_W + HVF_WE_W + HVF_RES_W + HVF_WIN_W + HVF_LF_W + HVF_SBCH_W +
+      HVF_FLAGS_W + HVF_REASON_W + HVF_SB_W + 1 + HVF_JOB_W;
   localparam int RES_W = HVF_JOB_W + 9 * HVF_RES_W + HVF_DMCHI_W + 7 + 7 + 1 + HVF_FLAGS_W +
       HVF_REASON_W + 1;
   localparam int T_EXT_LSB = HVF_VEC_THI_LSB + ((HVF_T_W > 64) ? HVF_T_W - 65 : 0);
@@ -72,6 +73,7 @@ module hvf_fit_chk (
   input logic [HVF_WM_W-1:0] log_sb_twm;
   input logic [HVF_WE_W-1:0] log_sb_twe;
   input logic [HVF_RES_W-1:0] log_sb_terr;
+  input logic [HVF_WIN_W-1:0] log_sb_tail;
   input logic [HVF_LF_W-1:0] log_sb_x;
   input logic [HVF_SBCH_W-1:0] log_sb_count;
   input logic [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -123,6 +125,7 @@ module hvf_fit_chk (
         log_sb_twm,
         log_sb_twe,
         log_sb_terr,
+        log_sb_tail,
         log_sb_x,
         log_sb_count,
         log_sb_flags,
@@ -225,6 +228,12 @@ module hvf_fit_chk (
   a_subband_bound :
   assert property (@(posedge clk) disable iff (!rst_n) sb_take |-> arrived < HVF_SB_MAX)
   else $error("%m: more subbands than the build holds");
+
+  // SCALE is at most 1.0, so no subband's tail is longer than its job's
+  wire [HVF_WIN_W-1:0] chk_job_tail = log_sb_job[HVF_JOB_WIN_LSB+HVF_WENT_TAIL_LSB+:HVF_WIN_W];
+  a_tail_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_take |-> log_sb_tail <= chk_job_tail)
+  else $error("%m: subband tail %0d above the job's %0d", log_sb_tail, chk_job_tail);
 
   a_two_buffers :
   assert property (@(posedge clk) disable iff (!rst_n) held_jobs >= 0 && held_jobs <= BUFFERS)

@@ -43,6 +43,7 @@ module tb_hvf_fit;
     logic [HVF_WM_W-1:0]     twm;
     logic [HVF_WE_W-1:0]     twe;
     logic [HVF_RES_W-1:0]    terr;
+    logic [HVF_WIN_W-1:0]    tail;
   } subband_t;
 
   typedef struct {
@@ -70,88 +71,95 @@ module tb_hvf_fit;
     real                     arr;
     real                     arr_err;
     real                     dm_chi2;
+    int                      pair;
     logic [HVF_REC_W-1:0]    words[HVF_VEC_SB_WORDS*HVF_SB_MAX];
   } result_t;
 
-  logic                                    clk = 1'b0;
-  logic                                    rst_n = 1'b0;
-  logic                                    log_sb_valid = 1'b0;
-  logic                                    log_sb_ready;
-  subband_t                                in_sb;
-  logic     [              2*HVF_BP_W-1:0] cfg_bank_param = '0;
-  logic     [2*HVF_SB_MAX*HVF_CONST_W-1:0] cfg_bank_ref = '0;
-  logic                                    cfg_vector_en = 1'b0;
-  logic                                    fit_res_valid;
-  logic                                    fit_res_ready = 1'b0;
-  logic     [               HVF_JOB_W-1:0] fit_res_job;
-  logic     [               HVF_RES_W-1:0] fit_res_index;
-  logic     [               HVF_RES_W-1:0] fit_res_err;
-  logic     [               HVF_RES_W-1:0] fit_res_curv;
-  logic     [               HVF_RES_W-1:0] fit_res_amp;
-  logic     [               HVF_RES_W-1:0] fit_res_chi2;
-  logic     [                         6:0] fit_res_count;
-  logic     [             HVF_FLAGS_W-1:0] fit_res_flags;
-  logic     [            HVF_REASON_W-1:0] fit_res_drop;
-  logic                                    fit_res_vec;
-  logic     [               HVF_RES_W-1:0] fit_res_dm;
-  logic     [               HVF_RES_W-1:0] fit_res_dm_err;
-  logic     [               HVF_RES_W-1:0] fit_res_arr;
-  logic     [               HVF_RES_W-1:0] fit_res_arr_err;
-  logic     [             HVF_DMCHI_W-1:0] fit_res_dm_chi2;
-  logic     [                         6:0] fit_res_dm_count;
-  logic                                    fit_res_dm_singular;
-  logic                                    fit_vec_valid;
-  logic                                    fit_vec_ready = 1'b0;
-  logic     [               HVF_REC_W-1:0] fit_vec_data;
-  logic                                    fit_vec_last;
+  logic                                     clk = 1'b0;
+  logic                                     rst_n = 1'b0;
+  logic                                     log_sb_valid = 1'b0;
+  logic                                     log_sb_ready;
+  subband_t                                 in_sb;
+  logic     [               2*HVF_BP_W-1:0] cfg_bank_param = '0;
+  logic     [ 2*HVF_SB_MAX*HVF_CONST_W-1:0] cfg_bank_ref = '0;
+  logic                                     cfg_vector_en = 1'b0;
+  logic                                     fit_res_valid;
+  logic                                     fit_res_ready = 1'b0;
+  logic     [                HVF_JOB_W-1:0] fit_res_job;
+  logic     [                HVF_RES_W-1:0] fit_res_index;
+  logic     [                HVF_RES_W-1:0] fit_res_err;
+  logic     [                HVF_RES_W-1:0] fit_res_curv;
+  logic     [                HVF_RES_W-1:0] fit_res_amp;
+  logic     [                HVF_RES_W-1:0] fit_res_chi2;
+  logic     [                          6:0] fit_res_count;
+  logic     [              HVF_FLAGS_W-1:0] fit_res_flags;
+  logic     [             HVF_REASON_W-1:0] fit_res_drop;
+  logic                                     fit_res_vec;
+  logic     [                HVF_RES_W-1:0] fit_res_dm;
+  logic     [                HVF_RES_W-1:0] fit_res_dm_err;
+  logic     [                HVF_RES_W-1:0] fit_res_arr;
+  logic     [                HVF_RES_W-1:0] fit_res_arr_err;
+  logic     [              HVF_DMCHI_W-1:0] fit_res_dm_chi2;
+  logic     [                          6:0] fit_res_dm_count;
+  logic                                     fit_res_dm_singular;
+  logic                                     fit_vec_valid;
+  logic                                     fit_vec_ready = 1'b0;
+  logic     [                HVF_REC_W-1:0] fit_vec_data;
+  logic                                     fit_vec_last;
 
-  subband_t                                stimulus              [$];
-  result_t                                 expected              [$];
-  result_t                                 vector_job;
-  int                                      vector_words = 0;
-  bit                                      vector_open = 1'b0;
-  int                                      errors = 0;
-  int                                      cycles = 0;
-  int                                      results = 0;
-  int                                      fitted = 0;
-  int                                      singulars = 0;
-  int                                      vectors = 0;
-  int                                      vectors_by_mode       [2] = '{0, 0};
-  int                                      p_high_checked = 0;
-  int                                      valid_percent = 100;
-  int                                      ready_percent = 100;
-  real                                     worst_index = 0.0;
-  real                                     worst_err = 0.0;
-  real                                     worst_amp = 0.0;
-  real                                     worst_curv = 0.0;
-  real                                     worst_chi2 = 0.0;
-  real                                     bound_index = -1.0;
-  real                                     det_thresh            [2];
-  real                                     ref_value             [2]                 [HVF_SB_MAX];
+  subband_t                                 stimulus              [$];
+  result_t                                  expected              [$];
+  result_t                                  vector_job;
+  int                                       vector_words = 0;
+  bit                                       vector_open = 1'b0;
+  int                                       errors = 0;
+  int                                       cycles = 0;
+  int                                       results = 0;
+  int                                       fitted = 0;
+  int                                       singulars = 0;
+  int                                       vectors = 0;
+  int                                       vectors_by_mode       [2] = '{0, 0};
+  int                                       p_high_checked = 0;
+  int                                       valid_percent = 100;
+  int                                       ready_percent = 100;
+  real                                      worst_index = 0.0;
+  real                                      worst_err = 0.0;
+  real                                      worst_amp = 0.0;
+  real                                      worst_curv = 0.0;
+  real                                      worst_chi2 = 0.0;
+  real                                      bound_index = -1.0;
+  real                                      det_thresh            [2];
+  real                                      ref_value             [2]                 [HVF_SB_MAX];
   // arrivals come from their own generator, so the spectral stimulus of a
   // seed stays that of the fit without them
-  int                                      dm_seed = 7;
-  bit                                      force_linear = 1'b0;
-  bit                                      clean_jobs = 1'b0;
-  int                                      force_bank = -1;
-  int                                      dm_target = -1;
-  real                                     dm_noise = 1.0;
-  int                                      dm_chi2_held = 0;
-  bit                                      arrival_enable = 1'b1;
-  int                                      dm_fitted = 0;
-  int                                      dm_singulars = 0;
-  int                                      dm_nearest = 0;
-  int                                      dm_used_seen          [4] = '{0, 0, 0, 0};
-  int                                      dm_alone = 0;
-  int                                      dm_det_below = 0;
-  int                                      dm_det_above = 0;
-  int                                      arrival_subbands = 0;
-  int                                      dm_words_checked = 0;
-  real                                     worst_dm = 0.0;
-  real                                     worst_arr = 0.0;
-  real                                     worst_dm_err = 0.0;
-  real                                     worst_arr_err = 0.0;
-  real                                     worst_dm_chi2 = 0.0;
+  int                                       dm_seed = 7;
+  bit                                       force_linear = 1'b0;
+  bit                                       clean_jobs = 1'b0;
+  int                                       force_bank = -1;
+  int                                       dm_target = -1;
+  real                                      dm_noise = 1.0;
+  int                                       dm_chi2_held = 0;
+  bit                                       arrival_enable = 1'b1;
+  int                                       dm_fitted = 0;
+  int                                       dm_singulars = 0;
+  int                                       dm_nearest = 0;
+  int                                       dm_used_seen          [4] = '{0, 0, 0, 0};
+  int                                       dm_alone = 0;
+  int                                       dm_det_below = 0;
+  int                                       dm_det_above = 0;
+  int                                       arrival_subbands = 0;
+  int                                       dm_words_checked = 0;
+  real                                      worst_dm = 0.0;
+  real                                      worst_arr = 0.0;
+  real                                      worst_dm_err = 0.0;
+  real                                      worst_arr_err = 0.0;
+  real                                      worst_dm_chi2 = 0.0;
+  // tails: off in the cases above them, so their stimulus is that of the
+  // fit without tails
+  bit                                       tail_jobs = 1'b0;
+  int                                       tail_dm_fitted = 0;
+  int                                       tail_pairs = 0;
+  logic     [5*HVF_RES_W+7+HVF_FLAGS_W-1:0] pair_spectral;
 
   always #5 clk = ~clk;
 
@@ -171,6 +179,7 @@ module tb_hvf_fit;
       .log_sb_twm         (in_sb.twm),
       .log_sb_twe         (in_sb.twe),
       .log_sb_terr        (in_sb.terr),
+      .log_sb_tail        (in_sb.tail),
       .log_sb_x           (in_sb.x),
       .log_sb_count       (in_sb.count),
       .log_sb_flags       (in_sb.flags),
@@ -392,6 +401,7 @@ module tb_hvf_fit;
     int width;
     int used;
     int drop_from;
+    int tail;
 
     for (int i = 0; i < HVF_JOB_W; i += 32) job[i+:32] = $urandom;
     if (force_linear) job[HVF_JOB_DMODE_LSB] = 1'b1;
@@ -410,7 +420,13 @@ module tb_hvf_fit;
     x0 = uniform(-0.6, 0.6);
     span = uniform(0.15, 1.4);
     drop_from = ($urandom % 8 == 0) ? $urandom_range(subbands - 1, 0) : subbands;
+    tail = 0;
+    if (tail_jobs) begin
+      on   = $urandom_range(HVF_WIN_MAX / 2, 2);
+      tail = $urandom_range(HVF_WIN_MAX - on, 1);
+    end
     job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(on);
+    job[HVF_JOB_WIN_LSB+HVF_WENT_TAIL_LSB+:HVF_WIN_W] = HVF_WIN_W'(tail);
 
     // keep F and Q inside their widths
     top = (HVF_Q_W - 6) / 2;
@@ -430,6 +446,7 @@ module tb_hvf_fit;
     res.subbands = subbands;
     res.flags = '0;
     res.drop = HVF_DROP_NONE;
+    res.pair = 0;
     used = 0;
     for (int i = 0; i < subbands; i++) begin
       real model;
@@ -506,6 +523,9 @@ module tb_hvf_fit;
         end
         used++;
       end
+      // odd tails up to the job's, so the half row counts
+      sb[i].tail = '0;
+      if (tail > 0) sb[i].tail = HVF_WIN_W'(2 * $urandom_range((tail - 1) / 2, 0) + 1);
       sb[i].drop = (i >= drop_from) ? HVF_DROP_GENERATION : HVF_DROP_NONE;
       sb[i].idx  = HVF_SB_W'(i);
       sb[i].last = (i == subbands - 1);
@@ -554,27 +574,24 @@ module tb_hvf_fit;
     expected.push_back(res);
   endtask
 
-  // Arrivals on a line tau = a + b r over the bank's delay constants, with
-  // errors from 0.003 to 0.5 rows, quantized as the log unit gives them. A
-  // measured subband whose arrival leaves the window is flagged ARRIVAL, and
-  // so is one in twelve of the others, as the edge margin would.
+  // Arrivals on a line tau' = a + b r over the bank's delay constants, with
+  // errors from 0.003 to 0.5 rows, quantized as the log unit gives them. The
+  // log unit measures tau = tau' - X / 2 from the middle of the subband's own
+  // window of on + X rows. A measured subband whose arrival leaves that
+  // window is flagged ARRIVAL, and so is one in twelve of the others, as the
+  // edge margin would.
   task automatic add_arrivals(inout subband_t sb[HVF_SB_MAX], input int subbands, input int on,
                               inout result_t res);
-    real rs[HVF_SB_MAX];
-    real ts[HVF_SB_MAX];
-    real ws[HVF_SB_MAX];
     real offset;
     real slope;
-    real half;
     real top;
-    int bank;
-    bit linear;
-    int used;
-    int kept;
+    int  bank;
+    bit  linear;
+    int  kept;
+    int  width;
 
     bank = int'(res.job[HVF_JOB_BANK_LSB]);
     linear = res.job[HVF_JOB_DMODE_LSB];
-    half = on / 2.0;
     top = 1.0e-3;
     for (int i = 0; i < subbands; i++) if (ref_value[bank][i] > top) top = ref_value[bank][i];
     slope  = dm_uniform(-1.0, 1.0) * on / (4.0 * top);
@@ -590,8 +607,10 @@ module tb_hvf_fit;
       sb[i].twe = '0;
       sb[i].terr = '0;
       if (sb[i].flags != 0) continue;
-      if (arrival_enable && (on == 1 || (linear && on <= 2))) sb[i].flags[HVF_FLAG_ARRIVAL] = 1'b1;
-      if (on >= 2) begin
+      width = on + int'(sb[i].tail);
+      if (arrival_enable && (width == 1 || (linear && width <= 2)))
+        sb[i].flags[HVF_FLAG_ARRIVAL] = 1'b1;
+      if (width >= 2) begin
         real err;
         real w;
         real tau;
@@ -612,13 +631,14 @@ module tb_hvf_fit;
         end
         w = m * $pow(2.0, e - 17);
         tau = offset + slope * ref_value[bank][i] + dm_noise * err * dm_gaussian();
+        tau = tau - real'(sb[i].tail) / 2.0;
         code = $floor(tau * TAU_SCALE + 0.5);
         sb[i].tau = HVF_TAU_W'($rtoi(code));
         sb[i].twm = HVF_WM_W'($rtoi(m));
         sb[i].twe = HVF_WE_W'(e);
         sb[i].terr = HVF_RES_W'($rtoi($floor(TAU_SCALE / $sqrt(w) + 0.5)));
         if (arrival_enable) begin
-          if (code / TAU_SCALE > half || code / TAU_SCALE < -half) begin
+          if (code / TAU_SCALE > width / 2.0 || code / TAU_SCALE < -width / 2.0) begin
             sb[i].flags[HVF_FLAG_ARRIVAL] = 1'b1;
           end
           if (dm_target < 0 && dm_uniform(0.0, 1.0) < 1.0 / 12.0) begin
@@ -632,17 +652,39 @@ module tb_hvf_fit;
       end
     end
 
-    // float64 fit of the unflagged subbands, moments about the weighted mean of r
+    for (int i = 0; i < subbands; i++) if (sb[i].flags[HVF_FLAG_ARRIVAL]) arrival_subbands++;
+    dm_expect(sb, subbands, on, res);
+    for (int i = 0; i < subbands; i++) begin
+      res.flags |= sb[i].flags;
+      vector_words_of(sb[i], res, i);
+      stimulus.push_back(sb[i]);
+    end
+  endtask
+
+  // float64 fit of tau' = tau + X / 2 over the unflagged subbands, moments
+  // about the weighted mean of r
+  task automatic dm_expect(input subband_t sb[HVF_SB_MAX], input int subbands, input int on,
+                           inout result_t res);
+    real rs[HVF_SB_MAX];
+    real ts[HVF_SB_MAX];
+    real ws[HVF_SB_MAX];
+    real half;
+    int bank;
+    bit linear;
+    int used;
+
+    bank = int'(res.job[HVF_JOB_BANK_LSB]);
+    linear = res.job[HVF_JOB_DMODE_LSB];
+    half = on / 2.0;
     res.dm_on = linear;
     res.dm_singular = 1'b0;
     res.dm_borderline = 1'b0;
     res.dm_det = 0.0;
     used = 0;
     for (int i = 0; i < subbands; i++) begin
-      if (sb[i].flags[HVF_FLAG_ARRIVAL]) arrival_subbands++;
       if (linear && sb[i].flags == 0) begin
         rs[used] = ref_value[bank][i];
-        ts[used] = real'($signed(sb[i].tau)) / TAU_SCALE;
+        ts[used] = real'($signed(sb[i].tau)) / TAU_SCALE + real'(sb[i].tail) / 2.0;
         ws[used] = real'(sb[i].twm) * $pow(2.0, real'($signed(sb[i].twe)) - 17.0);
         used++;
       end
@@ -692,12 +734,30 @@ module tb_hvf_fit;
         end
       end
     end
+  endtask
 
+  // A job with tails followed by the same job with every tail 0. The
+  // spectral results of the two must match bit for bit.
+  task automatic add_tail_pair(input int subbands);
+    subband_t sb[HVF_SB_MAX];
+    result_t res;
+    int first;
+    int on;
+
+    tail_jobs = 1'b1;
+    add_job(subbands, 0);
+    first = stimulus.size() - subbands;
     for (int i = 0; i < subbands; i++) begin
-      res.flags |= sb[i].flags;
-      vector_words_of(sb[i], res, i);
-      stimulus.push_back(sb[i]);
+      sb[i] = stimulus[first+i];
+      sb[i].tail = '0;
     end
+    for (int i = 0; i < subbands; i++) stimulus.push_back(sb[i]);
+    expected[expected.size()-1].pair = 1;
+    res = expected[expected.size()-1];
+    res.pair = 2;
+    on = int'(res.job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W]);
+    dm_expect(sb, subbands, on, res);
+    expected.push_back(res);
   endtask
 
   // delay constants of both banks, base + spread * u with u uniform in [0, 1)
@@ -753,6 +813,7 @@ module tb_hvf_fit;
     job[HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W] = HVF_WIN_W'(ON);
     job[HVF_JOB_WIN_LSB+HVF_WENT_PRE_LSB+:HVF_WIN_W] = HVF_WIN_W'(FLANK / 2);
     job[HVF_JOB_WIN_LSB+HVF_WENT_POST_LSB+:HVF_WIN_W] = HVF_WIN_W'(FLANK / 2);
+    job[HVF_JOB_WIN_LSB+HVF_WENT_TAIL_LSB+:HVF_WIN_W] = '0;
     if (cfg_bank_param[HVF_BP_W+HVF_BP_MODE_LSB] !== 1'b1)
       fail("bank 1 is not in running power law mode");
 
@@ -801,6 +862,7 @@ module tb_hvf_fit;
     res.flags = '0;
     res.drop = HVF_DROP_NONE;
     res.used = subbands;
+    res.pair = 0;
     res.singular = 1'b0;
     res.borderline = 1'b0;
     res.bound_case = 1'b1;
@@ -825,6 +887,7 @@ module tb_hvf_fit;
       sb[i].idx = HVF_SB_W'(i);
       sb[i].last = (i == subbands - 1);
       sb[i].job = job;
+      sb[i].tail = '0;
       sb[i].p = random_p(sb[i].q, job[HVF_JOB_DMODE_LSB]);
     end
 
@@ -934,6 +997,8 @@ module tb_hvf_fit;
       return;
     end
     dm_fitted++;
+    if (res.pair != 2 && res.job[HVF_JOB_WIN_LSB+HVF_WENT_TAIL_LSB+:HVF_WIN_W] != 0)
+      tail_dm_fitted++;
     if (res.dm_det < 3.0 * det_thresh[res.job[HVF_JOB_BANK_LSB]]) dm_det_above++;
     if (res.singular) dm_alone++;
     compare_scaled("DM offset", fixed_real(fit_res_dm, HVF_RES_FRAC), res.dm, res.dm_err, worst_dm);
@@ -968,6 +1033,24 @@ module tb_hvf_fit;
     if (fit_res_count !== 7'(res.used))
       fail($sformatf("count %0d, expected %0d", fit_res_count, res.used));
     if (fit_res_vec !== cfg_vector_en) fail("vector flag differs from the enable");
+    if (res.pair == 1) begin
+      pair_spectral = {
+        fit_res_index,
+        fit_res_err,
+        fit_res_curv,
+        fit_res_amp,
+        fit_res_chi2,
+        fit_res_count,
+        fit_res_flags
+      };
+    end
+    if (res.pair == 2) begin
+      tail_pairs++;
+      if ({fit_res_index, fit_res_err, fit_res_curv, fit_res_amp, fit_res_chi2, fit_res_count,
+           fit_res_flags} !== pair_spectral) begin
+        fail("spectral result changed with the tails");
+      end
+    end
     check_dm(res);
     if (res.borderline) begin
       if ((fit_res_flags & ~(1 << HVF_FLAG_SINGULAR)) !== (res.flags & ~(1 << HVF_FLAG_SINGULAR))) begin
@@ -1201,6 +1284,32 @@ module tb_hvf_fit;
     set_banks(0.0, 0.0);
     set_refs(0.5, 6.0);
 
+    // DM fit of tau + X / 2 with odd tails, in both delay modes, with vectors
+    tail_jobs = 1'b1;
+    cfg_vector_en = 1'b1;
+    force_linear = 1'b1;
+    clean_jobs = 1'b1;
+    run_jobs(JOBS_PER_PHASE / 2, 90, 70);
+    clean_jobs = 1'b0;
+    run_jobs(JOBS_PER_PHASE / 2, 80, 80);
+    force_linear = 1'b0;
+    run_jobs(JOBS_PER_PHASE / 4, 100, 100);
+
+    // spectral fit unchanged by the tails
+    valid_percent = 90;
+    ready_percent = 80;
+    for (int k = 0; k < 10; k++) begin
+      force_linear = k[0];
+      add_tail_pair($urandom_range(HVF_SB_MAX, 4));
+    end
+    force_linear = 1'b0;
+    tail_jobs = 1'b0;
+    cfg_vector_en = 1'b0;
+    wait_idle();
+    if (tail_dm_fitted < 20 || tail_pairs < 10) begin
+      fail($sformatf("too few tail cases: %0d DM fits, %0d pairs", tail_dm_fitted, tail_pairs));
+    end
+
     if (fitted < JOBS_PER_PHASE || singulars < 5 || vectors < 10) begin
       fail($sformatf(
            "too few cases: %0d fitted, %0d singular, %0d vectors", fitted, singulars, vectors));
@@ -1250,6 +1359,8 @@ module tb_hvf_fit;
     $display("FIGURE fit_dm_error_worst_rel %0.5f", worst_dm_err);
     $display("FIGURE fit_arrival_error_worst_rel %0.5f", worst_arr_err);
     $display("FIGURE fit_dm_chi2_worst_rel %0.5f", worst_dm_chi2);
+    $display("DM fits with tails %0d, pairs with and without tails %0d", tail_dm_fitted,
+             tail_pairs);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
