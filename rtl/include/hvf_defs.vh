@@ -45,13 +45,11 @@ localparam integer HVF_DENT_ROWS_LSB = HVF_DFRAC_W;
 // record word 1 and the subband words of a fluence vector
 localparam integer HVF_REC_W1_DMODE = 22;
 localparam integer HVF_REC_W1_DM_SINGULAR = 21;
-localparam integer HVF_REC_W4_DMCOUNT_LSB = 24;
 localparam integer HVF_VEC_QHI_LSB = 48;
 localparam integer HVF_VEC_FLAGS_LSB = 40;
 localparam integer HVF_VEC_COUNT_LSB = 16;
 localparam integer HVF_VEC_X_LSB = 0;
 localparam integer HVF_VEC_THI_LSB = 48;
-localparam integer HVF_VEC_TAU_LSB = 32;
 
 // candidate beat fields
 localparam integer HVF_CAND_SEQ_LSB = 0;
