@@ -119,13 +119,13 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - at most 2^-31 of the largest arrival weight
      - as for the spectral weight
    * - delay constant and arrival
-     - ``r - m_r``, 25 bits with 20 fraction bits, and ``tau - m_tau``, 33 bits with 16 fraction bits
+     - ``r - m_r``, 25 bits with 20 fraction bits, and ``tau' - m_tau``, 33 bits with 16 fraction bits, where ``tau' = tau + X_j / 2`` and ``m_tau`` is the mean of tau'
      - none
      - exact
    * - DM residual
      - ``dt - a - b dr`` with 24 fraction bits, b truncated to them, held to 2^11 rows
      - 2^-24 row
-     - the arrivals of the DM fit lie within W / 2 rows of the window centre by the ARRIVAL rule
+     - the arrivals tau' of the DM fit lie between ``-on / 2`` and ``on / 2 + X_j`` rows by the ARRIVAL rule, so they are within ``HVF_MAX_WINDOW`` (at most 1,024) rows of 0 and of each other
    * - DM moments
      - ``dr^2`` exact with 40 fraction bits, ``dr`` times the residual truncated to 32 and the squared residual to 36, products with the weight exact, 104-bit accumulators
      - 2^-32 of a term of order one per subband
@@ -146,6 +146,8 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - 24-bit unsigned, 8 fraction bits, saturating at 65,535.996
      - 2^-9
      - below the 0.01 tolerance
+
+The tail makes tau' larger than tau by at most ``HVF_MAX_WINDOW / 2`` rows, and no width of the DM fit changes. The residual is held to 2^11 rows, twice the widest window, so no subband of the fit reaches the hold, neither in the means pass, whose residual is tau' itself, nor in the later passes. The hold therefore still bounds the DM accumulators. The largest term, the weight times the squared residual, takes 93 bits, and 64 of them take 99 bits, inside the 104 bits of the accumulator.
 
 Delay interpolation
 -------------------

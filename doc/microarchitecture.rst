@@ -581,11 +581,15 @@ A subband is held for 27 cycles from acceptance to output when the sink is ready
 hvf_fit
 -------
 
-Takes ``log_sb_*``, ``cfg_bank_param``, ``cfg_bank_ref`` and ``cfg_vector_en``. Gives the result stream ``fit_res_valid``/``_ready`` with ``fit_res_job``, ``fit_res_index``, ``fit_res_err``, ``fit_res_curv``, ``fit_res_amp``, ``fit_res_chi2`` (``HVF_RES_W`` each), ``fit_res_count`` (7 bits), ``fit_res_flags``, ``fit_res_drop`` and ``fit_res_vec`` (a vector follows), the DM fit's ``fit_res_dm``, ``fit_res_dm_err``, ``fit_res_arr``, ``fit_res_arr_err`` (``HVF_RES_W`` each, the record's formats), ``fit_res_dm_chi2`` (``HVF_DMCHI_W``), ``fit_res_dm_count`` (7 bits) and ``fit_res_dm_singular``, and the vector stream ``fit_vec_valid``/``_ready`` with ``fit_vec_data`` (64 bits, the ``HVF_VEC_SB_WORDS`` words of each subband of the vector record) and ``fit_vec_last``. The subband store keeps F, Q, P, T, tau and the arrival error of every subband for the vector. The fit has its own instances of the log2 and exp2 cores for the square root, so it never waits on hvf_log.
+Takes ``log_sb_*``, ``cfg_bank_param``, ``cfg_bank_ref`` and ``cfg_vector_en``. Gives the result stream ``fit_res_valid``/``_ready`` with ``fit_res_job``, ``fit_res_index``, ``fit_res_err``, ``fit_res_curv``, ``fit_res_amp``, ``fit_res_chi2`` (``HVF_RES_W`` each), ``fit_res_count`` (7 bits), ``fit_res_flags``, ``fit_res_drop`` and ``fit_res_vec`` (a vector follows), the DM fit's ``fit_res_dm``, ``fit_res_dm_err``, ``fit_res_arr``, ``fit_res_arr_err`` (``HVF_RES_W`` each, the record's formats), ``fit_res_dm_chi2`` (``HVF_DMCHI_W``), ``fit_res_dm_count`` (7 bits) and ``fit_res_dm_singular``, and the vector stream ``fit_vec_valid``/``_ready`` with ``fit_vec_data`` (64 bits, the ``HVF_VEC_SB_WORDS`` words of each subband of the vector record) and ``fit_vec_last``. The subband store keeps F, Q, P, T, tau and the arrival error of every subband for the vector, and the tail ``X_j`` (``log_sb_tail``) for the DM fit. The fit has its own instances of the log2 and exp2 cores for the square root, so it never waits on hvf_log.
 
 Each job is read from the subband store in three passes. The means pass forms the weighted sums of x and y, the moments pass the moments about the rounded means, and the residual pass the weighted squares of the residuals about the fitted curve. After each pass a solve runs a short program on a pipelined floating-point multiplier and adder and a restoring divider, and converts its results to fixed point for the next pass or for the record. The spectral fit reads the subbands whose flags are 0 apart from ARRIVAL.
 
-In linear mode the DM fit is fed in the same three passes by its own accumulators (``hvf_fit_dm_moments``) and has its own solve (``hvf_fit_dm_solve``), built from new instances of the same floating-point units, divider and square root. It reads the subbands with no flag at all, with the arrival weight aligned once to the largest arrival exponent among them. The delay constant of subband j is taken from slice ``b * HVF_SB_MAX + j`` of ``cfg_bank_ref`` for the job's bank b, in the cycle of the store read.
+Both solves are built on one sequencer, ``hvf_fit_engine``. It fetches one instruction a cycle from the program of its solve and issues in order, holding an instruction while a source or its destination is pending in the scoreboard or while the divider is busy. It contains the register file of 32 floating-point registers, the count of conversions and roots in flight, and the multiplier, adder, divider, the load and store conversions and the square root. A program ends when its end instruction is reached with nothing pending, or after a failed determinant check. Each solve (``hvf_fit_solve`` and ``hvf_fit_dm_solve``) keeps only its program, the constants and moment sums that its operands select, the fraction bits of each conversion, and its result fields. Operand codes 32 and above name the constants of the solve and never wait on the scoreboard.
+
+In linear mode the DM fit is fed in the same three passes by its own accumulators (``hvf_fit_dm_moments``) and has its own solve (``hvf_fit_dm_solve``) with a second instance of the engine. It reads the subbands with no flag at all, with the arrival weight aligned once to the largest arrival exponent among them. The delay constant of subband j is taken from slice ``b * HVF_SB_MAX + j`` of ``cfg_bank_ref`` for the job's bank b, in the cycle of the store read.
+
+The DM fit uses ``tau' = tau + X_j / 2`` in place of tau. ``X_j / 2`` is added, as ``X_j`` shifted left by 15 bits, in the same sum that centres the arrival on its mean, so it adds no stage, and it is exact in the 16 fractional bits of tau. The spectral fit and the fluence vector keep tau.
 
 .. list-table::
    :header-rows: 1
@@ -594,20 +598,22 @@ In linear mode the DM fit is fed in the same three passes by its own accumulator
      - DM sums
      - DM solve
    * - means
-     - ``w``, ``w r``, ``w tau``
-     - means of r and tau, rounded to 20 and 16 fractional bits
+     - ``w``, ``w r``, ``w tau'``
+     - means of r and tau', rounded to 20 and 16 fractional bits
    * - moments
      - ``w``, ``w dr``, ``w dr^2``, ``w dt``, ``w dr dt`` with ``dr`` and ``dt`` taken about the rounded means
-     - determinant checks, slope b, centred intercept, both variances, arrival offset ``W / 2 + a``
+     - determinant checks, slope b, centred intercept, both variances, arrival offset ``on / 2 + a``
    * - residual
      - ``w (dt - a_c - b dr)^2``
      - DM chi-square
+
+The state machine, the sequencers of both solves and the job's few-subband and delay-mode flags are reset. The other job values are loaded at each job start and leave the unit only in a result or a vector word, so they have no reset.
 
 Both solves start together when a pass has drained, and the next pass starts when both have finished. A fit that has too few subbands at the start of the job, or whose determinant check fails, drops out, and the passes continue while the other fit still runs. A job in which neither fit has enough subbands goes to its result without a pass. The spectral results do not depend on the DM fit, and for subbands without ARRIVAL they are bit for bit those of the fit before the DM fit was added.
 
 The DM solve issues both square roots as soon as its divider returns and finishes the slope, the intercept and the arrival offset while they are in flight. It takes 110 cycles after the moments pass, against 118 for the spectral solve of the power law and 210 for the running power law, and both solves take 50 cycles after the means pass and 14 after the residual pass. A job in which both fits run therefore takes exactly the cycles it took before. A job whose spectral fit has too few subbands while its DM fit has two or more now runs the three passes (about 240 cycles with four subbands), where it used to end at once.
 
-The cycles per job below are measured by ``tb_hvf_fit`` on 20 back-to-back jobs in linear mode (seed 1). The mixed four-subband stream has the flags of the random test, and the clean one has every subband in both fits.
+The cycles per job below are measured by ``tb_hvf_fit`` on 20 back-to-back jobs in linear mode (seed 1). The mixed four-subband stream has the flags of the random test, and the clean one has every subband in both fits. Every figure of the last column is unchanged with the shared engine, and the cycles of a job do not depend on its tails.
 
 .. list-table::
    :header-rows: 1
