@@ -56,8 +56,8 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - 2^-15 against 2^-7.5 for log2 U
    * - y
      - 28 bits, 20 fraction bits, the 8 fraction bits of F taken off exactly
-     - three logarithms of 2^-19 each, at most 0.074 x 2^-15 measured (``make test-tb_hvf_log__narrow``)
-     - 2^-18.8 against 2^-8.5
+     - three logarithms of 2^-19 each, at most 0.077 x 2^-15 measured (``make test-tb_hvf_log__narrow``, seeds 1 to 4)
+     - 2^-18.7 against 2^-8.5
    * - exp2 (hvf_exp2)
      - 32 segments with quadratic interpolation on 16 fraction bits, 18-bit mantissa rounded to nearest
      - 0.26 x 2^-16 relative
@@ -119,13 +119,13 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - at most 2^-31 of the largest arrival weight
      - as for the spectral weight
    * - delay constant and arrival
-     - ``r - m_r``, 25 bits with 20 fraction bits, and ``tau - m_tau``, 33 bits with 16 fraction bits
+     - ``r - m_r``, 25 bits with 20 fraction bits, and ``tau' - m_tau``, 33 bits with 16 fraction bits, where ``tau' = tau + X_j / 2`` and ``m_tau`` is the mean of tau'
      - none
      - exact
    * - DM residual
      - ``dt - a - b dr`` with 24 fraction bits, b truncated to them, held to 2^11 rows
      - 2^-24 row
-     - the arrivals of the DM fit lie within W / 2 rows of the window centre by the ARRIVAL rule
+     - the arrivals tau' of the DM fit lie between ``-on / 2`` and ``on / 2 + X_j`` rows by the ARRIVAL rule, so they are within ``HVF_MAX_WINDOW`` (at most 1,024) rows of 0 and of each other
    * - DM moments
      - ``dr^2`` exact with 40 fraction bits, ``dr`` times the residual truncated to 32 and the squared residual to 36, products with the weight exact, 104-bit accumulators
      - 2^-32 of a term of order one per subband
@@ -147,10 +147,14 @@ Widths are those of the default build. The narrow and wide builds use the same r
      - 2^-9
      - below the 0.01 tolerance
 
+The tail makes tau' larger than tau by at most ``HVF_MAX_WINDOW / 2`` rows, and no width of the DM fit changes. The residual is held to 2^11 rows, twice the widest window, so no subband of the fit reaches the hold, neither in the means pass, whose residual is tau' itself, nor in the later passes. The hold therefore still bounds the DM accumulators. The largest term, the weight times the squared residual, takes 93 bits, and 64 of them take 99 bits, inside the 104 bits of the accumulator.
+
 Delay interpolation
 -------------------
 
 In linear mode each on-pulse sample is weighted by an integer from 0 to 256, so ``S_on`` and F carry 8 fractional bits in both modes and stay exact. The widths below are those of the widest build parameters (window 1,024, 1,024 channels per subband), where N is at most 2,048 and N + W at most 3,072.
+
+In this section and the next, W is the on-pulse width ``W_j = on + X_j`` of the subband. A window entry is valid only when ``on + tail <= HVF_MAX_WINDOW``, so ``W_j`` has the same bound as ``on`` had before tails, and every width at the widest build is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +188,7 @@ In nearest mode F is 256 times the fluence numerator of the first release and U 
 Arrival sums
 ------------
 
-The moment weight ``t_k(p)`` is at most ``256 * (on - 1)`` in magnitude, a 19-bit signed integer at the largest window. The widths below are those of the widest build parameters, where they are largest.
+The moment weight ``t_k(p)`` is at most ``256 * (W - 1)`` in magnitude, a 19-bit signed integer at the largest window. The widths below are those of the widest build parameters, where they are largest.
 
 .. list-table::
    :header-rows: 1
