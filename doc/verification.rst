@@ -323,44 +323,49 @@ Verilator in ``make top-long``, which took 68 and 73 minutes.
      - ``accuracy``
      - ``accuracy-linear``
    * - ``index_worst``, ``error_worst_rel``
-     - 1.1e-5, 9.1e-5
+     - 1.2e-5, 6.5e-5
      - 1.6e-5, 9.2e-5
      - 1.3e-5, 1.0e-4
    * - ``snr_lowest``, ``bursts_rejected``
-     - 5.057, 16
+     - 5.011, 52
      - 5.009, 174
      - 5.001, 147
    * - ``tau_worst_of_bound``, ``err_tau_worst_of_bound``
-     - 0.495, 0.455 (4,000 arrivals)
+     - 0.483, 0.427 (4,000 arrivals)
      - 0.500, 0.471 (32,000 arrivals)
      - 0.499, 0.433 (32,000 arrivals)
    * - ``dm_offset_worst_of_error``, ``arrival_offset_worst_of_error``
-     - 6.0e-4, 8.8e-4
+     - 6.0e-4, 1.0e-3
      - 8.6e-4, 1.1e-3
      - 7.8e-4, 1.5e-3
    * - ``dm_error_worst_rel``, ``arrival_error_worst_rel``
-     - 4.9e-4, 5.3e-4
+     - 3.1e-4, 6.6e-4
      - 6.1e-4, 8.4e-4
      - 6.0e-4, 9.3e-4
    * - ``dm_chi2_worst_of_bound``
-     - 0.015
+     - 0.021
      - 0.021
      - 0.023
    * - ``dm_pull_rms`` and ``dm_pull_rms_block``
-     - 0.922 and 0.922 (200 fits)
+     - 1.032 and 1.032 (200 fits)
      - 1.006 and 1.006 (1,000 fits)
      - 0.978 and 0.978 (2,000 fits)
    * - ``dm_pull_mean``, ``arrival_pull_rms``
-     - 0.092, 0.943
+     - 0.016, 1.022
      - 0.026, 1.019
      - 0.009, 0.976
    * - ``arrival_bias_nearest``
-     - -0.006 rows (800 subbands)
+     - -0.837 rows (800 subbands)
      - -0.004 rows (16,000 subbands)
      -
 
-In nearest mode the box of ``accuracy-survey`` fills its window, so every
-measured subband with a non-zero T is flagged ARRIVAL there.
+In nearest mode the box of ``accuracy-survey`` fills the on rows of its
+window, and its centroid lies ``X_j / 2`` rows before the middle of
+``W_j``, which is exactly the ARRIVAL threshold with E of one row, so 283
+of the 800 measured nearest-mode subbands are flagged ARRIVAL. With tails
+``arrival_bias_nearest`` compares tau, taken from the middle of ``W_j``,
+with a true arrival taken from the middle of on, so it reads about
+``-X_j / 2`` and is not a bias of the block.
 
 .. list-table::
    :header-rows: 1
@@ -623,6 +628,11 @@ entry 9 holds the tail and entry 10 the same lengths without it.
        with their arrival error reported, ARRIVAL in linear mode and not in
        nearest mode, and in linear mode DM_SINGULAR with count 0
 
+Every tail case passes on the block in the simulator, each in 6 to 15 s.
+``tail-gap`` reports 35 subbands flagged GAP by a missing row
+(``tail_gap_subbands``), and each race case one subband flagged RACE
+(``tail_race_subbands``).
+
 Scattered bursts
 ~~~~~~~~~~~~~~~~
 
@@ -638,7 +648,47 @@ the tail (``off``) and with it (``on``), as the figures
 ``scatter_kept_lowest_T_off`` and ``_on`` and ``scatter_index_offset_T_off``
 and ``_on`` for each time T (``0p5``, ``1``, ``2``, ``4``), with their means
 over all times. The case fails when the tail does not keep more of the
-lowest subband's fluence than the entry without it.
+lowest subband's fluence than the entry without it. The block gives the
+figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - scattering time at the lowest channel (rows)
+     - 0.5
+     - 1
+     - 2
+     - 4
+     - mean
+   * - fluence kept in the lowest subband, no tail
+     - 0.988
+     - 0.865
+     - 0.614
+     - 0.345
+     - 0.703
+   * - fluence kept in the lowest subband, with the tail
+     - 1.012
+     - 0.999
+     - 0.977
+     - 0.944
+     - 0.983
+   * - fitted minus injected index, no tail
+     - +0.082
+     - +0.614
+     - +1.706
+     - +3.014
+     - +1.354 (rms 1.765)
+   * - fitted minus injected index, with the tail
+     - -0.001
+     - +0.020
+     - -0.010
+     - -0.029
+     - -0.005 (rms 0.164)
+
+Without a tail the window loses the scattered fluence of the low subbands,
+so the fitted index rises with the scattering time. With the tail the index
+stays within its noise of the injected one. A kept fraction above 1.0 is
+noise, because each burst has an S/N of 40 per subband.
 
 Port timing cases
 -----------------
