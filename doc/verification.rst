@@ -311,9 +311,10 @@ as ``snr_lowest`` and the number of bursts left out as
 
 The DM pull depends only on the exact sums, which the block must
 reproduce, so the model alone gives its float64 value before a run. The
-three survey cases pass with the figures below: ``accuracy-survey`` in the
-simulator in ``make test``, and ``accuracy`` and ``accuracy-linear`` in
-Verilator in ``make top-long``, which took 68 and 73 minutes.
+three survey cases pass with tails and with the figures below, all three
+in the simulator: ``accuracy-survey`` in ``make test`` in 222 s (191 s for
+the same case without tails), and ``accuracy`` and ``accuracy-linear`` with
+``TOP_LONG_SIM=sim make top-long`` in 18 minutes each.
 
 .. list-table::
    :header-rows: 1
@@ -324,40 +325,52 @@ Verilator in ``make top-long``, which took 68 and 73 minutes.
      - ``accuracy-linear``
    * - ``index_worst``, ``error_worst_rel``
      - 1.2e-5, 6.5e-5
-     - 1.6e-5, 9.2e-5
-     - 1.3e-5, 1.0e-4
+     - 1.6e-5, 7.3e-5
+     - 1.5e-5, 7.7e-5
    * - ``snr_lowest``, ``bursts_rejected``
      - 5.011, 52
-     - 5.009, 174
-     - 5.001, 147
+     - 5.001, 485
+     - 5.011, 261
    * - ``tau_worst_of_bound``, ``err_tau_worst_of_bound``
      - 0.483, 0.427 (4,000 arrivals)
-     - 0.500, 0.471 (32,000 arrivals)
-     - 0.499, 0.433 (32,000 arrivals)
+     - 0.487, 0.424 (32,000 arrivals)
+     - 0.496, 0.389 (32,000 arrivals)
    * - ``dm_offset_worst_of_error``, ``arrival_offset_worst_of_error``
      - 6.0e-4, 1.0e-3
-     - 8.6e-4, 1.1e-3
-     - 7.8e-4, 1.5e-3
+     - 6.0e-4, 1.1e-3
+     - 7.1e-4, 1.1e-3
    * - ``dm_error_worst_rel``, ``arrival_error_worst_rel``
      - 3.1e-4, 6.6e-4
-     - 6.1e-4, 8.4e-4
-     - 6.0e-4, 9.3e-4
+     - 3.2e-4, 6.8e-4
+     - 4.1e-4, 7.2e-4
    * - ``dm_chi2_worst_of_bound``
      - 0.021
      - 0.021
-     - 0.023
+     - 0.021
    * - ``dm_pull_rms`` and ``dm_pull_rms_block``
      - 1.032 and 1.032 (200 fits)
-     - 1.006 and 1.006 (1,000 fits)
-     - 0.978 and 0.978 (2,000 fits)
+     - 1.059 and 1.059 (1,000 fits)
+     - 1.025 and 1.025 (2,000 fits)
    * - ``dm_pull_mean``, ``arrival_pull_rms``
      - 0.016, 1.022
-     - 0.026, 1.019
-     - 0.009, 0.976
+     - -0.005, 1.054
+     - 0.010, 1.020
+   * - ``index_offset_nearest_mean``, ``_rms``
+     - 0.206, 0.289 (50 results)
+     - 0.131, 0.340 (1,000 results)
+     -
+   * - ``index_offset_linear_mean``, ``_rms``
+     - 0.019, 0.286 (200 results)
+     - -0.005, 0.297 (1,000 results)
+     - -0.004, 0.275 (2,000 results)
    * - ``arrival_bias_nearest``
      - -0.837 rows (800 subbands)
-     - -0.004 rows (16,000 subbands)
+     - -0.838 rows (16,000 subbands)
      -
+
+The bursts of these cases are not scattered. The fitted index of scattered
+bursts, with the tail off and on, is measured by ``make top-tail-scatter``
+and given under Scattered bursts below.
 
 In nearest mode the box of ``accuracy-survey`` fills the on rows of its
 window, and its centroid lies ``X_j / 2`` rows before the middle of
