@@ -212,7 +212,7 @@ def admission(s, p):
     s.memory(20, 60, 1, 1, 0, 0, 0)
     s.bring_up(t, depth, margin=MARGIN, vector=True)
 
-    # TOO_LONG: the row range fills the ring less the margin
+    # TOO_LONG at a range as long as the ring less the margin
     seq = START + MARGIN + pre + guard
     long_plain = inject(s, sky, t, 0, seq, dm, PLAIN_CODE, index=-2.0, snr=30.0)
     long_fit = inject(s, sky, t, 1, seq, dm, 11, index=2.0, snr=30.0)
@@ -225,7 +225,7 @@ def admission(s, p):
     s.candidates([long_plain, long_fit, long_tail])
     s.wait_records()
 
-    # FUTURE: last - committed is RING_DEPTH - 1 without the tail
+    # FUTURE with the last row a ring depth ahead of committed
     committed = START + depth
     seq = committed + depth - 1 - (on + guard + post - 1)
     ahead_plain = inject(s, sky, t, 2, seq, 0, PLAIN_CODE, index=1.0, snr=30.0)
@@ -424,8 +424,8 @@ def gap(s, p):
     s.memory(20, 60, 1, 1, 0, 0, 0)
     s.bring_up(near, depth, vector=True)
     seq = START + 40
-    # beam 0 misses the first row after each tail-free span in nearest
-    # mode, beam 1 the second; beam 2 misses nothing
+    # beam 0 misses the first row after each even subband's tail-free span
+    # in nearest mode and beam 1 the second, and beam 2 misses none
     missing = {0: set(), 1: set()}
     for beam, lag in ((0, 0), (1, 1)):
         for j in range(0, near.subbands, 2):
