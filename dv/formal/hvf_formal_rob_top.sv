@@ -25,6 +25,7 @@ module hvf_formal_rob_top (
     fch_jt_seq,
     fch_jt_gen,
     fch_jt_b32,
+    fch_jt_sb_tail,
     dly_slot_stale,
     rv_pair_started,
     rv_pair_issued,
@@ -68,6 +69,7 @@ module hvf_formal_rob_top (
   input wire [HVF_SLOTS*HVF_SEQ_W-1:0] fch_jt_seq;
   input wire [HVF_SLOTS*HVF_GEN_W-1:0] fch_jt_gen;
   input wire [HVF_SLOTS*B32_W-1:0] fch_jt_b32;
+  input wire [HVF_SLOTS*HVF_SB_MAX*HVF_WIN_W-1:0] fch_jt_sb_tail;
   input wire [HVF_SLOTS-1:0] dly_slot_stale;
   input wire [PAIR-1:0] rv_pair_started;
   input wire [PAIR*HVF_SEQ_W-1:0] rv_pair_issued;
@@ -98,6 +100,7 @@ module hvf_formal_rob_top (
   wire [HVF_REASON_W-1:0] fch_bt_drop;
   wire fch_bt_job_end;
   wire [HVF_BEAT_W-1:0] fch_bt_data;
+  wire [HVF_WIN_W-1:0] fch_bt_tail;
   wire [HVF_EVT_W-1:0] fch_evt;
 
   hvf_fetch_rob dut (
@@ -127,6 +130,7 @@ module hvf_formal_rob_top (
       .fch_jt_seq      (fch_jt_seq),
       .fch_jt_gen      (fch_jt_gen),
       .fch_jt_b32      (fch_jt_b32),
+      .fch_jt_sb_tail  (fch_jt_sb_tail),
       .dly_slot_stale  (dly_slot_stale),
       .rv_started      (rv_started),
       .rv_issued       (rv_issued),
@@ -149,6 +153,7 @@ module hvf_formal_rob_top (
       .fch_bt_drop     (fch_bt_drop),
       .fch_bt_job_end  (fch_bt_job_end),
       .fch_bt_data     (fch_bt_data),
+      .fch_bt_tail     (fch_bt_tail),
       .fch_evt         (fch_evt)
   );
 
