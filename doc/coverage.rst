@@ -108,14 +108,14 @@ points were hit in the run.
    * - ``rtl/cfg/hvf_cfg_bank.v`` 127
      - default of the parameter write, the register decode passes only
        parameter indices 0 to 6
-   * - ``rtl/fit/hvf_fit.v`` 347
+   * - ``rtl/fit/hvf_fit.v`` 465
      - default of the state machine, the state register is loaded with the
        eight named states only
-   * - ``rtl/fit/hvf_fit_solve.v`` 395-400
+   * - ``rtl/fit/hvf_fit_solve.v`` 371-376
      - the solve program names these constants as operand b only
-   * - ``rtl/fit/hvf_fit_solve.v`` 404
+   * - ``rtl/fit/hvf_fit_solve.v`` 380
      - the solve program names the constant one as operand a only
-   * - ``rtl/fit/hvf_fit_solve.v`` 440
+   * - ``rtl/fit/hvf_fit_solve.v`` 398
      - default of the program select, all four codes are listed
    * - ``rtl/log/hvf_exp2_rom.v`` 171-174
      - default of the table, all 32 segment indices are listed
@@ -222,7 +222,7 @@ the hardware and is left in the count.
    * - Lines
      - Missed
      - Why no test reaches it
-   * - ``rtl/cfg/hvf_cfg_epoch.v`` 219-221
+   * - ``rtl/cfg/hvf_cfg_epoch.v`` 222-224
      - the time-out of an armed generation bump
      - ingest must stay silent for the whole arming time after a switch
        that changes the layout
