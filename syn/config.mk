@@ -44,9 +44,10 @@ HVF_UTILIZATION_hvf_mask = 18
 
 # the whole top holds more macro tiles since the integrator's state words
 # and the mask's pool words carry the centred moment; at 40% and a 2 um halo
-# the power grid found channels between macros too narrow for its straps
+# the power grid found channels between macros too narrow for its straps, and
+# again at a 4 um halo once the tail tables had grown the die
 HVF_UTILIZATION_hvf_top = 30
-HVF_HALO_hvf_top = 4 4
+HVF_HALO_hvf_top = 5 5
 
 # hold repair aims above zero where register outputs feed the write pins of
 # the pool macros, whose clock arrives later than that of the registers, and
