@@ -745,7 +745,8 @@ constants.
 Every table set also loads TAIL and SCALE, from a fifth random stream, so
 that tail changes ride on the switches with jobs of both tables in flight.
 The draws leave the spectra, candidates and host program of a seed
-unchanged. A table set takes one of four SCALE profiles.
+unchanged. A table set takes one of four SCALE profiles
+(``scale_profiles``).
 
 .. list-table::
    :header-rows: 1
@@ -773,13 +774,19 @@ unchanged. A table set takes one of four SCALE profiles.
      - as random
      - 0 in every entry
 
-A drawn TAIL of a used window entry lies from 0 to a third of the rows that
-the ring depth leaves after ``MARGIN``, ``on``, ``pre``, ``post`` and twice
-``guard``, plus one. In every set with zero scales and in 30% of the others
-(``tail_max_share``) one used entry takes ``on + TAIL`` equal to the
-maximum window, whose jobs are TOO_LONG unless the scales keep X_max small,
-and the invalid window entry becomes valid in all but its tail
-(``on`` 4 and ``on + TAIL`` three rows over the maximum). In 30% of the sets
+A drawn TAIL of a used window entry lies from 0 to a share
+(``window_tail_share``) of the rows that the ring depth leaves after
+``MARGIN``, ``on``, ``pre``, ``post`` and twice ``guard``, plus one. The
+share is a third, a tenth in ``traffic-bump`` and a twentieth in
+``traffic-bump-b``, whose few rows between bumps leave little room.
+Candidates are placed with the ``X_max`` of the table set whose switch is
+planned last before them. In every set with zero scales and in 30% of the
+others (``window_max_share``) one used entry takes ``on + TAIL`` equal to
+the maximum window. In three of four such sets the scales are then cut so
+that ``X_max`` is at most 3 rows, and in the rest the entry's jobs are
+TOO_LONG from the tail alone. The invalid window entry of such a set
+becomes valid in all but its tail (``on`` 4 and ``on + TAIL`` three rows
+over the maximum). In 30% of the sets
 (``scale_refused_share``) one SCALE is first written with a value from
 0x10001 to 0x1FFFF, which must be refused, and then with its own value. In
 30% of the sets (``scale_beyond_share``) every SCALE from the set's subband

@@ -99,10 +99,12 @@ DEFAULTS = {
     "min_dm_fits": 0,
     # table files by the SCALE table they hold: a scattering law, random scales, every scale
     # 0, and random scales with every TAIL 0
-    "tail_profiles": [0.35, 0.35, 0.15, 0.15],
+    "scale_profiles": [0.35, 0.35, 0.15, 0.15],
+    # a drawn TAIL takes up to this share of the rows the ring leaves beside the window, plus one
+    "window_tail_share": 0.33,
     # share of the table files with an entry whose on + TAIL is the maximum window, with a
     # SCALE write above 1.0, and with SCALE 1.0 written beyond the bank's subbands
-    "tail_max_share": 0.3,
+    "window_max_share": 0.3,
     "scale_refused_share": 0.3,
     "scale_beyond_share": 0.3,
     # share of the bursts scattered, and the range of their scattering time at the lowest
@@ -127,6 +129,7 @@ class Plan:
         self.clip_rng = np.random.default_rng([self.seed, 2])
         self.arrival_rng = np.random.default_rng([self.seed, 3])
         self.tail_rng = np.random.default_rng([self.seed, 4])
+        self.pick_cycle = 0
         self.channels = self.p["channels"]
         if self.channels > self.build.channels:
             raise SystemExit("channels %d exceed the build" % self.channels)
@@ -221,7 +224,7 @@ class Plan:
         rng = self.tail_rng
         p = self.p
         largest = self.build.max_window
-        profile = TAIL_PROFILES[int(rng.choice(len(TAIL_PROFILES), p=p["tail_profiles"]))]
+        profile = TAIL_PROFILES[int(rng.choice(len(TAIL_PROFILES), p=p["scale_profiles"]))]
         if profile == "law":
             scales = t.scatter_scale(float(rng.uniform(2.0, 4.4)))
         elif profile == "zero_scale":
@@ -237,14 +240,18 @@ class Plan:
         t.windows = list(t.windows)
         tails = [int(v) for v in rng.integers(0, 4, m.WINDOW_CODES)]
         for code in range(len(WINDOWS)):
-            room = max(0, self.depth - self.margin - self.fixed_rows(code))
-            tails[code] = int(rng.integers(0, room // 3 + 2))
+            room = max(0, self.depth - self.margin - self.window_rows(code))
+            tails[code] = int(rng.integers(0, int(room * p["window_tail_share"]) + 2))
         if profile == "zero_tail":
             tails = [0] * m.WINDOW_CODES
-        elif profile == "zero_scale" or rng.random() < p["tail_max_share"]:
-            # on + TAIL at the maximum window; with large scales the entry's jobs are TOO_LONG
+        elif profile == "zero_scale" or rng.random() < p["window_max_share"]:
+            # on + TAIL at the maximum window, and the scales cut down so that X_max stays
+            # small, except now and then, when the entry's jobs are TOO_LONG
             code = int(rng.integers(0, len(WINDOWS)))
             tails[code] = largest - t.windows[code][0]
+            if rng.random() < 0.75:
+                x_max = int(rng.integers(0, 4))
+                scales = [v * x_max // tails[code] for v in scales]
             # an entry valid but for its tail
             t.windows[INVALID_WINDOW] = (4, 4, 4, 0)
             tails[INVALID_WINDOW] = largest - 3
@@ -381,9 +388,13 @@ class Plan:
         return i - bisect.bisect_right(self.row_ends[beam], bumps[-1] + BUMP_DELAY)
 
     # candidates
-    def fixed_rows(self, code):
+    def window_rows(self, code):
         on, pre, post, guard = self.window(code)
         return on + pre + post + 2 * guard
+
+    def fixed_rows(self, code):
+        """Rows of a window entry with the tail it is planned to have at the pick."""
+        return self.window_rows(code) + self.planned_tail(code, self.pick_cycle)
 
     def dm_for_delay(self, delay):
         c_max = self.tables[0].c_max
@@ -404,10 +415,19 @@ class Plan:
         return value
 
     def place(self, beam, code, dm, last_row):
-        """Arrival sequence whose last row is last_row."""
+        """Arrival sequence whose last row is last_row, with the longest tail of the table
+        set planned to be active."""
         on, pre, post, guard = self.window(code)
         big_d = m.largest_delay(dm, self.tables[0].c_max)
-        return m.seq_add(last_row, -(big_d + on + guard + post - 1))
+        tail = self.planned_tail(code, self.pick_cycle)
+        return m.seq_add(last_row, -(big_d + on + tail + guard + post - 1))
+
+    def planned_tail(self, code, cycle):
+        """X_max of a window entry in the table set whose switch is planned last before
+        the cycle."""
+        k = bisect.bisect_right(self.planned_switches, cycle) - 1
+        t = self.table_files()[self.planned_files[k] if k >= 0 else 0]
+        return m.subband_tail(t.tails[code], max(t.scale))
 
     def burst_candidate(self, beam, newest, code, dm, lag):
         seq = self.place(beam, code, dm, m.seq_add(newest, -lag))
@@ -431,6 +451,7 @@ class Plan:
 
     def pick(self, cycle, kind, before=NEVER):
         rng = self.rng
+        self.pick_cycle = cycle
         beam = int(rng.integers(0, m.BEAMS))
         code = int(rng.integers(0, len(WINDOWS)))
         snr = int(rng.integers(0, 1 << 16)) if rng.random() < 0.3 else int(rng.integers(50, 2000))
@@ -552,6 +573,8 @@ class Plan:
         out = []
         self.bumps = []
         self.layout_bumps = []
+        self.planned_switches = []
+        self.planned_files = []
         counters = list(rng.integers(0, 31, p["counter_reads"]))
         refused = p["refused_writes"]
         while True:
@@ -577,6 +600,9 @@ class Plan:
                 self.layout_bumps.append(t)
             clip = bool(self.clip_rng.random() < p["clip_share"])
             out.append(("load", self.table_file(target, mode, clip)))
+            load = LOAD_CYCLES_PER_WORD * len(self.bank_writes(self.table_files()[out[-1][1]]))
+            self.planned_switches.append(t + load)
+            self.planned_files.append(out[-1][1])
             out.append(("switch", 0))
             current = target
             current_mode = mode
