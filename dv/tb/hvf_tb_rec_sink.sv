@@ -76,7 +76,9 @@ module hvf_tb_rec_sink (
             records++;
             era_records++;
           end
-          if (watch_epoch != 0 && int'(words[0][59:52]) == watch_epoch) watch_last_retire = cycle;
+          // the reference retires at the edge after the one that accepts the last word
+          if (watch_epoch != 0 && int'(words[0][59:52]) == watch_epoch)
+            watch_last_retire = cycle + 1;
           words.delete();
         end
       end
