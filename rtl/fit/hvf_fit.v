@@ -14,6 +14,7 @@ module hvf_fit (
     log_sb_twm,
     log_sb_twe,
     log_sb_terr,
+    log_sb_tail,
     log_sb_x,
     log_sb_count,
     log_sb_flags,
@@ -72,6 +73,7 @@ module hvf_fit (
   input wire [HVF_WM_W-1:0] log_sb_twm;
   input wire [HVF_WE_W-1:0] log_sb_twe;
   input wire [HVF_RES_W-1:0] log_sb_terr;
+  input wire [HVF_WIN_W-1:0] log_sb_tail;
   input wire [HVF_LF_W-1:0] log_sb_x;
   input wire [HVF_SBCH_W-1:0] log_sb_count;
   input wire [HVF_FLAGS_W-1:0] log_sb_flags;
@@ -148,7 +150,8 @@ module hvf_fit (
   localparam integer E_TERR_LSB = E_TAU_LSB + HVF_TAU_W;
   localparam integer E_TWM_LSB = E_TERR_LSB + HVF_RES_W;
   localparam integer E_TWE_LSB = E_TWM_LSB + HVF_WM_W;
-  localparam integer ENTRY_W = E_TWE_LSB + HVF_WE_W;
+  localparam integer E_TAIL_LSB = E_TWE_LSB + HVF_WE_W;
+  localparam integer ENTRY_W = E_TAIL_LSB + HVF_WIN_W;
 
   // control states
   localparam [3:0] ST_IDLE = 4'd0;
@@ -219,6 +222,7 @@ module hvf_fit (
   wire fit_xmax_raise = fit_first_used | ($signed(log_sb_x) > $signed(fit_buf_xmax_q[fit_wr_buf]));
 
   wire [ENTRY_W-1:0] fit_wr_entry = {
+    log_sb_tail,
     log_sb_twe,
     log_sb_twm,
     log_sb_terr,
@@ -360,6 +364,9 @@ module hvf_fit (
       fit_spec_done_q <= 1'b0;
       fit_dm_run_q    <= 1'b0;
       fit_dm_done_q   <= 1'b0;
+      fit_spec_few_q  <= 1'b0;
+      fit_dm_on_q     <= 1'b0;
+      fit_dm_few_q    <= 1'b0;
     end else begin
       fit_rd_valid_q <= fit_pass_read;
 
@@ -385,6 +392,9 @@ module hvf_fit (
         ST_IDLE: begin
           if (fit_job_start) begin
             fit_few_q <= fit_start_spec_few & (~fit_start_dm_on | fit_start_dm_few);
+            fit_spec_few_q <= fit_start_spec_few;
+            fit_dm_on_q <= fit_start_dm_on;
+            fit_dm_few_q <= fit_start_dm_few;
             fit_spec_run_q <= ~fit_start_spec_few;
             fit_dm_run_q <= fit_start_dm_on & ~fit_start_dm_few;
             fit_pass_q <= PASS_MEANS;
@@ -457,7 +467,9 @@ module hvf_fit (
     end
   end
 
-  // per-buffer job values
+  // per-buffer and per-job values, none with a reset. fit_mode_q is read only
+  // when a solve starts, after the job start that loads it, and the others
+  // leave the unit only as the payload of a result or a vector word.
   always @(posedge clk) begin
     if (fit_accept) begin
       fit_buf_job_q[fit_wr_buf] <= log_sb_job;
@@ -481,9 +493,6 @@ module hvf_fit (
       fit_mode_q <= fit_mode;
       fit_det_q <= fit_param[HVF_BP_DET_LSB+:HVF_DET_W];
       fit_shift_q <= fit_span_shift;
-      fit_spec_few_q <= fit_start_spec_few;
-      fit_dm_on_q <= fit_start_dm_on;
-      fit_dm_few_q <= fit_start_dm_few;
       fit_dm_used_q <= fit_buf_dm_used_q[fit_rd_buf];
       fit_dm_emax_q <= fit_buf_dm_emax_q[fit_rd_buf];
       fit_window_q <= fit_buf_job_q[fit_rd_buf][HVF_JOB_WIN_LSB+HVF_WENT_ON_LSB+:HVF_WIN_W];
@@ -510,7 +519,8 @@ module hvf_fit (
       cfg_bank_ref[REF_BANK_W-1:0];
   reg [HVF_CONST_W-1:0] fit_rd_ref_q;
   always @(posedge clk) begin
-    if (fit_pass_read) fit_rd_ref_q <= fit_ref_bank[fit_rd_index[HVF_SB_W-1:0]*HVF_CONST_W+:HVF_CONST_W];
+    if (fit_pass_read)
+      fit_rd_ref_q <= fit_ref_bank[fit_rd_index[HVF_SB_W-1:0]*HVF_CONST_W+:HVF_CONST_W];
   end
 
   // moments
@@ -625,6 +635,7 @@ module hvf_fit (
       .in_we     (fit_rd_entry[E_TWE_LSB+:HVF_WE_W]),
       .in_ref    (fit_rd_ref_q),
       .in_tau    (fit_rd_entry[E_TAU_LSB+:HVF_TAU_W]),
+      .in_tail   (fit_rd_entry[E_TAIL_LSB+:HVF_WIN_W]),
       .weight_max(fit_dm_emax_q),
       .centre_ref(fit_dm_centre_ref),
       .centre_tau(fit_dm_centre_tau),
