@@ -107,6 +107,7 @@ module tb_hvf_traffic;
   longint rec_stall_max = 0;
   longint cand_wait = 0;
   longint cand_wait_max = 0;
+  logic cand_ready_logged = 1'b0;
 
   task automatic log_w(input longint at, input logic [255:0] data, input logic last);
     $fwrite(dram_fd, "W %0d %0h %064h\n", at, aw_open[0].addr + 64'(aw_open[0].done * 32), data);
@@ -165,6 +166,10 @@ module tb_hvf_traffic;
     // candidates
     if (s_axis_cand_tvalid && s_axis_cand_tready)
       $fwrite(cand_fd, "C %0d %032h\n", cycle, s_axis_cand_tdata);
+    if ((s_axis_cand_tready === 1'b1) != cand_ready_logged) begin
+      cand_ready_logged = (s_axis_cand_tready === 1'b1);
+      $fwrite(cand_fd, "T %0d %0d\n", cycle, cand_ready_logged);
+    end
 
     // APB
     if (psel && penable && pready) begin

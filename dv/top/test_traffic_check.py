@@ -64,10 +64,11 @@ def beat_hex(data):
 
 
 class Emulator:
-    def __init__(self, out, refused_new=False):
+    def __init__(self, out, refused_new=False, late_intake=False):
         self.out = out
         # the row refused just before the bump falls in the new generation
         self.refused_new = refused_new
+        self.late_intake = late_intake
         self.rng = np.random.default_rng(7)
         self.files = {name: [] for name in ("spec", "spec_log", "cand", "cand_log", "apb",
                                             "rec", "dram", "irq", "reset", "start")}
@@ -153,7 +154,7 @@ class Emulator:
 
     # spectra and writes
 
-    def packet(self, beam, seq, pulses, hold=False, refused=False):
+    def packet(self, beam, seq, pulses, hold=False, refused=False, short=False):
         layout = self.layout
         channels = layout.channels
         samples = self.rng.integers(0, 20, channels)
@@ -164,7 +165,7 @@ class Emulator:
                 if 0 <= m.seq_diff(seq, cand_seq) - d < WINDOW.on:
                     samples[k] += int(60 * (1.0 + k / channels) ** -2)
         samples = samples.astype(np.uint8)
-        short = beam == 1 and seq == SHORT_SEQ
+        short = short or (beam == 1 and seq == SHORT_SEQ)
         long = beam == 0 and seq == LONG_SEQ
         beats = [0xA0000000 | beam, seq]
         count = 10 if short else channels // 4
@@ -256,9 +257,11 @@ class Emulator:
 
     # candidates and jobs
 
-    def candidate(self, beam, seq, dm, wcode, snr, tag):
+    def candidate(self, beam, seq, dm, wcode, snr, tag, ready_after=4):
         cand = m.Candidate(seq, dm, wcode, beam, snr, tag)
         self.files["cand_log"].append("C %d %032x" % (self.t, cand.tdata()))
+        self.files["cand_log"].append("T %d 0" % (self.t + 1))
+        self.files["cand_log"].append("T %d 1" % (self.t + ready_after))
         self.files["cand"].append("3 %032x" % cand.tdata())
         self.t += 4
         self.count(m.CNT_CAND_IN)
@@ -431,6 +434,7 @@ class Emulator:
 
     def run(self):
         self.files["irq"].append("I 0 0")
+        self.files["cand_log"].append("T 5 1")
         self.bring_up()
         self.t += 50
         self.files["start"].append("S %d" % self.t)
@@ -501,6 +505,8 @@ class Emulator:
         _, last, _ = m.row_range(c14, WINDOW, self.bank.c_max, m.delay_mode_of(self.bank))
         self.spectra(range(PHASE_A_ROWS + PHASE_B_ROWS, m.seq_diff(last, self.gen_start) + 1), {})
         self.t = self.job(c14, 2, self.t + 30) + 50
+        if self.late_intake:
+            self.late_admission()
 
         self.read_counters()
 
@@ -513,6 +519,8 @@ class Emulator:
                                          for burst in self.plan(cand)])
         self.t += 60
         self.files["reset"].append("X %d %d" % (self.t, self.t + 5))
+        self.files["cand_log"].append("T %d 0" % self.t)
+        self.files["cand_log"].append("T %d 1" % (self.t + 9))
         self.reset_cycle = self.t
         self.t += 10
         self.counters = {}
@@ -527,6 +535,33 @@ class Emulator:
         self.read_counters()
         self.files["start"].append("E %d" % self.t)
         self.save()
+
+    def late_admission(self):
+        """A candidate on rows too far ahead of committed, whose checks wait until after a short
+        packet has revealed a gap and brought them within the ring. It is admitted, waits in the
+        queue and is dropped with TIMEOUT."""
+        beam = 1
+        expected = max(seq for (b, seq) in self.rows if b == beam) + 1
+        self.write(m.REG_TIMEOUT, 100)
+        mode = m.delay_mode_of(self.bank)
+        probe = m.Candidate(expected, 1, 0, beam, 0, 0)
+        _, last, _ = m.row_range(probe, WINDOW, self.bank.c_max, mode)
+        seq = m.seq_add(expected, DEPTH + 3 - m.seq_diff(last, expected))
+        accepted = self.t
+        self.t += 4
+        first = self.packet(beam, m.seq_add(expected, 8), {}, short=True)
+        tlast = first + 11
+        cand = self.candidate(beam, seq, 1, 0, 320, 16, ready_after=0)
+        self.files["cand_log"][-3] = "C %d %032x" % (accepted, cand.tdata())
+        self.files["cand_log"][-2] = "T %d 0" % (accepted + 1)
+        self.files["cand_log"][-1] = "T %d 1" % (tlast + 10)
+        self.count(m.CNT_ADMIT)
+        record = accepted + 200
+        self.drop(cand, 2, m.DROP_TIMEOUT, record)
+        self.late = {"tag": 16, "accepted": accepted, "tlast": tlast, "ready": tlast + 10,
+                     "record": record}
+        self.t = max(self.t, record + 20)
+        self.write(m.REG_TIMEOUT, 0xFFFFFFFF)
 
     def second_era(self):
         """Two jobs on the same rows, the second dropped in the queue at a bump that comes
@@ -1105,6 +1140,51 @@ def fault_after_reset(lines):
     return [line for i, line in enumerate(lines) if i not in drop] + moved
 
 
+def move_ready(cycle, to):
+    """s_axis_cand_tready seen high again at another edge."""
+    def change(lines):
+        return [("T %d 1" % to) if line == "T %d 1" % cycle else line for line in lines]
+    return change
+
+
+def taken_late_as_future(late):
+    """The late candidate taken once the gap is surely seen, yet dropped with FUTURE."""
+    taken = late["tlast"] + 90
+
+    def change(lines):
+        out = []
+        for line in lines:
+            fields = line.split()
+            if fields[0] == "C" and int(fields[1]) == late["accepted"]:
+                out.append("C %d %s" % (taken, fields[2]))
+            elif line == "T %d 0" % (late["accepted"] + 1):
+                out.append("T %d 0" % (taken + 1))
+            elif line == "T %d 1" % late["ready"]:
+                out.append("T %d 1" % (taken + 10))
+            else:
+                out.append(line)
+        return sorted(out, key=lambda line: int(line.split()[1]))
+
+    def future(lines):
+        drop = record_lines(lines, late["tag"])[0]
+        mask = 0xF << 38
+        return rewrite_word(lines, drop[1], lambda w: (w & ~mask) | (m.DROP_FUTURE << 38))
+    return change, future
+
+
+def late_faults(late):
+    return [
+        ("tready back at the fourth edge, no wait", "cand_log.txt",
+         move_ready(late["ready"], late["accepted"] + 4), "could not be admitted"),
+        ("tready back before the gap could be seen", "cand_log.txt",
+         move_ready(late["ready"], late["tlast"] - 5), "could not be admitted"),
+        ("waiting candidate checked before its acceptance", ("cand_log.txt", "rec_log.txt"),
+         taken_late_as_future(late), "drop FUTURE"),
+        ("tready high two cycles after an acceptance", "cand_log.txt",
+         move_ready(late["ready"], late["accepted"] + 2), "tready high again"),
+    ]
+
+
 def faults(run):
     first = run.reads_of[1]
     second = run.reads_of[2]
@@ -1206,6 +1286,35 @@ def main():
             print("\n".join("    " + line for line in text.splitlines()[:30]))
         else:
             print("%-40s %s" % ("refused row in the new generation", "passed as it should"))
+
+        # a candidate whose checks waited until a short packet had brought its rows within the ring
+        late = os.path.join(work, "late_intake")
+        late_run = Emulator(late, late_intake=True)
+        late_run.run()
+        code, text = scoreboard(late)
+        if code or "TEST PASSED" not in text or "FIGURE intake_late_outcomes 1" not in text:
+            failures += 1
+            print("Error: the run with a late intake check fails the scoreboard or is not counted:")
+            print("\n".join("    " + line for line in text.splitlines()[:30]))
+        else:
+            print("%-40s %s" % ("intake checked after a wait", "passed as it should"))
+        for name, path, change, want in late_faults(late_run.late):
+            case = os.path.join(work, name.replace(" ", "_"))
+            shutil.copytree(late, case)
+            if isinstance(path, tuple):
+                for one_path, one_change in zip(path, change):
+                    edit(os.path.join(case, one_path), one_change)
+            else:
+                edit(os.path.join(case, path), change)
+            code, text = scoreboard(case)
+            first = next((line for line in text.splitlines() if line.startswith("Error:")), "")
+            if code == 0 or want not in text:
+                failures += 1
+                print("Error: %s: expected a report of %r, got %s" % (name, want,
+                                                                       first or "a pass"))
+            else:
+                print("%-40s %s" % (name, first[7:]))
+
         legal = [("32 read bursts outstanding at the end", "dram_log.txt",
                   extra_reads(32, run.abandoned_reads)),
                  ("vector of the last result cut by the reset", "rec_log.txt", vector_cut),

@@ -31,6 +31,9 @@ HOLD_MIN = 35
 # completes at most 4 cycles after that phase, so an event is surely in a counter read only
 # when it came this many cycles before the read completed
 READ_SAMPLE = 5
+# s_axis_cand_tready is low in the three cycles after an acceptance, so it can be seen high again
+# at the fourth edge; a later return shows that the candidate may have waited for its checks
+INTAKE_INTERVAL = 4
 MODE_FIGURES = ("records_checked", "result_records", "subbands_exact", "clipped_jobs",
                 "clipped_subbands", "clipped_exact", "arrivals_checked", "arrival_flags",
                 "dm_fields_checked", "dm_fits", "dm_singular")
@@ -78,6 +81,8 @@ class Job:
                                 tdata >> 64, tdata >> 80)
         self.record = None
         self.intake = set()
+        self.strict = set()
+        self.ready = NEVER
         self.variant = None
 
     def stimulus(self):
@@ -154,6 +159,7 @@ class Scoreboard:
                                                                 job.cycle))
             by_tag[key] = job
         self.match_records(by_tag)
+        self.time_intake()
 
         self.configs = []
         self.rings = []
@@ -192,6 +198,35 @@ class Scoreboard:
         for job in self.jobs:
             if job.record is None and self.logs.eras.limit(job.era) is None:
                 self.report.error("%s: no record, expected exactly one" % job.stimulus())
+
+    def time_intake(self):
+        """The edge at which s_axis_cand_tready is seen high again after each candidate."""
+        logs = self.logs
+        changes = logs.cand_ready
+        if logs.cand and not changes:
+            self.report.error("cand_log.txt holds no s_axis_cand_tready level, so the start of "
+                              "each candidate's checks cannot be bounded")
+        cycles = [cycle for cycle, _ in changes]
+        waited = 0
+        for job in self.jobs:
+            limit = logs.eras.limit(job.era)
+            end = logs.end if limit is None else limit
+            k = bisect.bisect_right(cycles, job.cycle)
+            if k < len(changes) and changes[k][0] == job.cycle + 1 and not changes[k][1]:
+                k += 1
+            elif job.cycle + 1 < end:
+                self.report.error("%s: s_axis_cand_tready still high at cycle %d"
+                                  % (job.stimulus(), job.cycle + 1))
+            if k < len(changes) and changes[k][0] < end:
+                cycle, level = changes[k]
+                if level and cycle < job.cycle + INTAKE_INTERVAL:
+                    self.report.error("%s: s_axis_cand_tready high again at cycle %d"
+                                      % (job.stimulus(), cycle))
+                job.ready = cycle
+            else:
+                job.ready = end
+            waited += job.ready > job.cycle + INTAKE_INTERVAL
+        self.figures["intake_waits"] = waited
 
     # per era
 
@@ -235,8 +270,31 @@ class Scoreboard:
             for margin in config.margin.span(job.cycle - 1, job.cycle + 1):
                 for early in (True, False):
                     for at in (job.cycle - 1, job.cycle):
+                        job.strict.add(self.admission(job, ctrl, margin, config, ring, early,
+                                                      at))
+        job.intake |= job.strict
+
+        # a candidate that waited behind a held one may begin its checks at any edge until
+        # tready is seen high again, and before its record at the latest
+        latest = job.cycle
+        if job.ready > job.cycle + INTAKE_INTERVAL:
+            latest = job.ready if job.record is None else min(job.ready, job.record.first)
+        for at in range(job.cycle + 1, latest + 1):
+            for ctrl in config.ctrl.span(at - 1, at + 1):
+                for margin in config.margin.span(at - 1, at + 1):
+                    for early in (True, False):
                         job.intake.add(self.admission(job, ctrl, margin, config, ring, early,
                                                       at))
+
+    def late_outcome(self, job, reason):
+        """Whether only the edges after acceptance allow a record with this reason."""
+        if reason in job.strict:
+            return False
+        if reason in (m.DROP_GENERATION, m.DROP_EXPIRED):
+            return m.DROP_NONE not in job.strict
+        if reason in INTAKE_REASONS:
+            return True
+        return m.DROP_NONE not in job.strict
 
     def admission(self, job, ctrl, margin, config, ring, early, at):
         cand = job.cand
@@ -306,6 +364,7 @@ class Scoreboard:
             self.report.error("%s: drop record %s has flags, a count, a delay mode or extra words"
                               % (job.stimulus(), " ".join("%016x" % w for w in record.words)))
         if reason in job.intake:
+            self.count_late(job, reason)
             return
         if reason in INTAKE_REASONS and reason not in (m.DROP_GENERATION, m.DROP_EXPIRED):
             self.report.error("%s: drop %s at cycle %d, admission allowed only %s"
@@ -320,6 +379,16 @@ class Scoreboard:
         if why:
             self.report.error("%s: drop %s at cycle %d not possible: %s"
                               % (job.stimulus(), name, record.cycle, why))
+        else:
+            self.count_late(job, reason)
+
+    def count_late(self, job, reason):
+        if self.late_outcome(job, reason):
+            self.figures["intake_late_outcomes"] = self.figures.get("intake_late_outcomes", 0) + 1
+            print("late intake check: %s, record %s, acceptance edge allowed only %s, tready "
+                  "high again at cycle %d" % (job.stimulus(), m.REASON_NAMES.get(reason, "result"),
+                                              ", ".join(m.REASON_NAMES.get(r, "admission")
+                                                        for r in sorted(job.strict)), job.ready))
 
     def late_drop(self, job, reason, config, ring):
         cand = job.cand
@@ -372,6 +441,7 @@ class Scoreboard:
             self.report.error("%s: result at cycle %d, but admission allowed only %s"
                               % (job.stimulus(), job.record.cycle, self.allowed(job)))
             return
+        self.count_late(job, m.DROP_NONE)
         ResultCheck(self, job, w1, config, ring).run()
 
     # configuration
@@ -593,6 +663,7 @@ class Scoreboard:
         figures["records_checked"] = len(self.records)
         figures.setdefault("result_records", 0)
         figures.setdefault("generation_drops_dispatched", 0)
+        figures.setdefault("intake_late_outcomes", 0)
         figures["subbands_exact"] = self.exact
         figures["epochs_matched"] = self.epochs_matched
         for name in MODE_FIGURES:

@@ -75,7 +75,10 @@ class Logs:
     def __init__(self, case_dir):
         self.packets = read_spec(case_dir)
         self.spec = parse(case_dir, "spec_log.txt", {"P": "ddd", "A": "ddd"})
-        self.cand = parse(case_dir, "cand_log.txt", {"C": "dh"})
+        intake = parse(case_dir, "cand_log.txt", {"C": "dh", "T": "dd"})
+        self.cand = [e for e in intake if e[0] == "C"]
+        # s_axis_cand_tready: (cycle, level) at every edge that sees it change
+        self.cand_ready = [e[1:] for e in intake if e[0] == "T"]
         self.apb = parse(case_dir, "apb_log.txt", {"W": "dhhhd", "R": "dhhd"})
         self.rec = parse(case_dir, "rec_log.txt", {"D": "dhd"})
         self.dram = parse(case_dir, "dram_log.txt", {
