@@ -905,6 +905,43 @@ def check_rowbuf(outdir, expect, report, matched, figures):
     figure(figures, "rowbuf_band_refused", band_refused)
 
 
+def check_intake_wait(outdir, expect, report, matched, figures):
+    """A candidate taken in the first cycle of the hold after a bump begins its
+    checks by the edge before the one at which tready is seen high again (the
+    follower's intake). It may be admitted only if the gap that the short
+    packet reveals can be seen by then, from the 6th edge after its tlast."""
+    timing = expect.get("timing", {}).get("intake_wait")
+    if not timing:
+        return
+    edges = read_edges(outdir, report)
+    tag = timing["tag"]
+    taken = edges["cand"].get(tag)
+    ready = edges["cand"].get(timing["follower"])
+    seq_edge = edges["seq"].get((timing["beam"], timing["gap_row"]))
+    tlast = edges["last"].get(seq_edge)
+    outcome = record_kind(matched, tag)
+    if None in (taken, ready, seq_edge, tlast, outcome):
+        report.error("host tag %d: intake, follower, short packet or matching record not seen"
+                     % tag)
+        return
+    print("intake-wait: taken at edge %d, short packet's sequence beat at %d and tlast at %d, "
+          "tready high again at %d, outcome %s" % (taken, seq_edge, tlast, ready, outcome))
+    if ready <= taken + 4:
+        report.error("host tag %d: tready high again at edge %d, so the candidate taken at %d "
+                     "did not wait" % (tag, ready, taken))
+    if tlast <= taken:
+        report.error("host tag %d: the short packet's tlast at edge %d is not after the intake "
+                     "at %d, so the gap does not arrive during the wait" % (tag, tlast, taken))
+    admitted = outcome == "result"
+    if admitted and tlast + 6 > ready:
+        report.error("host tag %d admitted, but the gap of tlast %d cannot be seen before edge %d"
+                     % (tag, tlast, ready))
+    figure(figures, "intake_wait_cycles", ready - taken)
+    figure(figures, "intake_wait_admitted", int(admitted))
+    # the pointers of the acceptance edge and the edge before leave only FUTURE
+    figure(figures, "intake_wait_acceptance_edge_rejects", int(admitted and tlast > taken))
+
+
 def main():
     outdir = sys.argv[1]
     report = Report()
@@ -922,6 +959,7 @@ def main():
     check_dram(outdir, expect, report, figures)
     check_beam_start(outdir, expect, report, matched, figures)
     check_rowbuf(outdir, expect, report, matched, figures)
+    check_intake_wait(outdir, expect, report, matched, figures)
     check_figures(outdir, expect, report, accuracy, figures, matched, arrivals)
     if report.errors:
         print("Error: %d mismatches" % report.errors)

@@ -693,3 +693,8 @@ SCENARIOS.update(TIMING_SCENARIOS)
 from scenarios_arrival import ARRIVAL_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(ARRIVAL_SCENARIOS)
+
+# a candidate whose checks wait while its ring changes
+from scenarios_intake_wait import INTAKE_WAIT_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(INTAKE_WAIT_SCENARIOS)
