@@ -604,6 +604,30 @@ intake takes one candidate for each record that leaves, and admission
 retires one in the same time, so in this case the intake never backs up
 past its last stage.
 
+``intake-wait`` switches to a bank of another layout and has a candidate
+taken at the edge after the switch edge, the first cycle of the admission
+hold, so its checks wait until the hold ends. Its window ends 70 rows past
+the first row of its beam's new generation, which is refused as FUTURE in a
+ring of 64 rows. A packet of one sample beat sent during the hold reveals a
+gap of 20 rows and is itself short, so the 21 rows are recorded invalid and
+``committed`` passes them without a write. The candidate is then 49 rows
+ahead, within the ring. The model allows both outcomes, and
+``dv/top/compare.py`` judges the record from ``edges.txt``, with the edge at
+which a second candidate (beam 40, refused as BAD_PARAM) is taken as the
+first edge at which ``s_axis_cand_tready`` is high again. The case fails
+when that edge is no later than the fourth after the intake, when the short
+packet's ``tlast`` does not come after the intake, and when the candidate is
+admitted although that ``tlast`` is less than 6 edges before tready is high
+again. It reports the wait (``intake_wait_cycles``), whether the candidate
+was admitted (``intake_wait_admitted``), and whether the pointers of the
+acceptance edge and the edge before would have refused that admission
+(``intake_wait_acceptance_edge_rejects``). On the block the candidate was
+taken at edge 12,707, the short packet's ``tlast`` came at 12,715, tready
+was high again at 12,748, and the candidate was admitted, which the
+pointers of its acceptance edge do not allow. The reference model counts the
+gap and the short row as two invalid ranges where the specification and the
+block count one, so the case does not read counter 1.
+
 Full-traffic tests
 ------------------
 
@@ -841,7 +865,8 @@ no prefix.
        per packet cut by a reset
    * - ``cand_log.txt``
      - testbench
-     - ``C CYCLE TDATA``
+     - ``C CYCLE TDATA`` per candidate taken, and ``T CYCLE LEVEL`` at every
+       change of ``s_axis_cand_tready``
    * - ``apb_log.txt``
      - testbench
      - ``W CYCLE ADDR DATA STRB ERR`` and ``R CYCLE ADDR RDATA ERR``
@@ -1025,7 +1050,13 @@ Drop reasons are checked against the admission order at intake and, for
 queue drops, against the pointers, ``MARGIN``, ``TIMEOUT`` and the possible
 queue occupancy up to the record. The intake checks are made with the
 pointers of the edge at which the candidate was accepted and of the edge
-before. A candidate accepted at the edge of a switch latches the bank that
+before. ``s_axis_cand_tready`` must be low in the three cycles after an
+intake. A candidate after which it is seen high again later than the fourth
+edge may have waited behind a held one or through the hold of a bump, and
+its checks are also made with the pointers of every later edge up to the
+one at which tready is high again, or up to the first word of its record if
+that comes earlier. A candidate's outcome that only these later edges allow
+is printed and counted. A candidate accepted at the edge of a switch latches the bank that
 was active before it, and the block may check it against the ring as it
 was before the bump, admit it and drop it with GENERATION after the hold. Bit 22 of word 1 must show the delay mode
 of the job's bank in a result, and bits 22 and 21 (DM_SINGULAR) must be 0 in
@@ -1104,6 +1135,10 @@ figures below, which it also appends to ``figures.txt``.
      - drop records per reason
    * - ``generation_drops_dispatched``
      - GENERATION drops of jobs that had issued reads
+   * - ``intake_waits``, ``intake_late_outcomes``
+     - candidates after which ``s_axis_cand_tready`` was seen high again later
+       than the fourth edge, and records that only the pointers of an edge
+       after the intake allow
    * - ``subbands_exact``
      - subbands compared exactly with the reference model
    * - ``epochs_matched``
@@ -1141,7 +1176,12 @@ comes 10 cycles before that change, so the row belongs to the old
 generation and the first row of the new one is written to its slot of the
 new layout. A second run is the same block with that row in the new
 generation, so slot 0 of the new layout is never written and the range of
-the row is counted. The scoreboard must pass both runs, must report each
+the row is counted. A third run adds a candidate whose rows lie beyond
+``committed`` plus the ring depth, after which tready is low until 10 edges
+after the ``tlast`` of a short packet that reveals a gap and brings those
+rows within the ring. It is admitted and dropped with TIMEOUT, and the
+scoreboard must count it as a late outcome. The scoreboard must pass all
+three runs, must report each
 fault below, and must accept 32 read bursts outstanding, the vector of the
 last result cut by the reset, the reads of the job ahead of the queued one
 moved to return 40 cycles before the layout change, a DM offset moved by 1%
@@ -1213,6 +1253,12 @@ and each arrival fault must be reported by the field it changed.
      - APB
    * - an interrupt pulse with no cause
      - interrupt
+   * - in the third run, tready high again at the fourth edge after the late
+       candidate, or 5 edges before the short packet's ``tlast``, and the
+       candidate taken 90 edges after that ``tlast`` and dropped with FUTURE
+     - candidates and records
+   * - in the third run, tready high again two edges after an intake
+     - candidates
    * - T of a clean subband one high
      - records
    * - ARRIVAL cleared on a subband whose centroid is near the window edge,
