@@ -11,46 +11,61 @@ module hvf_skid #(
     output wire [WIDTH-1:0] m_data
 );
 
+  // two entries taken in turn; the ready of the far side moves only the
+  // pointers and valid bits, never the enables of the data registers, as it
+  // is a port of the top in every use
   reg              skid_s_ready_q;
-  reg              skid_m_valid_q;
-  reg  [WIDTH-1:0] skid_m_data_q;
-  reg              skid_spare_valid_q;
-  reg  [WIDTH-1:0] skid_spare_data_q;
+  reg  [      1:0] skid_valid_q;
+  reg              skid_wr_q;
+  reg              skid_rd_q;
+  reg  [WIDTH-1:0] skid_data0_q;
+  reg  [WIDTH-1:0] skid_data1_q;
 
   wire             skid_s_fire = s_valid & skid_s_ready_q;
-  wire             skid_m_free = m_ready | ~skid_m_valid_q;
-  wire             skid_spare_valid_next = ~skid_m_free & (skid_spare_valid_q | skid_s_fire);
+  wire             skid_m_fire = m_ready & skid_valid_q[skid_rd_q];
+
+  reg  [      1:0] skid_valid_next;
+  always @(*) begin
+    skid_valid_next = skid_valid_q;
+    if (skid_m_fire) begin
+      skid_valid_next[skid_rd_q] = 1'b0;
+    end
+    if (skid_s_fire) begin
+      skid_valid_next[skid_wr_q] = 1'b1;
+    end
+  end
 
   // control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skid_s_ready_q     <= 1'b0;
-      skid_m_valid_q     <= 1'b0;
-      skid_spare_valid_q <= 1'b0;
+      skid_s_ready_q <= 1'b0;
+      skid_valid_q   <= 2'b00;
+      skid_wr_q      <= 1'b0;
+      skid_rd_q      <= 1'b0;
     end else begin
-      skid_s_ready_q     <= ~skid_spare_valid_next;
-      skid_spare_valid_q <= skid_spare_valid_next;
-      if (skid_m_free) begin
-        skid_m_valid_q <= skid_spare_valid_q | skid_s_fire;
+      skid_s_ready_q <= ~&skid_valid_next;
+      skid_valid_q   <= skid_valid_next;
+      if (skid_s_fire) begin
+        skid_wr_q <= ~skid_wr_q;
+      end
+      if (skid_m_fire) begin
+        skid_rd_q <= ~skid_rd_q;
       end
     end
   end
 
   // data
   always @(posedge clk) begin
-    if (skid_m_free) begin
-      if (skid_spare_valid_q) begin
-        skid_m_data_q <= skid_spare_data_q;
-      end else if (skid_s_fire) begin
-        skid_m_data_q <= s_data;
-      end
-    end else if (skid_s_fire) begin
-      skid_spare_data_q <= s_data;
+    if (skid_s_fire & ~skid_wr_q) begin
+      skid_data0_q <= s_data;
+    end
+    if (skid_s_fire & skid_wr_q) begin
+      skid_data1_q <= s_data;
     end
   end
 
   assign s_ready = skid_s_ready_q;
-  assign m_valid = skid_m_valid_q;
-  assign m_data  = skid_m_data_q;
+  assign m_valid = |skid_valid_q;
+  assign m_data  = skid_rd_q ? skid_data1_q : skid_data0_q;
 
 endmodule
