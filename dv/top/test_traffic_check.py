@@ -601,14 +601,14 @@ class Emulator:
         self.t += 4
         first = self.packet(beam, m.seq_add(expected, 8), {}, short=True)
         tlast = first + 11
-        cand = self.candidate(beam, seq, 1, 0, 320, 16, ready_after=0)
+        cand = self.candidate(beam, seq, 1, 0, 320, 17, ready_after=0)
         self.files["cand_log"][-3] = "C %d %032x" % (accepted, cand.tdata())
         self.files["cand_log"][-2] = "T %d 0" % (accepted + 1)
         self.files["cand_log"][-1] = "T %d 1" % (tlast + 10)
         self.count(m.CNT_ADMIT)
         record = accepted + 200
         self.drop(cand, 2, m.DROP_TIMEOUT, record)
-        self.late = {"tag": 16, "accepted": accepted, "tlast": tlast, "ready": tlast + 10,
+        self.late = {"tag": 17, "accepted": accepted, "tlast": tlast, "ready": tlast + 10,
                      "record": record}
         self.t = max(self.t, record + 20)
         self.write(m.REG_TIMEOUT, 0xFFFFFFFF)
