@@ -698,3 +698,8 @@ SCENARIOS.update(ARRIVAL_SCENARIOS)
 from scenarios_tail import TAIL_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(TAIL_SCENARIOS)
+
+# a candidate whose checks wait while its ring changes
+from scenarios_intake_wait import INTAKE_WAIT_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(INTAKE_WAIT_SCENARIOS)
