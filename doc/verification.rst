@@ -216,9 +216,10 @@ whose row range with the tail fits the ring less the margin.
      - 64
      - 16
 
-``throughput-tail`` passes in the simulator (``TOP_LONG_SIM=sim make
-top-throughput-tail``, 453 s) with a read-data use of 0.999998 over
-18,796,000 read beats, no integrator stall cycle and no ring row lost.
+``throughput-tail`` passes in Verilator in ``make top-long`` (58 minutes)
+with a read-data use of 0.999999 over 18,796,000 read beats, no integrator
+stall cycle and no ring row lost, and in the simulator
+(``TOP_LONG_SIM=sim``, 453 s) with a read-data use of 0.999998.
 
 Accuracy
 ~~~~~~~~
