@@ -640,11 +640,14 @@ def injected_dm_figures(expect, arrivals, matched, figures):
             if d["block_error"] > 0:
                 block_pulls.append((d["block_offset"] - truth["offset"]) / d["block_error"])
         if truth["mode"] == m.DELAY_NEAREST and tag in matched and matched[tag][1] is not None:
-            vector = matched[tag][1]
+            _, vector, alt = matched[tag]
             for j, true_tau in enumerate(truth["tau"]):
                 got = vector_subband(vector, j)
+                # tau is taken from the middle of the window with its tail, the truth from
+                # the middle of on
+                tail = int(alt["subbands"][j].get("tail", 0))
                 if got["err_raw"]:
-                    bias.append(got["tau"] - true_tau)
+                    bias.append(got["tau"] + 0.5 * tail - true_tau)
     if pulls:
         figure(figures, "dm_pull_rms", math.sqrt(sum(p * p for p in pulls) / len(pulls)))
         figure(figures, "dm_pull_mean", sum(pulls) / len(pulls))
