@@ -951,7 +951,7 @@ Each of the two banks holds its own tables and parameters in a 64 KiB window, ba
    * - 0xF300 + 4j
      - SCALE of subband j, [16:0], tail scale, unsigned, 16 fractional bits, from 0 to 0x10000 (1.0)
 
-Table and parameter entries beyond the build's channel count, and REF_DELAY and SCALE entries from ``HVF_SUBBANDS`` up, are undefined addresses. A write of SCALE with a value above 0x10000 is refused with ``pslverr`` and counted like any refused access, so no job meets a scale above 1.0. The block forms each bank's ``SCALE_max`` over its subbands 0 to SUBBANDS - 1 from the bank's SUBBANDS and SCALE entries, and the value is complete before a switch to the bank can be accepted. A bank is consistent when SUBBANDS x SB_CHANNELS equals CHANNELS, CHANNELS is at most ``HVF_CHANNELS``, SUBBANDS is from 4 to ``HVF_SUBBANDS`` and SB_CHANNELS is a multiple of 32 from 32 to 1,024.
+Table and parameter entries beyond the build's channel count, and REF_DELAY and SCALE entries from ``HVF_SUBBANDS`` up, are undefined addresses. A write of SCALE whose 32-bit value is above 0x10000 is refused with ``pslverr`` and counted like any refused access, so no job meets a scale above 1.0. The block forms each bank's ``SCALE_max`` over its subbands 0 to SUBBANDS - 1 from the bank's SUBBANDS and SCALE entries, and the value is complete before a switch to the bank can be accepted. A bank is consistent when SUBBANDS x SB_CHANNELS equals CHANNELS, CHANNELS is at most ``HVF_CHANNELS``, SUBBANDS is from 4 to ``HVF_SUBBANDS`` and SB_CHANNELS is a multiple of 32 from 32 to 1,024.
 
 An access, read or write, to a bank's window is accepted only while that bank is not active and holds no reference. Any other access to a bank window is refused with ``pslverr`` and counted. A bank is marked written by its first accepted write after reset.
 

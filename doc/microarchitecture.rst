@@ -63,9 +63,9 @@ Valid/ready interfaces transfer when both are high, and valid and payload hold u
 Ports of the top
 ----------------
 
-Every output of ``hvf_top`` is driven from a register or through at most a short decode of registers, and every input lands on a register or passes at most a short decode before one. A short decode is a gate or two, or the enables of a register slice. Apart from the two reference paths described at the end of this section, no compare, adder, priority tree, RAM enable or FIFO flag lies between a port and its register. The ports are constrained with inputs arriving at 40% of the period and outputs due 40% of the period before the edge, which leaves 60% of the period for the logic and the wires between a port and its register. The APB request is decoded in the setup phase into registers, so the access phase starts from registers, and ``s_axis_cand_tready`` is driven from a register.
+Every output of ``hvf_top`` is driven from a register or through at most a short decode of registers, and every input lands on a register or passes at most a short decode before one. A short decode is a gate or two, or the read select of a register slice. Apart from the reference path described at the end of this section, no compare, adder, priority tree, RAM enable or FIFO flag lies between a port and its register. The ports are constrained with inputs arriving at 40% of the period and outputs due 40% of the period before the edge, which leaves 60% of the period for the logic and the wires between a port and its register. The APB request is decoded in the setup phase into registers, so the access phase starts from registers, and ``s_axis_cand_tready`` is driven from a register.
 
-The AXI address and write data channels and the record stream leave through ``hvf_skid`` register slices, whose ready input only selects the enables of the slice. The write data slice is fed from a two-word FIFO that it bypasses while empty, so a word read from the row buffer reaches ``m_axi_w*`` in the cycle after its read. The write response is registered as it arrives. The logic after that register drives the row completions and the write events without a further register, so a row completion reaches the pointer engine in the cycle after its last response. The count of outstanding bursts holds a registered response until the cycle after it arrives, and the limit of 64 is tested with that response subtracted.
+The AXI address and write data channels and the record stream leave through ``hvf_skid`` register slices. A slice holds two words in entries that are written and read in turn, so its ready input moves only the read pointer, the two valid bits and the registered ready of its input side, and never the enables of a data register. Its outputs are the entry that the read pointer selects. The write data slice is fed from a two-word FIFO that it bypasses while empty, so a word read from the row buffer reaches ``m_axi_w*`` in the cycle after its read. The write response is registered as it arrives. The logic after that register drives the row completions and the write events without a further register, so a row completion reaches the pointer engine in the cycle after its last response. The count of outstanding bursts holds a registered response until the cycle after it arrives, and the limit of 64 is tested with that response subtracted.
 
 .. list-table::
    :header-rows: 1
