@@ -227,6 +227,21 @@ The findings below came up while the units, the protocol models and the tests we
      - low
      - Half of the bank loads declare a smaller ``C_MAX``, and the scoreboard checks TABLE and the clipped delays through F exactly. Ranges are timed from the edges the specification gives, and a job dropped from the queue claims bursts only where a generation check could have dropped it after them.
      - ``top-traffic-NAME`` (figures ``clipped_jobs``, ``clipped_subbands``, ``clipped_exact`` per delay mode); ``top-traffic-scoreboard``
+   * - L26
+     - A record retired its bank reference in the cycle its last word was accepted, so ``m_axis_rec_tready`` reached the reference counts and the switch decision of ``hvf_cfg`` in one cycle, the smallest margin of the whole-top layout (+4.3 ps at WC).
+     - low
+     - A record retires its reference from a flop of ``hvf_out`` at the edge after its last word is accepted, and the specification and its same-cycle rule say so. The candidate's reference at intake is unchanged, as the bank isolation proof relies on it.
+     - ``test-tb_hvf_out``, ``test-tb_hvf_cfg`` (a retirement one cycle after a switch decision leaves the switch refused); the full-traffic scoreboard checks every switch against the references held at its edge; ``make formal``; ``make pnr-whole`` (+71 ps at WC, from ``penable``)
+   * - L27
+     - The full-traffic scoreboard judged every candidate's admission against the pointers of its acceptance edge, while a candidate that waits behind a held one may begin its checks later, so a gap revealed during the wait gave an admission that the specification allows and the scoreboard would have rejected.
+     - low
+     - The testbench logs every change of ``s_axis_cand_tready``. A candidate whose tready returns later than the fourth edge is judged against the pointers of every edge up to that return.
+     - ``top-intake-wait`` (admitted, where the acceptance edge allows only FUTURE); ``top-traffic-scoreboard`` (a legal late outcome passes, one outside the bounds fails)
+   * - L28
+     - In the whole-top layout with the tail, the write address slice missed setup at WC by 130 ps from ``m_axi_awready``. The ready drove the enables of every data register of the slice, and hold repair padded each branch of that fan-out against an 817 ps clock tree, so the setup path took three chains of buffers in a row.
+     - medium
+     - The register slice holds its two words in entries taken in turn. The ready of the port moves only the pointers and valid bits, and the behaviour at the ports is unchanged.
+     - ``make pnr-whole``; the slice checker and every test that holds a slice (``test-tb_hvf_ingest``, ``test-tb_hvf_fetch``, ``test-tb_hvf_out``, every top-level case)
 
 Delay interpolation
 -------------------
