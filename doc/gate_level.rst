@@ -111,20 +111,15 @@ Results
 -------
 
 The routed netlists and the gate-level runs below were checked on the RTL
-with the linear delay mode, by the same commands that ``make pnr`` runs,
-issued one by one: ``make equiv EQ_FROM=routed`` on the layouts given in the
-layout document, three checks at a time on a loaded machine, and
+with the tail of the window, the reference retirement from a register and
+the register slices that take their words in turn, by the same commands
+that ``make pnr`` runs, issued one by one: ``make equiv-TOP EQ_FROM=routed``
+after each layout given in the layout document, on a loaded machine, and
 ``make gate-test`` and ``make gate-reset`` on the ``hvf_top`` netlist of
-``make synth``. The routed netlists of ``hvf_cfg``, ``hvf_cand``,
-``hvf_ingest`` and ``hvf_fetch``, and both gate-level runs, were checked
-again on the RTL whose ports are registered, the gate-level runs on its
-``make synth`` netlist. The routed netlist of ``hvf_mask`` was checked again,
-alone, on its layout with the second hold repair. The routed netlists of
-``hvf_cand``, ``hvf_fit``, ``hvf_ingest`` and ``hvf_fetch`` were checked
-again, each after its layout, on the RTL with the split fit multipliers and
-the port-ready flop, and those of ``hvf_integ``, ``hvf_out``, ``hvf_log`` and ``hvf_cfg`` on
-the RTL whose state update takes one-hot selects. Both gate-level runs were made last on the ``make synth``
-netlist of that RTL.
+``make synth``. The routed netlists of ``hvf_out``, ``hvf_fetch`` and
+``hvf_ingest``, the three units that hold register slices, were checked on
+their layouts after the slice change, and the other seven on layouts of the
+same RTL made just before it.
 
 .. list-table::
    :header-rows: 1
@@ -137,31 +132,31 @@ netlist of that RTL.
      - 5
    * - ``hvf_delay``
      - proved
-     - 23
+     - 11
    * - ``hvf_integ``
      - proved
-     - 59
+     - 31
    * - ``hvf_log``
      - proved
-     - 32
+     - 35
    * - ``hvf_cfg``
      - proved
-     - 77
+     - 32
    * - ``hvf_fetch``
      - proved
-     - 23
+     - 9
    * - ``hvf_fit``
      - proved
-     - 128
+     - 74
    * - ``hvf_ingest``
      - proved
-     - 69
+     - 22
    * - ``hvf_mask``
      - proved
-     - 187
+     - 40
    * - ``hvf_cand``
      - proved
-     - 126
+     - 38
 
 .. list-table::
    :header-rows: 1
@@ -171,16 +166,16 @@ netlist of that RTL.
      - Time (s)
    * - ``make gate-test`` (``basic``)
      - passed, the records equal to those of the reference model
-     - 369
+     - 162
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 8
+     - 5
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
-     - 2
+     - 1
    * - ``make gate-reset``, RTL without reset
      - failed as required
-     - 3
+     - 2
 
 The synthesized unit netlists of ``make synth-TOP`` of the release RTL were
 checked by ``make equiv``, two checks at a time while the layout ran. That

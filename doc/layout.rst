@@ -138,26 +138,14 @@ Results
 -------
 
 Measured by ``make pnr-TOP`` for every unit, one unit after another, with
-``JOBS=4`` and ``PNR_THREADS=4``, on the RTL with the linear delay mode and
-a shared machine of eight cores that ran simulations at the same time.
-``hvf_cfg``, ``hvf_cand``, ``hvf_ingest`` and ``hvf_fetch`` were laid out
-again, with ``PNR_THREADS=2`` while the whole top was laid out, on the RTL
-whose ports are registered (see the microarchitecture). ``hvf_cfg``,
-``hvf_integ``, ``hvf_mask``, ``hvf_log``, ``hvf_fit`` and ``hvf_out`` were
-laid out again on the RTL with the per-subband arrival, two or three at a
-time while other layouts and long simulations ran. ``hvf_mask`` was then
-laid out once more with the second hold repair, with ``JOBS=2`` and
-``PNR_THREADS=2``. ``hvf_cand``, ``hvf_fit``, ``hvf_ingest`` and
-``hvf_fetch`` were laid out last, one after another with ``PNR_THREADS=2``
-while the whole top and long simulations ran, on the RTL whose intake keeps
-a refused candidate's reason, whose fit multipliers split their wider
-operand, and whose always-ready ports come from the ``port_rdy`` input, and
-``hvf_integ`` after them on the RTL whose state update takes one-hot
-selects. ``hvf_out``, ``hvf_log`` and ``hvf_cfg`` were laid out once more
-on that RTL, for the equivalence check of their routed netlists, and gave
-the figures of their rows again. ``hvf_delay`` and ``hvf_mask`` have the
-same RTL as their rows. The
-target of each figure is given in its heading. Cells are the standard cells
+``JOBS=3`` and ``PNR_THREADS=3``, on the RTL with the tail of the window and
+the reference retirement from a register, on a shared machine of eight cores
+that ran the whole-top layout and simulations at the same time.
+``hvf_out``, ``hvf_fetch`` and ``hvf_ingest`` were laid out once more after
+their register slices took entries in turn (see Whole top), and their rows
+give those runs. The other seven units hold no register slice. Every routed
+netlist was proved equal to its RTL with ``make equiv-TOP EQ_FROM=routed``.
+The target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
 and the minutes are the flow's wall time. Every unit passed.
@@ -176,109 +164,109 @@ and the minutes are the flow's wall time. Every unit passed.
      - Open nets (0)
      - Minutes (< 30)
    * - ``hvf_out``
-     - 10,297
-     - 1,380
-     - 337
-     - 404
-     - 25.4
-     - 37.3
+     - 10,446
+     - 1,390
+     - 330
+     - 401
+     - 24.9
+     - 34.0
      - 0
      - 0
-     - 2.8
+     - 0.9
    * - ``hvf_delay``
-     - 27,675
-     - 14,120
-     - 221
-     - 884
-     - 34.8
-     - 19.6
+     - 32,339
+     - 14,465
+     - 374
+     - 924
+     - 34.4
+     - 14.4
      - 0
      - 0
-     - 6.6
+     - 2.4
    * - ``hvf_integ``
-     - 106,872
-     - 20,474
-     - 292
-     - 910
-     - 48.9
-     - 8.0
+     - 108,234
+     - 20,589
+     - 254
+     - 877
+     - 44.4
+     - 10.9
      - 0
      - 0
-     - 7.2
+     - 3.6
    * - ``hvf_log``
-     - 82,226
-     - 12,217
-     - 147
-     - 840
-     - 35.5
-     - 15.0
+     - 83,181
+     - 12,418
+     - 114
+     - 820
+     - 38.6
+     - 12.4
      - 0
      - 0
-     - 5.7
+     - 4.7
    * - ``hvf_cfg``
-     - 70,058
-     - 25,755
-     - 375
-     - 941
-     - 20.2
-     - 30.0
+     - 77,173
+     - 26,733
+     - 155
+     - 846
+     - 75.2
+     - 34.6
      - 0
      - 0
-     - 4.8
+     - 4.3
    * - ``hvf_fetch``
-     - 65,668
-     - 12,844
-     - 361
+     - 67,707
+     - 13,111
+     - 280
      - 471
-     - 50.2
-     - 4.6
+     - 48.0
+     - 4.0
      - 0
      - 0
-     - 4.2
+     - 1.8
    * - ``hvf_fit``
-     - 132,729
-     - 19,238
-     - 139
-     - 789
-     - 41.3
-     - 16.1
+     - 131,052
+     - 19,108
+     - 144
+     - 848
+     - 25.9
+     - 11.7
      - 0
      - 0
-     - 8.6
+     - 3.8
    * - ``hvf_ingest``
-     - 96,052
-     - 19,441
-     - 307
+     - 95,927
+     - 19,440
+     - 321
      - 471
-     - 61.8
-     - 16.7
+     - 57.4
+     - 7.0
      - 0
      - 0
-     - 6.7
+     - 1.9
    * - ``hvf_mask``
-     - 302,944
-     - 54,979
-     - 133
-     - 839
-     - 39.8
-     - 13.1
+     - 279,558
+     - 52,848
+     - 173
+     - 804
+     - 23.6
+     - 12.4
      - 0
      - 0
-     - 17.5
+     - 7.5
    * - ``hvf_cand``
-     - 138,319
-     - 18,612
-     - 113
-     - 400
-     - 54.8
-     - 23.1
+     - 140,534
+     - 18,866
+     - 121
+     - 369
+     - 58.3
+     - 21.1
      - 0
      - 0
-     - 11.6
+     - 3.9
 
-The smallest setup margins are those of ``hvf_cand``, 113 ps at WC and
-400 ps at BC. The smallest hold margins are at BC, 4.6 ps in
-``hvf_fetch`` and 8.0 ps in ``hvf_integ``. The BC setup margin of
+The smallest setup margins are 114 ps at WC in ``hvf_log`` and 369 ps at
+BC in ``hvf_cand``. The smallest hold margins are at BC, 4.0 ps in
+``hvf_fetch`` and 7.0 ps in ``hvf_ingest``. The BC setup margin of
 ``hvf_ingest`` and ``hvf_fetch``, 471 ps, is the feed-through from their
 ``port_rdy`` input to their ready outputs, which the unit constraints allow
 20% of the period; in the top level that input is a flop of the reset
@@ -303,7 +291,7 @@ with 394 write-data pins still below zero at BC. The fifth run adds the
 second hold repair of ``syn/grt_hold.tcl`` with a cap of 40%. Its two rounds
 added 38,684 and 3,734 buffers and reached the 30 ps margin on the global
 routes, of which 13.1 ps at BC were left after detailed routing. That run
-passed with the figures in the table, at 42,418 more cells and
+passed, at 42,418 more cells and
 3,436 um\ :sup:`2` more area than the runs before it, and its routed
 netlist was proved equal to the RTL.
 
@@ -511,6 +499,108 @@ skew report, and the minimum input delay of 5% (118 ps) at the ports is
 counted against it. Hold repair therefore inserted about 65,000 buffers in
 the first run, most of them after clock tree synthesis, where the worst hold
 slack was -600 ps on the register that takes ``m_axi_rdata``.
+
+The tail of the window and the reference retirement from a register took
+three runs of ``make pnr-whole``, each with ``JOBS=4`` while long simulations
+and unit layouts ran beside it. The first stopped in the floorplan, where the
+power grid found a channel between two macros too narrow for its straps
+(PDN-0179) at the 4 um halo that the run before had used, as the larger die
+had moved the macros. The second, with a 5 um halo, routed cleanly and
+missed setup at WC by 130 ps on the path from ``m_axi_awready`` to the data
+registers of the write address slice. The clock tree of the larger die
+reached 817 ps at those registers, so hold repair padded the port with about
+700 ps of buffers, and it padded each branch of the fan-out from the ready,
+which drove the enables of every data register of the slice, so that the
+setup path took three chains of buffers in a row. The register slice now
+holds its two words in entries taken in turn, and the ready of the port
+moves only the pointers and valid bits, four flops, as the rule for port
+valids already required of payload registers. The slice's behaviour at its
+ports is unchanged (a random comparison of both slices over 200,000 cycles
+with a reset in the middle found no difference, and the slice checker and
+every unit and top-level test that holds a slice pass). The third run, with
+``PNR_THREADS=5``, passed, and its smallest margin at WC is 71 ps from
+``penable`` to the table index register of the APB decode of ``hvf_cfg``.
+The path from ``m_axis_rec_tready`` no longer reaches ``hvf_cfg``, and no
+path from a stream port is among the smallest margins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Tail, first run
+     - Tail, second run
+     - Tail, third run
+     - Target
+   * - Cells after layout
+     - stopped in the floorplan
+     - 1,075,274
+     - 1,002,099
+     -
+   * - Area (um\ :sup:`2`)
+     -
+     - 199,354
+     - 192,787
+     -
+   * - Setup WC, all paths (ps)
+     -
+     - -129.7
+     - 71.3
+     - >= 0
+   * - Setup BC, all paths (ps)
+     -
+     - 721
+     - 816
+     - >= 0
+   * - Hold WC, all paths (ps)
+     -
+     - 55
+     - 71
+     - >= 0
+   * - Hold BC, all paths (ps)
+     -
+     - 32.3
+     - 34.4
+     - >= 0
+   * - Setup WC, between units (ps)
+     -
+     - 350
+     - 416
+     - >= 0
+   * - Setup BC, between units (ps)
+     -
+     - 1,324
+     - 1,424
+     - >= 0
+   * - Hold WC, between units (ps)
+     -
+     - 73
+     - 78
+     - >= 0
+   * - Hold BC, between units (ps)
+     -
+     - 36.6
+     - 34.4
+     - >= 0
+   * - Router violations
+     -
+     - 0
+     - 0
+     - 0
+   * - Open nets
+     -
+     - 0
+     - 0
+     - 0
+   * - Minutes of the flow
+     - 2.4
+     - 31.1
+     - 13.0
+     -
+   * - Peak memory of a flow step (GB)
+     - 4.2
+     - 12.1
+     - 11.1
+     -
 
 Not run
 -------

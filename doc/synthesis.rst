@@ -87,19 +87,22 @@ have the same RTL as before.
      - 55
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 681,534
-     - 167,147
-     - 30.6
-     - delayed regressor to the upper partial product of a weighted moment
-       of ``hvf_fit``
+     - 693,691
+     - 168,981
+     - 3.5
+     - delayed regressor to the lower partial product of the regressor and
+       arrival product of the DM moments of ``hvf_fit``
 
-``make synth`` took 3 to 10 minutes on a loaded machine. The ``hvf_top`` row
-is the run on the RTL with the per-subband arrival, after the always-ready
-port handshakes were moved to a flop of their own in the reset synchronizer
-and the integrator's state update took one-hot selects, and the unit rows
-are those of the RTL before the arrival unless the text below says
-otherwise. The ``hvf_cand`` row is that of the RTL whose intake keeps a
-refused candidate's reason. The smallest margin of ``hvf_top`` is 30.6 ps, on a weighted
+``make synth`` took 2 to 10 minutes on a loaded machine. The ``hvf_top`` row
+is the run on the RTL with the tail of the window, the reference retirement
+from a register and the register slices that take their words in turn. Its
+smallest margin is 3.5 ps, on the product of the regressor and the arrival
+in the DM moments of the fit, and the next is the integrator's forwarding
+select to its state word (22.2 ps). The run on the same RTL before the
+register slice change gave 10.5 ps and 692,964 cells. The run before the
+tail gave 30.6 ps, described below. The unit rows are those of the RTL
+before the arrival unless the text below says otherwise. The ``hvf_cand`` row is that of the RTL whose intake keeps a
+refused candidate's reason. Before the tail, the smallest margin of ``hvf_top`` was 30.6 ps, on a weighted
 moment product of the spectral fit; the next is the integrator's forwarding
 select to its state word (48.6 ps). The run before the select change, with
 the port flop, gave 4.3 ps on a step of the arrival divider, whose four
