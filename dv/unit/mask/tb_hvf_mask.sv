@@ -650,6 +650,8 @@ module tb_hvf_mask;
         endcase
       end
       tail = tails ? pick_tail(tail_max, tail) : 0;
+      // the first subband of a largest-window job fills the window, whatever the draw gave
+      if (tails && max_window && sb == 0) tail = tail_max;
       make_subband(job, sb, sb_ch, token, flags, drop, sb == subbands - 1, noisy_pct, full_pct,
                    linear, tail);
     end
