@@ -315,7 +315,7 @@ chooses from.
 Results
 -------
 
-The table holds 65 rows, and every row is marked for CI. Rows m01 to m30
+The table holds 81 rows, and every row is marked for CI. Rows m01 to m30
 were the first draw of three rows per unit, and m31 and m32 were drawn for
 ``integ`` and ``log`` after m17 and m24 had left. Rows m33 to m47 were drawn by
 ``draw-changed`` from the lines that the linear delay mode added or
@@ -338,6 +338,30 @@ decode unmatched, because the start state loads ``fit_few_q`` before
 ``ST_START`` reads it (6 minutes). m55 and m65 change reset values that
 are never used, and their eqy plans did not close. Both are proved by
 induction with a guard, m65 with the engine's state register as its guard.
+
+Rows m69 to m84 were drawn by ``draw-changed`` from the lines that the
+scattering tail and the reference retirement from a register added or
+modified, two each in ``cfg``, ``cand``, ``delay``, ``fetch``, ``integ``,
+``log`` and ``fit``, one in ``mask``, which changed one candidate line, and
+one in ``out``. They cover the subband enables and the settle flags of the
+largest SCALE, the round-up carry and the sum of ``X_max`` in the intake,
+the round-up and the span end of ``X_j`` in the delay unit, the write of the
+fetch's tail table, the on-pulse end and the tail's zero extension in the
+integrator, the width ``on + X_j`` in the mask, the slice sum shared by U
+and ``U_T``, the run flag and outstanding count of the fit's shared solve
+engine, and the bank flop of the reference release. Thirteen were killed by
+their unit tests at once (m69, m71 to m80, m82, m83). m81 is proved by eqy
+on ``hvf_log_slice_sum``, because the loop assigns every slice of the sum
+before it is read. m70 and m84 change reset values that are never used and
+are proved by induction, m70 with the settle flag guarded by the written
+flags of the banks and m84 with the bank flop guarded by the release flop.
+
+When the fit's two solves came to share one engine, the line of m62, the
+outstanding count of the DM solve, went into the engine, and m62 followed
+it there with the same operator. The guards of m27's proof were renamed to
+their places in the engine. m27 moved to the reset copy of its line and m56
+to the moment weight's copy, the copies of their text that they stood on
+before, where the nearest copy of the text would have taken the other.
 
 Rows m66 to m68 bring back three rows that had left the table. m17 and m24
 left it when the linear delay mode rewrote their lines, and ``draw`` added
@@ -440,11 +464,11 @@ always-ready ports come from a flop of the reset synchronizer, at a load
 average of about ten on eight cores: m55 took 135 s, m65 3 s and m27 649 s,
 each with its test, and all three were proved.
 
-The counts below are those of ``make mutants``, six at a time, on a clean
-clone of the table with m66 to m68 and of the RTL with the per-subband
-arrival, the port-ready flop and the integrator's one-hot selects and shared
-beat decode, on eight otherwise idle cores. The longest proofs took 708 s
-(m27), 342 s (m49), 293 s (m44), 280 s (m63) and 170 s (m55).
+The counts below are those of ``make mutants`` in a rehearsal of the CI
+run on a clean clone of the RTL with the tail, the reference retirement
+from a register and the register slices that take their words in turn, on
+eight cores. The longest proofs took 355 s (m49), 340 s (m27), 232 s
+(m44), 202 s (m63) and 156 s (m55).
 
 .. list-table::
    :header-rows: 1
@@ -453,13 +477,14 @@ beat decode, on eight otherwise idle cores. The longest proofs took 708 s
      - Count
      - Rows
    * - ``KILLED``
-     - 51
+     - 64
      - m02 to m07, m10, m11, m15, m16, m18 to m23, m25, m26, m28, m29,
        m31 to m38, m40 to m43, m45 to m48, m50 to m54, m56 to m59, m61,
-       m62, m64, m66 to m68
+       m62, m64, m66 to m69, m71 to m80, m82, m83
    * - ``PROVED``
-     - 12
-     - m09, m12, m13, m27, m30, m39, m44, m49, m55, m60, m63, m65
+     - 15
+     - m09, m12, m13, m27, m30, m39, m44, m49, m55, m60, m63, m65, m70,
+       m81, m84
    * - ``WAIVED``
      - 2
      - m08, m14
@@ -611,3 +636,20 @@ resolved as follows.
        ``ST_START``, and the job start that enters it loads the flag. The
        state and its read decode are kept unmatched, because as cut points
        they would be free inputs.
+   * - m70
+     - Proved by induction on ``hvf_cfg`` with ``u_bank.bk_settle_s2``
+       guarded by the written flags of the banks. The changed line is the
+       reset value of the second settle flag of the largest SCALE. A bank's
+       settle flag is read only with its written flag in the switch
+       decision, a bank is unwritten from reset until its first write, and
+       the flag takes the first settle flag at every edge after reset.
+   * - m81
+     - Proved by eqy on ``hvf_log_slice_sum``. The changed line is the
+       default of the high slices in a combinational block, and the loop
+       assigns every slice before the block's output reads it.
+   * - m84
+     - Proved by induction on ``hvf_out`` with ``out_ref_bank`` guarded by
+       and masked by ``out_ref_release``. The changed line is the reset
+       value of the bank flop of the reference release, which counts only
+       while the release flop is set, and the edge that sets the release
+       flop also loads the bank flop.
