@@ -299,8 +299,9 @@ offset and error, is reported beside it.
        error, over the same results
    * - ``arrival_bias_nearest``
      - mean over the measured subbands of nearest-mode results of the
-       block's tau minus the true arrival, which is the fluence-weighted
-       offset of the box's middle from the middle of each channel's window
+       block's tau plus half the subband's tail minus the true arrival,
+       which is the fluence-weighted offset of the box's middle from the
+       middle of the on rows of each channel's window
 
 The survey cases enable fluence vectors, so the F, Q, P, T, n, x and flags
 of every subband must equal the model exactly, and tau and ``err_tau``
@@ -369,8 +370,8 @@ the same case without tails), and ``accuracy`` and ``accuracy-linear`` with
      - -0.005, 0.297 (1,000 results)
      - -0.004, 0.275 (2,000 results)
    * - ``arrival_bias_nearest``
-     - -0.837 rows (800 subbands)
-     - -0.838 rows (16,000 subbands)
+     - 0.070 rows (800 subbands)
+     - 0.068 rows (16,000 subbands)
      -
 
 The bursts of these cases are not scattered. The fitted index of scattered
@@ -380,10 +381,11 @@ and given under Scattered bursts below.
 In nearest mode the box of ``accuracy-survey`` fills the on rows of its
 window, and its centroid lies ``X_j / 2`` rows before the middle of
 ``W_j``, which is exactly the ARRIVAL threshold with E of one row, so 283
-of the 800 measured nearest-mode subbands are flagged ARRIVAL. With tails
-``arrival_bias_nearest`` compares tau, taken from the middle of ``W_j``,
-with a true arrival taken from the middle of on, so it reads about
-``-X_j / 2`` and is not a bias of the block.
+of the 800 measured nearest-mode subbands are flagged ARRIVAL. Because tau
+is taken from the middle of ``W_j`` and the true arrival from the middle of
+on, ``arrival_bias_nearest`` adds ``X_j / 2`` to the block's tau before the
+difference is taken. The figures of ``accuracy`` are those of a run in the
+simulator on the final RTL, with this correction.
 
 .. list-table::
    :header-rows: 1
