@@ -16,6 +16,7 @@ sys.path.insert(0, HERE)
 
 import hvf_model as m  # noqa: E402
 import traffic_arrival as ta  # noqa: E402
+from scenarios_arrival import Verdict  # noqa: E402
 
 CHECK_FILE = "tail_checks.json"
 SCALE_FRAC = 16
@@ -709,20 +710,6 @@ def read_records(outdir):
             vector = stream[i + 1]
         out[head["tag"]] = (head["type"], words, vector)
     return out
-
-
-class Verdict:
-    def __init__(self):
-        self.errors = 0
-        self.figures = {}
-
-    def error(self, text):
-        self.errors += 1
-        print("Error: " + text)
-
-    def figure(self, name, value):
-        self.figures[name] = value
-        print("FIGURE %s %.6f" % (name, value))
 
 
 def flagged(subbands, bit):
