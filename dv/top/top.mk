@@ -9,7 +9,7 @@ TOP_ALL_TESTS := $(notdir $(basename $(TOP_CASES)))
 # longer runs, outside make test, with a time limit of their own; they run in
 # Verilator unless TOP_LONG_SIM says otherwise, as the event simulator needs
 # several hours for the survey runs
-TOP_LONG_TESTS := throughput throughput-linear throughput-full throughput-tail accuracy accuracy-linear accuracy-8x32
+TOP_LONG_TESTS := throughput throughput-linear throughput-full throughput-tail accuracy accuracy-linear accuracy-tail accuracy-linear-tail accuracy-8x32
 TOP_LONG_TIMEOUT ?= 7200
 TOP_LONG_SIM ?= verilator
 TOP_CHECKER_FILES := $(sort $(wildcard dv/checkers/*.sv))
