@@ -105,9 +105,6 @@ points were hit in the run.
    * - ``rtl/include/hvf_ram_macros.vh`` 6-94
      - constant functions of both RAM wrappers that choose the macro tiling
        run at elaboration only
-   * - ``rtl/cfg/hvf_cfg_bank.v`` 127
-     - default of the parameter write, the register decode passes only
-       parameter indices 0 to 6
    * - ``rtl/fit/hvf_fit.v`` 465
      - default of the state machine, the state register is loaded with the
        eight named states only

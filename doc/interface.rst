@@ -987,6 +987,8 @@ Same-cycle rules
      - the retirement is applied first, so a switch that takes effect at the edge at which its target's last reference retires is accepted; that edge is the one after the acceptance of the record's last word, so a switch that takes effect at the acceptance edge itself is refused
    * - an APB table write and a candidate intake in the same cycle
      - the intake cannot reference the written bank, because a bank is written only while inactive and without references
+   * - a switch and a SUBBANDS or SCALE write of the bank it would activate
+     - a switch that takes effect at the first or second edge after the edge that accepts the write is refused and counted (``SWITCH_REFUSED``), because the bank's ``SCALE_max`` is not yet complete, and it raises the ERROR cause as any refused switch does; from the third edge the switch is accepted. A master that keeps to APB4 cannot reach the refusal, because the SWITCH write needs a setup cycle after the write's last access cycle and so takes effect at the third edge at the earliest
    * - a pointer change and a burst issue or return in the same cycle
      - the check uses the pointers before the change; this is safe because a write to a slot starts at least one cycle after its issued pointer is visible, and a move of oldest valid or a retirement leaves the DRAM contents unchanged
    * - a generation bump and a burst in flight
