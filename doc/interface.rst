@@ -988,7 +988,7 @@ Same-cycle rules
    * - an APB table write and a candidate intake in the same cycle
      - the intake cannot reference the written bank, because a bank is written only while inactive and without references
    * - a switch and a SUBBANDS or SCALE write of the bank it would activate
-     - a switch that takes effect at the first or second edge after the edge that accepts the write is refused and counted (``SWITCH_REFUSED``), because the bank's ``SCALE_max`` is not yet complete, and it raises the ERROR cause as any refused switch does; from the third edge the switch is accepted. A master that keeps to APB4 cannot reach the refusal, because the SWITCH write needs a setup cycle after the write's last access cycle and so takes effect at the third edge at the earliest
+     - a switch that takes effect at the second edge after the edge that accepts the write is refused and counted as a refused switch, and raises the ERROR cause, because the bank's ``SCALE_max`` is not yet complete; at the third edge or later it is accepted. A master that keeps to APB4 cannot reach the refusal, because the SWITCH access needs its own setup cycle after the last access cycle of the write and so takes effect at the third edge at the earliest
    * - a pointer change and a burst issue or return in the same cycle
      - the check uses the pointers before the change; this is safe because a write to a slot starts at least one cycle after its issued pointer is visible, and a move of oldest valid or a retirement leaves the DRAM contents unchanged
    * - a generation bump and a burst in flight
