@@ -341,7 +341,7 @@ The plan of the scattering tail was reviewed before its design by a reviewer who
      - A run with every tail zero compared against the records of the release before would need the earlier RTL or its saved output as expected values, so the design would check itself.
      - medium
      - Every existing test runs with tails zero against the reference model, whose zero-tail path is the earlier formulas with no other change.
-     - ``make test`` and ``make top-long``, every case without tails checked against the model; the model's self-tests of the zero-tail path
+     - The directed cases other than the ``tail-*`` cases, the throughput cases other than ``throughput-tail``, and ``accuracy``, ``accuracy-linear`` and ``accuracy-survey`` run with every tail zero against the model, and the tailed stimulus of the last three runs as ``accuracy-tail``, ``accuracy-linear-tail`` and ``accuracy-survey-tail``. The full-traffic seeds draw one of four tail profiles for every bank load, of which only the profiles with every tail zero or every SCALE zero take the zero-tail path, so these seeds check that path beside tailed loads and not alone. The model's self-tests of the zero-tail path.
    * - S4
      - The plan had the fluence vector carry ``X_j`` so that a record could be read without its epoch's tables. The variance of F also needs W and N, and placing tau in time needs ``on``, which only the window entry holds, and the vector's first word is full.
      - medium
