@@ -477,10 +477,10 @@ class Block:
             ring.start(seq)
         d = m.seq_diff(seq, ring.expected)
         depth = layout.depth
+        gap = None
         if 0 <= d < depth:
             if d > 0:
-                self.ring.add_range(beam, ring.expected, m.seq_add(seq, -1))
-                self.counters[m.CNT_INVALID_RANGE].add()
+                gap = ring.expected
             ring.restart_point = None
         elif ring.restart_point is not None and seq == ring.restart_point:
             self.restart(beam, seq)
@@ -490,20 +490,34 @@ class Block:
             self.push_state()
             return "seq_drop"
         ring.expected = seq_next(seq)
-        if kind in ("short", "long") or write_error:
+        if kind in ("short", "long"):
             if kind == "short":
                 self.counters[m.CNT_SHORT].add()
-            elif kind == "long":
-                self.counters[m.CNT_LONG].add()
             else:
-                self.counters[m.CNT_WR_ERROR].add()
-                self.irq_error = None
-                ring.issued = seq_next(seq)
-                ring.raise_oldest(m.seq_add(ring.issued, -depth))
+                self.counters[m.CNT_LONG].add()
+
+            # a gap and the invalid row right after it are one range
+            self.ring.add_range(beam, seq if gap is None else gap, seq)
+            self.counters[m.CNT_INVALID_RANGE].add()
+            result = "invalid"
+        elif write_error:
+            # the row's range enters at its last write response, after the gap's, so the
+            # two stay apart
+            if gap is not None:
+                self.ring.add_range(beam, gap, m.seq_add(seq, -1))
+                self.counters[m.CNT_INVALID_RANGE].add()
+            self.counters[m.CNT_WR_ERROR].add()
+            self.irq_error = None
+            ring.issued = seq_next(seq)
+            ring.raise_oldest(m.seq_add(ring.issued, -depth))
             self.ring.add_range(beam, seq, seq)
             self.counters[m.CNT_INVALID_RANGE].add()
             result = "invalid"
         else:
+            # a contested row after a gap is one range whether it is written or refused
+            if gap is not None:
+                self.ring.add_range(beam, gap, m.seq_add(seq, -1))
+                self.counters[m.CNT_INVALID_RANGE].add()
             ring.issued = seq_next(seq)
             ring.raise_oldest(m.seq_add(ring.issued, -depth))
             self.rows[beam][(ring.gen, seq)] = data
@@ -511,7 +525,8 @@ class Block:
             if contested:
                 self.contested.add((beam, ring.gen, seq))
                 self.counters[m.CNT_NOBUF].add(1, certain=False)
-                self.counters[m.CNT_INVALID_RANGE].add(1, certain=False)
+                if gap is None:
+                    self.counters[m.CNT_INVALID_RANGE].add(1, certain=False)
             result = "written"
         ring.committed = ring.expected
         self.ring.drop_dead_ranges()

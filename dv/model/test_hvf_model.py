@@ -590,6 +590,51 @@ def test_matcher_catches_faults():
                 check(not passed, "the matcher misses the planted fault %s" % fault)
 
 
+def ingest_block(depth=256):
+    from hvf_block import Block
+    block = Block(m.Build("hvf"))
+    block.layout = m.Layout(0, depth * 512, depth, 512, 16, 32)
+    block.ctrl = m.CTRL_INGEST_EN
+    return block
+
+
+def test_gap_and_invalid_row():
+    block = ingest_block()
+    ranges = block.counters[m.CNT_INVALID_RANGE]
+    block.packet(0, 1000)
+    block.packet(0, 1003, "short")
+    check(block.ring.ranges == [(0, 1001, 1003)] and (ranges.lo, ranges.hi) == (1, 1),
+          "a gap and the short row after it are one range: %s" % block.ring.ranges)
+    block.packet(0, 1005, "long")
+    check(block.ring.ranges[-1] == (0, 1004, 1005) and ranges.hi == 2,
+          "a gap and a long row: %s" % block.ring.ranges)
+    block.packet(0, 1006, "short")
+    check(block.ring.ranges[-1] == (0, 1006, 1006) and ranges.hi == 3, "a short row alone")
+    block.packet(0, 1008, contested=True)
+    check(block.ring.ranges[-1] == (0, 1007, 1007) and (ranges.lo, ranges.hi) == (4, 4),
+          "a gap and a row that may be refused count one range either way")
+    block.packet(0, 1009, contested=True)
+    check((ranges.lo, ranges.hi) == (4, 5), "a refused row alone may add a range")
+
+
+def test_range_table_full():
+    block = ingest_block()
+    for unit in range(8):
+        for beam in range(4):
+            base = 1000 + 4 * unit
+            block.packet(beam, base)
+            block.packet(beam, base + 2, "short" if (unit + beam) % 2 else "long")
+            block.packet(beam, base + 3)
+    check(len(block.ring.ranges) == 32 and block.counters[m.CNT_INVALID_RANGE].lo == 32,
+          "32 pairs fill the table")
+    check(all(b.oldest == 1000 for b in block.ring.beams[:4]), "nothing retired yet")
+    for i in range(6):
+        block.packet(4, 1000 + 2 * i)
+    check([b.oldest for b in block.ring.beams[:4]] == [1007, 1003, 1003, 1003],
+          "five new ranges retire the five oldest pairs: %s"
+          % [b.oldest for b in block.ring.beams[:4]])
+
+
 def test_reset_clears_parameters():
     from hvf_block import Block
     block = Block(m.Build("hvf"))
