@@ -496,6 +496,9 @@ class Block:
             else:
                 self.counters[m.CNT_LONG].add()
 
+            ring.issued = seq_next(seq)
+            ring.raise_oldest(m.seq_add(ring.issued, -depth))
+
             # a gap and the invalid row right after it are one range
             self.ring.add_range(beam, seq if gap is None else gap, seq)
             self.counters[m.CNT_INVALID_RANGE].add()

@@ -635,6 +635,16 @@ def test_range_table_full():
           % [b.oldest for b in block.ring.beams[:4]])
 
 
+def test_invalid_row_issued():
+    block = ingest_block(depth=8)
+    for seq in range(1000, 1010):
+        block.packet(0, seq)
+    block.packet(0, 1010, "short")
+    ring = block.ring.beams[0]
+    check(ring.issued == 1011 and ring.oldest == 1003,
+          "a short row advances issued and oldest valid: %d %d" % (ring.issued, ring.oldest))
+
+
 def test_reset_clears_parameters():
     from hvf_block import Block
     block = Block(m.Build("hvf"))
