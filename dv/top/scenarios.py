@@ -703,3 +703,8 @@ SCENARIOS.update(TAIL_SCENARIOS)
 from scenarios_intake_wait import INTAKE_WAIT_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(INTAKE_WAIT_SCENARIOS)
+
+# gaps directly followed by short and long rows, and the retirement of their ranges
+from scenarios_ranges import RANGE_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(RANGE_SCENARIOS)
