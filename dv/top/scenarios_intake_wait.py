@@ -86,9 +86,9 @@ def intake_wait(s, p):
     s.wait_records()
     s.timing["intake_wait"] = {"tag": cand.tag, "follower": follower.tag, "beam": beam,
                                "gap_row": gap_row}
-    # counter 1 is not read, as the model counts the gap and the short row as two ranges
-    s.counters([m.CNT_CAND_IN, m.CNT_ADMIT, m.CNT_SHORT, m.CNT_DROP_REASON0 + m.DROP_FUTURE,
-                m.CNT_DROP_REASON0 + m.DROP_BAD_PARAM, m.CNT_GEN_BUMP])
+    s.counters([m.CNT_CAND_IN, m.CNT_ADMIT, m.CNT_SHORT, m.CNT_INVALID_RANGE,
+                m.CNT_DROP_REASON0 + m.DROP_FUTURE, m.CNT_DROP_REASON0 + m.DROP_BAD_PARAM,
+                m.CNT_GEN_BUMP])
 
 
 INTAKE_WAIT_SCENARIOS = {
