@@ -801,9 +801,34 @@ acceptance edge and the edge before would have refused that admission
 (``intake_wait_acceptance_edge_rejects``). On the block the candidate was
 taken at edge 12,707, the short packet's ``tlast`` came at 12,715, tready
 was high again at 12,748, and the candidate was admitted, which the
-pointers of its acceptance edge do not allow. The reference model counts the
-gap and the short row as two invalid ranges where the specification and the
-block count one, so the case does not read counter 1.
+pointers of its acceptance edge do not allow.
+
+Invalid range cases
+-------------------
+
+``range-pairs`` holds the invalid-range table to the model when it fills
+with gaps that are each directly followed by a short or a long row. It runs
+on the default build with a ring of 128 rows and a ``MARGIN`` of 0. Beams 0
+to 3 each receive eight units of 12 rows, and in every unit a gap of one to
+three rows is followed by a short or a long row. The units are sent in turn
+over the four beams, which sets the order in which their 32 ranges enter
+the table, and they fill it exactly. Beams 4 to 7 then add ranges of their
+own in two steps. The first six retire the six oldest pairs. Beam 3 then
+laps its ring with rows that end in a short row, which leaves its seven
+remaining pairs wholly older than its oldest valid row, and eight more
+ranges fill the six places so freed and retire the two oldest pairs still
+in use.
+
+Counter 1 is read after each step and must count one range for each pair
+(32, 38 and 47). After the first step a candidate at the first row of each
+beam must be flagged GAP in every subband, as no pair has retired. After
+each later step every probed beam receives a candidate whose first row is
+the beam's expected oldest valid row, which must be admitted, and one that
+starts a row earlier, which must be dropped with EXPIRED. One admitted
+candidate of each step has a DM code of 8, so that its spans cross the
+beam's next range and only the subbands that reach it are flagged GAP.
+Every record and counter must match the model. The case passes on the block
+in 15 s in the simulator and in 8 s in Verilator.
 
 Full-traffic tests
 ------------------
@@ -1596,6 +1621,9 @@ Each check below was added or tightened to close a gap that a real fault could p
    * - own checks of the arrival cases
      - records written from the model's expectation, with ARRIVAL cleared on every subband or set on every subband, DM_SINGULAR cleared, the DM count set to 16, the subband count one low, and the DM offsets rounded to a quarter code as a staircase would
      - the unchanged records passed every case, and each change failed the case it targets (``arrival-w1``, ``arrival-w2``, ``arrival-cut``, ``arrival-single``, ``arrival-dm-sweep``, ``arrival-dm-low``) with 5 to 18 errors
+   * - ``top-range-pairs``
+     - model: the earlier block model, which added a gap and the short or long row after it as two ranges and left issued behind a short or long row; then the same model with one range for each pair
+     - 20 mismatches with the earlier model (12 results expected as EXPIRED drops, an EXPIRED drop expected as a result, counter 1 expected as 64, 76 and 93 where the block read 32, 38 and 47, and the admission, GAP and EXPIRED counters); 3 with one range for each pair (the candidate a row before the lapped beam's oldest valid row, and the admission and EXPIRED counters)
    * - outstanding write bursts of ``test-tb_hvf_ingest``
      - RTL: the write burst queue set back to 64 entries, one short now that a response leaves it a cycle after it arrives
      - ``a_no_push_full`` of the queue fired, then ``a_b_expected`` and ``a_row_known``
