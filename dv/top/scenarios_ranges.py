@@ -13,6 +13,8 @@ PROBED = [0, 1, 2, 3]
 FILLERS = [4, 5, 6, 7]
 WCODE = 4
 DM = 8
+# pairs retired by the ranges of the second step
+RETIRED = 6
 
 
 def gap_length(unit, beam):
@@ -80,14 +82,14 @@ def range_pairs(s, p):
     # oldest valid row of each probed beam after each step, in the order the pairs retire
     order = [(unit, beam) for unit in range(UNITS) for beam in PROBED]
     oldest_after_b = {beam: START for beam in PROBED}
-    for unit, beam in order[:6]:
+    for unit, beam in order[:RETIRED]:
         oldest_after_b[beam] = clear_row(unit, beam)
     lap_beam = PROBED[-1]
     last_range_row = clear_row(UNITS - 1, lap_beam) - 1
     # the lap ends with a short row, which moves issued and so oldest valid
     lap_end = last_range_row + DEPTH + 2
     oldest_after_c = dict(oldest_after_b)
-    live = [e for e in order[6:] if e[1] != lap_beam]
+    live = [e for e in order[RETIRED:] if e[1] != lap_beam]
     for unit, beam in live[:2]:
         oldest_after_c[beam] = clear_row(unit, beam)
     oldest_after_c[lap_beam] = lap_end + 1 - DEPTH
@@ -112,9 +114,9 @@ def range_pairs(s, p):
     s.candidates(at_start + [crossing])
     s.wait_records()
 
-    # step b: six more ranges retire the six oldest pairs
+    # step b: more ranges retire as many of the oldest pairs
     fillers = Fillers(sky)
-    s.packets(fillers.pairs(6))
+    s.packets(fillers.pairs(RETIRED))
     s.wait_ingest()
     s.counters([m.CNT_INVALID_RANGE])
     expired = [s.candidate(beam, oldest_after_b[beam] - 1 + lead, 0, WCODE)
