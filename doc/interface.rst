@@ -225,7 +225,7 @@ A row whose packet is short (``tlast`` before its C/4-th sample beat) or long (n
 Invalid ranges
 ~~~~~~~~~~~~~~
 
-Invalid rows are kept as ranges (beam, first, last) in a table of 32 entries shared by all beams. A range is added for each gap and for each row recorded invalid, and a gap directly followed by an invalid row is one range. When the table is full and a range must be added, an entry that no longer matters (wholly older than its beam's oldest valid, or of an earlier generation) is retired first. Only when there is none is the oldest entry retired, and its beam's oldest valid then moves to one past its last row if that is newer. The retirement and the move of oldest valid are one event, seen by every part of the block in the same cycle. An entry whose last row has become older than its beam's oldest valid is retired without moving anything.
+Invalid rows are kept as ranges (beam, first, last) in a table of 32 entries shared by all beams. A range is added for each gap and for each row recorded invalid, and a gap directly followed by a row recorded invalid at its packet (short, long or refused) is one range. A row recorded invalid by an error response takes a range of its own, added with its last response, even when a gap came directly before it. When the table is full and a range must be added, an entry that no longer matters (wholly older than its beam's oldest valid, or of an earlier generation) is retired first. Only when there is none is the oldest entry retired, and its beam's oldest valid then moves to one past its last row if that is newer. The retirement and the move of oldest valid are one event, seen by every part of the block in the same cycle. An entry whose last row has become older than its beam's oldest valid is retired without moving anything.
 
 A range enters the table with the event that records it. The range of a gap enters with the row of the packet that reveals it. Every check that uses invalid ranges sees the range from the clock edge given below, counted from the edge at which the event is accepted at the ports.
 
