@@ -1100,6 +1100,38 @@ module tb_hvf_fit;
       fail($sformatf("chi-square %f, expected %f", real'(fit_res_chi2) / 256.0, res.chi2));
   endtask
 
+  // handshakes to a file, for comparing two runs of the same seed
+  int     dump_file = 0;
+  longint dump_cycle = 0;
+
+  initial begin
+    string dump_path;
+    if ($value$plusargs("dump=%s", dump_path)) begin
+      dump_file = $fopen(dump_path, "w");
+      if (dump_file == 0) fail($sformatf("cannot open %s", dump_path));
+    end
+  end
+
+  always @(posedge clk) begin
+    dump_cycle++;
+    if (dump_file != 0 && rst_n) begin
+      if (log_sb_valid && log_sb_ready) begin
+        $fwrite(dump_file, "%0d sb %h %h\n", dump_cycle, in_sb.job, in_sb.idx);
+      end
+      if (fit_res_valid && fit_res_ready) begin
+        $fwrite(dump_file, "%0d res %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+                dump_cycle, fit_res_job, fit_res_index, fit_res_err, fit_res_curv, fit_res_amp,
+                fit_res_chi2, fit_res_count, fit_res_flags, fit_res_drop, fit_res_vec, fit_res_dm,
+                fit_res_dm_err, fit_res_arr, fit_res_arr_err, fit_res_dm_chi2, fit_res_dm_count,
+                fit_res_dm_singular);
+      end
+      if (fit_vec_valid && fit_vec_ready) begin
+        $fwrite(dump_file, "%0d vec %h %h\n", dump_cycle, fit_vec_data, fit_vec_last);
+      end
+      $fflush(dump_file);
+    end
+  end
+
   // scoreboard
   always @(posedge clk) begin
     cycles++;
