@@ -111,11 +111,11 @@ points were hit in the run.
    * - ``rtl/fit/hvf_fit.v`` 465
      - default of the state machine, the state register is loaded with the
        eight named states only
-   * - ``rtl/fit/hvf_fit_solve.v`` 371-376
+   * - ``rtl/fit/hvf_fit_solve.v`` 354-359
      - the solve program names these constants as operand b only
-   * - ``rtl/fit/hvf_fit_solve.v`` 380
+   * - ``rtl/fit/hvf_fit_solve.v`` 363
      - the solve program names the constant one as operand a only
-   * - ``rtl/fit/hvf_fit_solve.v`` 398
+   * - ``rtl/fit/hvf_fit_solve.v`` 381
      - default of the program select, all four codes are listed
    * - ``rtl/log/hvf_exp2_rom.v`` 171-174
      - default of the table, all 32 segment indices are listed

@@ -30,16 +30,11 @@ module hvf_fit_dm_solve (
   /* verilator lint_off UNUSEDPARAM */
   `include "hvf_params.vh"
   `include "hvf_defs.vh"
+  `include "hvf_fit_isa.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SUM_W = 104;
-  localparam integer MANT_W = 32;
-  localparam integer FEXP_W = 12;
-  localparam integer FP_W = 1 + FEXP_W + MANT_W;
-  localparam integer OPND_W = 6;
-  localparam integer OP_W = 4;
   localparam integer PC_W = 6;
-  localparam integer INSTR_W = OP_W + 3 * OPND_W;
   localparam integer FIX_W = 48;
   localparam integer FIX_TAG_W = 3;
   localparam integer PROGRAM_W = 2;
@@ -50,18 +45,6 @@ module hvf_fit_dm_solve (
   // programs
   localparam [PROGRAM_W-1:0] PROG_MEANS = 2'd0;
   localparam [PROGRAM_W-1:0] PROG_SOLVE = 2'd1;
-
-  // operations
-  localparam [OP_W-1:0] OP_END = 4'd0;
-  localparam [OP_W-1:0] OP_MUL = 4'd1;
-  localparam [OP_W-1:0] OP_ADD = 4'd2;
-  localparam [OP_W-1:0] OP_SUB = 4'd3;
-  localparam [OP_W-1:0] OP_DIV = 4'd4;
-  localparam [OP_W-1:0] OP_LDM = 4'd5;
-  localparam [OP_W-1:0] OP_CVT = 4'd6;
-  localparam [OP_W-1:0] OP_ERR = 4'd7;
-  localparam [OP_W-1:0] OP_CHKP = 4'd8;
-  localparam [OP_W-1:0] OP_CHKN = 4'd9;
 
   // operands above the register file
   localparam [OPND_W-1:0] K_ONE = 6'd32;
