@@ -677,7 +677,7 @@ Takes ``log_sb_*``, ``cfg_bank_param``, ``cfg_bank_ref`` and ``cfg_vector_en``. 
 
 Each job is read from the subband store in three passes. The means pass forms the weighted sums of x and y, the moments pass the moments about the rounded means, and the residual pass the weighted squares of the residuals about the fitted curve. After each pass a solve runs a short program on a pipelined floating-point multiplier and adder and a restoring divider, and converts its results to fixed point for the next pass or for the record. The spectral fit reads the subbands whose flags are 0 apart from ARRIVAL.
 
-Both solves are built on one sequencer, ``hvf_fit_engine``. It fetches one instruction a cycle from the program of its solve and issues in order, holding an instruction while a source or its destination is pending in the scoreboard or while the divider is busy. It contains the register file of 32 floating-point registers, the count of conversions and roots in flight, and the multiplier, adder, divider, the load and store conversions and the square root. A program ends when its end instruction is reached with nothing pending, or after a failed determinant check. Each solve (``hvf_fit_solve`` and ``hvf_fit_dm_solve``) keeps only its program, the constants and moment sums that its operands select, the fraction bits of each conversion, and its result fields. Operand codes 32 and above name the constants of the solve and never wait on the scoreboard.
+Both solves are built on one sequencer, ``hvf_fit_engine``. It fetches one instruction a cycle from the program of its solve and issues in order, holding an instruction while a source or its destination is pending in the scoreboard or while the divider is busy. It contains the register file of 32 floating-point registers, the count of conversions and roots in flight, and the multiplier, adder, divider, the load and store conversions and the square root. A program ends when its end instruction is reached with nothing pending, or after a failed determinant check. Each solve (``hvf_fit_solve`` and ``hvf_fit_dm_solve``) keeps only its program, the constants and moment sums that its operands select, the fraction bits of each conversion, and its result fields. Operand codes 32 and above name the constants of the solve and never wait on the scoreboard. The float format, the instruction fields and the operation codes are the localparams of ``rtl/include/hvf_fit_isa.vh``, which the engine and both solves include.
 
 In linear mode the DM fit is fed in the same three passes by its own accumulators (``hvf_fit_dm_moments``) and has its own solve (``hvf_fit_dm_solve``) with a second instance of the engine. It reads the subbands with no flag at all, with the arrival weight aligned once to the largest arrival exponent among them. The delay constant of subband j is taken from slice ``b * HVF_SB_MAX + j`` of ``cfg_bank_ref`` for the job's bank b, in the cycle of the store read.
 
