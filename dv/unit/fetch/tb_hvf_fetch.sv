@@ -335,6 +335,9 @@ module tb_hvf_fetch;
   int slot_job[2] = '{-1, -1};
   int next_slot = 0;
 
+  // stale marks of the delay unit
+  bit [HVF_SLOTS-1:0] stale_drive = '0;
+
   // knobs
   int ar_ready_pct = 100;
   int ar_ready_run = 0;
@@ -696,10 +699,8 @@ module tb_hvf_fetch;
     for (int k = 0; k < 2; k++) begin
       int j;
       j = slot_job[k];
-      if (j >= 0 && !jobs[j].ended && jobs[j].beam == e.beam && jobs[j].gen != e.gen) begin
-        dly_slot_stale[k] <= 1'b1;
-        if (jobs[j].t_stale < 0) jobs[j].t_stale = cyc + 1;
-      end
+      if (j >= 0 && !jobs[j].ended && jobs[j].beam == e.beam && jobs[j].gen != e.gen)
+        stale_drive[k] = 1'b1;
     end
     h.t = cyc + 1;
     h.started = e.started;
@@ -1257,6 +1258,21 @@ module tb_hvf_fetch;
     end
   endtask
 
+  // the mark as the fetch samples it at this edge, owned by the slot's job from its first
+  // accepted span
+  task automatic observe_stale();
+    for (int k = 0; k < 2; k++) begin
+      int j;
+      j = slot_job[k];
+      if (j >= 0 && !jobs[j].ended && jobs[j].spans_sent > 0) begin
+        if (dly_slot_stale[k] !== stale_drive[k])
+          fail($sformatf("slot %0d stale mark %b, the delay unit's is %b", k, dly_slot_stale[k],
+                         stale_drive[k]));
+        if (dly_slot_stale[k] === 1'b1 && jobs[j].t_stale < 0) jobs[j].t_stale = cyc;
+      end
+    end
+  endtask
+
   function automatic bit allowed_rows(input span_t s);
     return !stale_at(s.job, s.first_abs, s.last_abs, s.t_acc) &&
         !future_at(s.job, s.last_abs, cyc) && !gen_bad_at(s.job, s.t_acc);
@@ -1286,6 +1302,7 @@ module tb_hvf_fetch;
     end
     if (rst_n) begin
       if (!m_axi_rready) fail("rready low outside reset");
+      observe_stale();
       check_beat();
       if (n_beats != seen_beats) begin
         seen_beats = n_beats;
@@ -1307,6 +1324,9 @@ module tb_hvf_fetch;
       drive_ring();
       drive_span();
       drive_credit();
+      // the whole vector in one assignment, because Verilator can keep only the last of two
+      // runs of one bit-select nonblocking assignment in a time step
+      dly_slot_stale <= stale_drive;
     end else begin
       if (m_axi_rready || m_axi_arvalid || fch_bt_valid) fail("port active in reset");
     end
@@ -1346,7 +1366,7 @@ module tb_hvf_fetch;
     jid = plan_job(beam, max_rows, s, future);
     if (jid >= 0) begin
       slot_job[s] = jid;
-      dly_slot_stale[s] <= 1'b0;
+      stale_drive[s] = 1'b0;
     end
   endtask
 
@@ -1359,7 +1379,7 @@ module tb_hvf_fetch;
       s = take_slot();
     end
     slot_job[s] = plan_fixed_job(beam, s, first_abs, base_rows, tail);
-    dly_slot_stale[s] <= 1'b0;
+    stale_drive[s] = 1'b0;
   endtask
 
   // the newest layout goes to the bank the layout before the current one used, once its
@@ -1452,6 +1472,7 @@ module tb_hvf_fetch;
     msk_credit_valid <= 1'b0;
     ing_bump_busy <= 1'b0;
     dly_slot_stale <= '0;
+    stale_drive = '0;
     send_busy = 1'b0;
     send_queue.delete();
     events.delete();
@@ -1516,12 +1537,13 @@ module tb_hvf_fetch;
       end
       slot_job[0] = jobs.size() - 1;
       jobs[jobs.size()-1].slot = 0;
-      dly_slot_stale <= '0;
+      stale_drive = '0;
     end
     restart(1, 32'd5000);
     rst_n = 1'b1;
     drive_span();
     drive_ring();
+    dly_slot_stale <= stale_drive;
   endtask
 
   initial begin
@@ -1574,7 +1596,7 @@ module tb_hvf_fetch;
         send_queue.push_back(spans.size() - 1);
       end
       slot_job[s] = jid;
-      dly_slot_stale[s] <= 1'b0;
+      stale_drive[s] = 1'b0;
       rate_job = jid;
       rate_on  = 1'b1;
     end
