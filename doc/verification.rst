@@ -249,10 +249,12 @@ range is reported as ``dm_offset_limit`` (0.505 DM code at the survey
 configuration). The other accuracy cases place bursts on whole rows at the
 nearest-mode delays in window entry 7, without an offset.
 
-The three survey cases give entries 7 and 8 a tail of 2 rows (parameter
-``tails``) and the bank a SCALE table that follows f^-4, from 0.41 at the
-top subband to 1.0 at the lowest, so ``X_j`` is 1 or 2 and every subband
-of a job has its own ``W_j``. The bursts themselves are not scattered, so
+The survey cases run without tails, as use case 1 states them. Their
+stimulus with tails runs as ``accuracy-survey-tail``, ``accuracy-tail``
+and ``accuracy-linear-tail``, with the same seeds. These give entries 7
+and 8 a tail of 2 rows (parameter ``tails``) and the bank a SCALE table
+that follows f^-4, from 0.41 at the top subband to 1.0 at the lowest, so
+``X_j`` is 1 or 2 and every subband of a job has its own ``W_j``. The bursts themselves are not scattered, so
 the tail adds noise and no signal, and more bursts fall below the S/N
 floor than without it. Bursts on one beam are spaced further apart by
 ``X_max``.
@@ -317,10 +319,11 @@ as ``snr_lowest`` and the number of bursts left out as
 
 The DM pull depends only on the exact sums, which the block must
 reproduce, so the model alone gives its float64 value before a run. The
-three survey cases pass with tails and with the figures below, all three
-in the simulator: ``accuracy-survey`` in ``make test`` in 222 s (191 s for
-the same case without tails), and ``accuracy`` and ``accuracy-linear`` with
-``TOP_LONG_SIM=sim make top-long`` in 18 minutes each.
+survey cases and their tailed twins pass with the figures below, all in
+the simulator on one RTL, on a machine of eight cores shared with other
+runs: ``accuracy-survey`` and ``accuracy-survey-tail`` in ``make test`` in
+241 s and 263 s, and the four cases of ``make top-long`` with
+``TOP_LONG_SIM=sim`` in 73 to 80 minutes each.
 
 .. list-table::
    :header-rows: 1
@@ -329,6 +332,58 @@ the same case without tails), and ``accuracy`` and ``accuracy-linear`` with
      - ``accuracy-survey``
      - ``accuracy``
      - ``accuracy-linear``
+   * - ``index_worst``, ``error_worst_rel``
+     - 1.1e-5, 9.1e-5
+     - 1.6e-5, 9.2e-5
+     - 1.3e-5, 1.0e-4
+   * - ``snr_lowest``, ``bursts_rejected``
+     - 5.057, 16
+     - 5.009, 174
+     - 5.001, 147
+   * - ``tau_worst_of_bound``, ``err_tau_worst_of_bound``
+     - 0.495, 0.455 (4,000 arrivals)
+     - 0.500, 0.471 (32,000 arrivals)
+     - 0.499, 0.433 (32,000 arrivals)
+   * - ``dm_offset_worst_of_error``, ``arrival_offset_worst_of_error``
+     - 6.0e-4, 8.8e-4
+     - 8.6e-4, 1.1e-3
+     - 7.8e-4, 1.5e-3
+   * - ``dm_error_worst_rel``, ``arrival_error_worst_rel``
+     - 4.9e-4, 5.3e-4
+     - 6.1e-4, 8.4e-4
+     - 6.0e-4, 9.3e-4
+   * - ``dm_chi2_worst_of_bound``
+     - 0.015
+     - 0.021
+     - 0.023
+   * - ``dm_pull_rms`` and ``dm_pull_rms_block``
+     - 0.922 and 0.922 (200 fits)
+     - 1.006 and 1.006 (1,000 fits)
+     - 0.978 and 0.978 (2,000 fits)
+   * - ``dm_pull_mean``, ``arrival_pull_rms``
+     - 0.092, 0.943
+     - 0.026, 1.019
+     - 0.009, 0.976
+   * - ``index_offset_nearest_mean``, ``_rms``
+     - 0.058, 0.243 (50 results)
+     - 0.053, 0.289 (1,000 results)
+     -
+   * - ``index_offset_linear_mean``, ``_rms``
+     - -0.035, 0.204 (200 results)
+     - -0.016, 0.257 (1,000 results)
+     - 0.003, 0.259 (2,000 results)
+   * - ``arrival_bias_nearest``
+     - -0.006 rows (800 subbands)
+     - -0.004 rows (16,000 subbands)
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``accuracy-survey-tail``
+     - ``accuracy-tail``
+     - ``accuracy-linear-tail``
    * - ``index_worst``, ``error_worst_rel``
      - 1.2e-5, 6.5e-5
      - 1.6e-5, 7.3e-5
@@ -378,14 +433,14 @@ The bursts of these cases are not scattered. The fitted index of scattered
 bursts, with the tail off and on, is measured by ``make top-tail-scatter``
 and given under Scattered bursts below.
 
-In nearest mode the box of ``accuracy-survey`` fills the on rows of its
-window, and its centroid lies ``X_j / 2`` rows before the middle of
+In nearest mode the box of ``accuracy-survey-tail`` fills the on rows of
+its window, and its centroid lies ``X_j / 2`` rows before the middle of
 ``W_j``, which is exactly the ARRIVAL threshold with E of one row, so 283
 of the 800 measured nearest-mode subbands are flagged ARRIVAL. Because tau
 is taken from the middle of ``W_j`` and the true arrival from the middle of
 on, ``arrival_bias_nearest`` adds ``X_j / 2`` to the block's tau before the
-difference is taken. The figures of ``accuracy`` are those of a run in the
-simulator on the final RTL, with this correction.
+difference is taken. Without tails ``X_j`` is 0 and the correction adds
+nothing.
 
 .. list-table::
    :header-rows: 1
@@ -415,6 +470,22 @@ simulator on the final RTL, with this correction.
      - yes
      - linear
    * - ``accuracy-survey``
+     - ``make test``
+     - 16 x 256
+     - 250 (25, 25, 100, 100 by phase)
+     - 8
+     - measured, 5 or more
+     - yes
+     - nearest, linear
+   * - ``accuracy-tail``, ``accuracy-linear-tail``
+     - ``make top-long``
+     - 16 x 256
+     - 2,000 each
+     - 8
+     - measured, 5 or more
+     - yes
+     - as ``accuracy`` and ``accuracy-linear``
+   * - ``accuracy-survey-tail``
      - ``make test``
      - 16 x 256
      - 250 (25, 25, 100, 100 by phase)

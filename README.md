@@ -83,17 +83,21 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | arrival tau against `T / (2F)`, log unit, over the whole log-add range and at the largest subband S/N of the weight format | 0.50 of its tolerance | `2^-18 |tau| + 2^-16` rows | `make test-tb_hvf_log` |
 | arrival weight `w_tau` and arrival error against float64, the same stimulus | 0.69 x 2^-16 relative; 0.50 of its tolerance | 2^-12 relative; 2^-12 relative + 2^-16 rows | `make test-tb_hvf_log` |
 | DM offset, arrival offset, their errors and the DM chi-square, fit unit, against a float64 fit of the same arrivals | 2e-5 relative worst | 2% of the error; 2%; 2% + 0.01 | `make test-tb_hvf_fit` |
-| index against the float64 fit, 2,000 injected bursts at the survey configuration, 1,000 in each delay mode, both fit modes, window entries with a tail of 2 rows and SCALE following f^-4 | 1.6e-5 worst | 0.005 | `make top-long` (top-accuracy) |
-| index error against the float64 fit, the same 2,000 bursts | 7.3e-5 worst relative | 2% | `make top-long` (top-accuracy) |
-| index and index error against the float64 fit, 2,000 bursts in linear delay mode, both fit modes, the same tails | 1.5e-5 and 7.7e-5 relative worst | 0.005 and 2% | `make top-long` (top-accuracy-linear) |
-| the same bursts, each injected at a DM that differs from the candidate's by a random fraction of a code: tau and the arrival error of 32,000 subbands against `T / (2F)` and float64 | 0.50 and 0.39 of their tolerances worst, T exact | 1 | `make top-long` (top-accuracy-linear) |
-| the same bursts: DM offset and arrival offset against the float64 DM fit of the same arrivals, in units of their float64 errors; their errors; the DM chi-square | 7.1e-4 and 1.1e-3 worst; 4.1e-4 and 7.2e-4 relative worst; 0.021 of its tolerance | 0.02, 0.02; 2%; 2% + 0.01 | `make top-long` (top-accuracy-linear) |
-| the same bursts: pull rms of the float64 DM offset against the injected one, and of the block's | 1.025 and 1.025 (2,000 fits) | float64 from 0.8 to 1.25; the block's reported | `make top-long` (top-accuracy-linear) |
-| nearest-mode arrival bias (tau, moved to the middle of on by half the subband's tail, minus the box's offset in the window, mean over measured subbands) | 0.068 rows (16,000 subbands) | reported | `make top-long` (top-accuracy) |
-| the 250-burst subset of `make test` with the same tails (50 bursts in nearest mode, 200 in linear mode): tau and arrival error of their tolerances; DM offset in units of its error; DM pull rms, float64 and block; nearest-mode arrival bias | 0.48 and 0.43; 6.0e-4; 1.032 and 1.032 (200 fits); 0.070 rows (800 subbands) | 1; 0.02; reported | `make top-accuracy-survey` |
+| index against the float64 fit, 2,000 injected bursts at the survey configuration, 1,000 in each delay mode, both fit modes, without tails | 1.6e-5 worst | 0.005 | `make top-long` (top-accuracy) |
+| index error against the float64 fit, the same 2,000 bursts | 9.2e-5 worst relative | 2% | `make top-long` (top-accuracy) |
+| index and index error, the same stimulus with a tail of 2 rows on the window entries and SCALE following f^-4 | 1.6e-5 and 7.3e-5 relative worst | 0.005 and 2% | `make top-long` (top-accuracy-tail) |
+| index and index error against the float64 fit, 2,000 bursts in linear delay mode, both fit modes, without tails; the same with the tails above | 1.3e-5 and 1.0e-4 relative worst; 1.5e-5 and 7.7e-5 | 0.005 and 2% | `make top-long` (top-accuracy-linear, top-accuracy-linear-tail) |
+| the same bursts, each injected at a DM that differs from the candidate's by a random fraction of a code: tau and the arrival error of 32,000 subbands against `T / (2F)` and float64, without and with tails | 0.50 and 0.43; 0.50 and 0.39 of their tolerances worst, T exact | 1 | `make top-long` (top-accuracy-linear, top-accuracy-linear-tail) |
+| the same bursts: DM offset and arrival offset against the float64 DM fit of the same arrivals, in units of their float64 errors; their errors; the DM chi-square, without tails | 7.8e-4 and 1.5e-3 worst; 6.0e-4 and 9.3e-4 relative worst; 0.023 of its tolerance | 0.02, 0.02; 2%; 2% + 0.01 | `make top-long` (top-accuracy-linear) |
+| the same with tails | 7.1e-4 and 1.1e-3; 4.1e-4 and 7.2e-4; 0.021 | the same | `make top-long` (top-accuracy-linear-tail) |
+| the same bursts: pull rms of the float64 DM offset against the injected one, and of the block's, without and with tails | 0.978 and 0.978; 1.025 and 1.025 (2,000 fits each) | float64 from 0.8 to 1.25; the block's reported | `make top-long` (top-accuracy-linear, top-accuracy-linear-tail) |
+| nearest-mode arrival bias (tau, moved to the middle of on by half the subband's tail, minus the box's offset in the window, mean over measured subbands), without and with tails | -0.004 and 0.068 rows (16,000 subbands each) | reported | `make top-long` (top-accuracy, top-accuracy-tail) |
+| the 250-burst subset of `make test` (50 bursts in nearest mode, 200 in linear mode), without tails: index and index error; tau and arrival error of their tolerances; DM offset in units of its error; DM pull rms, float64 and block; nearest-mode arrival bias | 1.1e-5 and 9.1e-5 relative; 0.50 and 0.45; 6.0e-4; 0.922 and 0.922 (200 fits); -0.006 rows (800 subbands) | 0.005 and 2%; 1; 0.02; reported | `make top-accuracy-survey` |
+| the same subset with the tails above | 1.2e-5 and 6.5e-5 relative; 0.48 and 0.43; 6.0e-4; 1.032 and 1.032 (200 fits); 0.070 rows (800 subbands) | the same | `make top-accuracy-survey-tail` |
 | DM offset sweep at high S/N, linear mode: recovered minus injected offset, rms and largest, against a mean error; slope; nearest-mode arrival bias at most | 0.0026 and 0.0067 DM codes against 0.0033; 1.001; 0.12 rows (linear 0.022) | reported | `make top-arrival-dm-sweep` |
-| lowest per-subband S/N of those bursts, measured by the reference model | 5.001 and 5.011 | 5 or more | `make top-long` (top-accuracy, top-accuracy-linear) |
-| fitted index minus injected index, mean and rms | nearest 0.131 and 0.340 (1,000 bursts), linear -0.004 and 0.275 (2,000 bursts) | reported only | `make top-long` (top-accuracy, top-accuracy-linear) |
+| lowest per-subband S/N of those bursts, measured by the reference model, without tails and with them | 5.009 and 5.001; 5.001 and 5.011 | 5 or more | `make top-long` (top-accuracy, top-accuracy-linear; top-accuracy-tail, top-accuracy-linear-tail) |
+| fitted index minus injected index, mean and rms, without tails | nearest 0.053 and 0.289 (1,000 bursts), linear 0.003 and 0.259 (2,000 bursts) | reported only | `make top-long` (top-accuracy, top-accuracy-linear) |
+| the same with tails | nearest 0.131 and 0.340 (1,000 bursts), linear -0.004 and 0.275 (2,000 bursts) | reported only | `make top-long` (top-accuracy-tail, top-accuracy-linear-tail) |
 | scattered bursts (box of 2 rows, index -3 to +3, scattering time 0.5 to 4 rows at the lowest channel, f^-4): fluence kept in the lowest subband, tail off and on | 0.988, 0.865, 0.614 and 0.345 off; 1.012, 0.999, 0.977 and 0.944 on (at 0.5, 1, 2 and 4 rows) | reported | `make top-tail-scatter` |
 | the same bursts: fitted minus injected index, tail off and on, and its rms over every scattering time | +0.082, +0.614, +1.706 and +3.014 off; -0.001, +0.020, -0.010 and -0.029 on; rms 1.77 off and 0.16 on | reported | `make top-tail-scatter` |
 | directed tail cases: BAD_PARAM at `on + TAIL` one row past the largest window and acceptance at it, a refused SCALE above 1.0, TOO_LONG and FUTURE from the tail alone, a candidate waiting for its last tail row, a row range from the largest active SCALE, tail rows across the ring wrap, hit by a gap (35 subbands flagged GAP) and by a race, and W of 2 from on 1 in linear mode | every outcome as the model and the specification give | pass | `make top-tail-window`, `top-tail-admission`, `top-tail-wait`, `top-tail-scale`, `top-tail-wrap`, `top-tail-gap`, `top-tail-race`, `top-tail-race-linear`, `top-tail-linear-w2` |
@@ -143,4 +147,5 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions and the full-traffic scoreboard (`make formal`, [doc/formal.rst](doc/formal.rst)).
 - One path from a stream port reaches `hvf_cfg` in its acceptance cycle, from `s_axis_cand_tvalid` to the reference counts, because the specification takes a candidate's bank reference in the cycle it is accepted and the bank isolation proof relies on it. A record's reference now retires from a register, and the smallest margin of the whole-top layout is +71 ps from `penable` at WC. The whole-top layout of the tail passed on its third run: the first stopped in the floorplan on a power-grid channel, and the second missed setup at WC by 130 ps on the write address slice behind `m_axi_awready`, which led to the register slices that take their words in turn ([doc/layout.rst](doc/layout.rst)). The narrow and wide builds were not laid out, and KLayout DRC and LVS of the merged GDS, IR drop and the equivalence and gate-level run of the whole routed top were not run ([doc/layout.rst](doc/layout.rst)).
 - The top-level tests of `make test` run in Verilator only inside `make coverage` or with `TOP_SIM=verilator`; those of `make top-long` run in Verilator unless `TOP_LONG_SIM` says otherwise. `make coverage` runs the default build without the random-initial-state test and the long runs. Of the full-traffic seeds it runs the six short seeds of the default build, and the narrow and wide seeds only with `COVERAGE_ALL=1`.
+- The block model of the testbench (`dv/model/hvf_block.py`) takes no invalid-range entry for a row whose packet falls in the band where the specification allows the row buffer either to take it or to refuse it, unless a gap comes directly before it, while the block takes an entry when it refuses such a row. Its range table can then hold fewer entries than the block's and retire a range later. `top-rowbuf-place` keeps its refusals within the table's 32 entries, so no test has met it.
 - The full-traffic scoreboard counts an event in a counter read only from 5 cycles before the read completes, as the specification states, and does not check TABLE on a token subband, which the specification does not settle. It treats a candidate whose `s_axis_cand_tready` is high again at the fourth edge after its acceptance as one that did not wait, because a wait that ends within the three cycles in which tready is low after every intake is not seen at the ports (a candidate seen to wait is checked against the pointers of every edge up to the return of tready, as `top-intake-wait` shows). A job dropped with GENERATION from the queue can still claim bursts that returned within 4 cycles before its generation changed, because the specification gives no latency for the return check, and a row that is never written near a bump is placed by cycle order when none of the next four packets of its beam is written. None of these occurred in the runs.
