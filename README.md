@@ -140,7 +140,7 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 
 - Read-data use for back-to-back DM 0 jobs with the shortest window is 0.19 (`make top-throughput-short`), below the 0.85 target, which is met at the largest DM and window (printed as 1 at the survey configuration in both delay modes, 0.903 with 32-channel subbands). Short jobs are limited by the delay unit (four channels per cycle, 1,024 cycles for a 4,096-channel job) and by the mask's per-subband passes.
 - The index stays within 0.005 of the float64 fit against the log2 error and the rounding of y (bound 0.0040) for bursts whose weights follow their spectrum on the tested tables. A running power law referenced far outside its band with a curvature above 20 (0.0083 at 2 GHz with curvature 30), or weights concentrated on a few adjacent subbands, can exceed it ([doc/fixed_point.rst](doc/fixed_point.rst)).
-- The 250-burst accuracy run of `make test` (`top-accuracy-survey`) holds 50 bursts in nearest mode and 200 in linear mode. The 2,000-burst runs, the survey throughput runs and the long full-traffic seeds are in `make top-long` only, which runs outside `make ci`, in Verilator unless `TOP_LONG_SIM` says otherwise, with two hours for each case. On the RTL with the tail, on a machine of eight cores shared with layouts, `top-throughput` and `top-throughput-linear` passed in Verilator in 54 minutes each, `top-throughput-tail` in 58, `top-throughput-full` in 2, `top-accuracy-8x32` in 7 (index within 1.6e-5 and error within 6.8e-5 relative of the float64 fit), the long traffic seeds in 17 and 11, and `top-accuracy` and `top-accuracy-linear` passed in the event simulator (`TOP_LONG_SIM=sim`) in 18 minutes each. All but `top-accuracy-8x32` ran before the register slices took their words in turn, which leaves every port of the slices cycle for cycle as it was.
+- The 250-burst accuracy runs of `make test` (`top-accuracy-survey` without tails and `top-accuracy-survey-tail` with them) hold 50 bursts in nearest mode and 200 in linear mode. The 2,000-burst runs, the survey throughput runs and the long full-traffic seeds are in `make top-long` only, which runs outside `make ci`, in Verilator unless `TOP_LONG_SIM` says otherwise, with two hours for each case. Every figure of these runs in the table above was measured on this RTL, on a machine of eight cores shared with other builds and tests: `top-throughput`, `top-throughput-linear` and `top-throughput-tail` passed in Verilator in 112, 113 and 117 minutes, within 3 to 9 minutes of their limit, `top-throughput-full` in 18, `top-accuracy-8x32` in 28 (index within 1.6e-5 and error within 6.8e-5 relative of the float64 fit), the long traffic seeds in 58 and 52, and `top-accuracy`, `top-accuracy-linear`, `top-accuracy-tail` and `top-accuracy-linear-tail` in the event simulator (`TOP_LONG_SIM=sim`) in 73 to 80 minutes each. The throughput runs need a less loaded machine, or a longer `TOP_LONG_TIMEOUT`, to finish with room to spare.
 - The tolerance of tau (`2^-18 |tau| + 2^-16` rows) does not by itself keep the DM offset within 2% of its error once the arrival errors of the subbands fall below about 0.003 rows (an S/N several times that of the tests): taus that all sit at their bound, with the sign of their lever arm, could move the offset by more than that. The block's taus stay within half their bound, and the worst DM offset of every run is within 0.2% of its error.
 - A running-power-law job with exactly two usable subbands, which the spectral fit ends at once as SINGULAR, now runs the passes of the DM fit in linear mode, about 240 cycles. On the fit unit's stream of random flags this costs the narrow build's shortest jobs 4.5% of the fit's rate. The throughput cases of the README, whose jobs use both fits or neither, are within 2% of their earlier figures.
 - The host's edge margin is about half the boxcar width plus a row in linear mode, so a window no wider than its pulse flags every measured subband ARRIVAL and leaves the DM fit empty. Most older directed tests place boxes as wide as the window, so they check ARRIVAL and DM_SINGULAR only; the DM fit itself is checked by the `arrival-*` cases, the accuracy runs and the full-traffic seeds, whose edge margins are drawn smaller.
