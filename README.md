@@ -132,7 +132,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | the same run, all paths including ports: worst setup at WC and BC, worst hold at WC and BC | +71 ps (`penable` to the table index register of `hvf_cfg`) and +816 ps, +71 ps and +34 ps | 0 or more | `make pnr-whole` |
 | the same run, router violations and open nets | 0 and 0 | 0 | `make pnr-whole` |
 
-The synthesis figure is the synthesis tool's estimate before placement ([doc/synthesis.rst](doc/synthesis.rst)). The unit layout figures are for the ten units laid out one by one, and the whole-top figures for `hvf_top` laid out in one run, which times every path between units and every port against its budget ([doc/layout.rst](doc/layout.rst)). Every port of `hvf_top` is driven from a register or lands on one, with at most a short decode between, as the microarchitecture lists. The narrow and wide builds were not laid out. The layouts, the routed equivalence and the gate-level runs were made before the constants of the fit's solve engine moved into an include file and were not run again. That change leaves every output of `tb_hvf_fit` cycle for cycle the same in all five of its builds, and `make synth` gives the same slack and cell count (+3.5 ps, 693,691 cells) before and after it.
+The synthesis figure is the synthesis tool's estimate before placement ([doc/synthesis.rst](doc/synthesis.rst)). The unit layout figures are for the ten units laid out one by one, and the whole-top figures for `hvf_top` laid out in one run, which times every path between units and every port against its budget ([doc/layout.rst](doc/layout.rst)). Every port of `hvf_top` is driven from a register or lands on one, with at most a short decode between, as the microarchitecture lists. The narrow and wide builds were not laid out. The layouts, the routed equivalence and the gate-level runs were made before the constants of the fit's solve engine moved into an include file and were not run again. That change leaves every output of `tb_hvf_fit` cycle for cycle the same in all five of its builds, and `make synth` on this RTL gives the slack of the run before it (+3.5 ps, with 693,691 cells).
 
 ## Known issues
 
