@@ -105,6 +105,14 @@ def range_pairs(s, p):
     admit_c = [probe(beam, oldest_after_c[beam], DM if beam == 1 else 0, index=1.5 - beam)
                for beam in PROBED]
 
+    # counter 1, then each beam's row before its oldest valid and the admitted probes
+    def probe_oldest(oldest, admitted):
+        s.wait_ingest()
+        s.counters([m.CNT_INVALID_RANGE])
+        expired = [s.candidate(beam, oldest[beam] - 1 + lead, 0, WCODE) for beam in PROBED]
+        s.candidates(expired + admitted)
+        s.wait_records()
+
     # step a: 32 pairs, no retirement
     for unit in range(UNITS):
         for beam in PROBED:
@@ -117,12 +125,7 @@ def range_pairs(s, p):
     # step b: more ranges retire as many of the oldest pairs
     fillers = Fillers(sky)
     s.packets(fillers.pairs(RETIRED))
-    s.wait_ingest()
-    s.counters([m.CNT_INVALID_RANGE])
-    expired = [s.candidate(beam, oldest_after_b[beam] - 1 + lead, 0, WCODE)
-               for beam in PROBED]
-    s.candidates(expired + admit_b)
-    s.wait_records()
+    probe_oldest(oldest_after_b, admit_b)
 
     # step c: the lap leaves the lapped beam's pairs dead, so they go before the oldest live;
     # with the lap's own short row, two of the new ranges retire live pairs
@@ -132,12 +135,7 @@ def range_pairs(s, p):
     s.wait_ingest()
     dead = UNITS - 1
     s.packets(fillers.pairs(dead - 1 + 2))
-    s.wait_ingest()
-    s.counters([m.CNT_INVALID_RANGE])
-    expired = [s.candidate(beam, oldest_after_c[beam] - 1 + lead, 0, WCODE)
-               for beam in PROBED]
-    s.candidates(expired + admit_c)
-    s.wait_records()
+    probe_oldest(oldest_after_c, admit_c)
     s.counters([m.CNT_INVALID_RANGE, m.CNT_SHORT, m.CNT_LONG, m.CNT_ADMIT, m.CNT_GAP,
                 m.CNT_DROP_REASON0 + m.DROP_EXPIRED])
 
