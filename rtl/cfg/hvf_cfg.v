@@ -286,9 +286,7 @@ module hvf_cfg (
     if (!rst_n) begin
       ap_go_q          <= 1'b0;
       ap_word_q        <= {OB_AW{1'b0}};
-      ap_bank_q        <= 1'b0;
       ap_write_q       <= 1'b0;
-      ap_wdata_q       <= {HVF_APB_DW{1'b0}};
       ap_bad_q         <= 1'b0;
       ap_own_q         <= 1'b0;
       ap_fwd_q         <= 1'b0;
@@ -314,14 +312,11 @@ module hvf_cfg (
       ap_tbl_logfreq_q <= 1'b0;
       ap_tbl_gain_q    <= 1'b0;
       ap_tbl_mask_q    <= 1'b0;
-      ap_tbl_index_q   <= {HVF_CH_W{1'b0}};
     end else begin
       ap_go_q <= ap_capture;
       if (ap_capture) begin
         ap_word_q        <= paddr[OB_AW+1:2];
-        ap_bank_q        <= paddr[16];
         ap_write_q       <= pwrite;
-        ap_wdata_q       <= pwdata;
         ap_bad_q         <= ap_bad;
         ap_own_q         <= ap_own;
         ap_fwd_q         <= ap_fwd;
@@ -347,8 +342,17 @@ module hvf_cfg (
         ap_tbl_logfreq_q <= ap_in_bank & ap_t_logfreq;
         ap_tbl_gain_q    <= ap_in_bank & ap_t_gain;
         ap_tbl_mask_q    <= ap_in_bank & ap_t_mask;
-        ap_tbl_index_q   <= ap_tbl_index;
       end
+    end
+  end
+
+  // bank, index and data of a table access carry no reset, so that a reset falling
+  // in the cycle of a table write moves only the enables of the retained macros
+  always @(posedge clk) begin
+    if (ap_capture) begin
+      ap_bank_q      <= paddr[16];
+      ap_wdata_q     <= pwdata;
+      ap_tbl_index_q <= ap_tbl_index;
     end
   end
 

@@ -77,6 +77,7 @@ module hvf_cfg_tbl (
   output wire [HVF_GAIN_W-1:0] cfg_gain_rd_data;
 
   reg [1:0] eng_state_q;
+  reg [1:0] eng_step_q;
   reg eng_delay_q;
   reg eng_logfreq_q;
   reg eng_gain_q;
@@ -96,9 +97,15 @@ module hvf_cfg_tbl (
   wire eng_gain = eng_idle ? tbl_start_gain : eng_gain_q;
   wire eng_mask = eng_idle ? tbl_start_mask : eng_mask_q;
   wire eng_write = eng_idle ? tbl_write : eng_write_q;
-  wire eng_bank = eng_idle ? tbl_bank : eng_bank_q;
-  wire [INDEX_W-1:0] eng_index = eng_idle ? tbl_index : eng_index_q;
-  wire [HVF_APB_DW-1:0] eng_wdata = eng_idle ? tbl_wdata : eng_wdata_q;
+
+  // bank, address and data of the macros are selected by a copy of the state that
+  // has no reset, because the tables keep their contents over a reset and a reset
+  // that clears the select would move them under a write enable still high
+  wire eng_step_idle = (eng_step_q == ENG_IDLE);
+  wire eng_step_odd = (eng_step_q == ENG_STEP1);
+  wire eng_bank = eng_step_idle ? tbl_bank : eng_bank_q;
+  wire [INDEX_W-1:0] eng_index = eng_step_idle ? tbl_index : eng_index_q;
+  wire [HVF_APB_DW-1:0] eng_wdata = eng_step_idle ? tbl_wdata : eng_wdata_q;
 
   // ram read data of the bank in hand
   wire [DLY_WIDTH-1:0] eng_dly_rdata[0:BANKS-1];
@@ -130,7 +137,8 @@ module hvf_cfg_tbl (
     eng_state_next                                    = eng_state_q;
     eng_dly_wdata                                     = eng_dly_word;
     eng_lf_wdata                                      = eng_lf_word;
-    eng_gain_wdata                                    = eng_wdata[HVF_GAIN_W-1:0];
+    eng_gain_wdata                                    = eng_step_odd ?
+        eng_wdata[HVF_APB_DW-1:HVF_GAIN_W] : eng_wdata[HVF_GAIN_W-1:0];
     eng_dly_wdata[eng_slice*HVF_CONST_W+:HVF_CONST_W] = eng_wdata[HVF_CONST_W-1:0];
     eng_lf_wdata[eng_slice*HVF_APB_DW+:HVF_APB_DW]    = eng_wdata;
     case (eng_state_q)
@@ -157,11 +165,10 @@ module hvf_cfg_tbl (
           tbl_rdata  = eng_lf_word[eng_slice*HVF_APB_DW+:HVF_APB_DW];
           tbl_done   = 1'b1;
         end else if (eng_gain) begin
-          eng_ram_en     = 1'b1;
-          eng_ram_we     = eng_write;
-          eng_gain_odd   = 1'b1;
-          eng_gain_wdata = eng_wdata[HVF_APB_DW-1:HVF_GAIN_W];
-          tbl_done       = eng_write;
+          eng_ram_en   = 1'b1;
+          eng_ram_we   = eng_write;
+          eng_gain_odd = 1'b1;
+          tbl_done     = eng_write;
         end else begin
           tbl_rdata = eng_mask_rdata[eng_bank];
           tbl_done  = 1'b1;
@@ -188,7 +195,6 @@ module hvf_cfg_tbl (
       eng_gain_q    <= 1'b0;
       eng_mask_q    <= 1'b0;
       eng_write_q   <= 1'b0;
-      eng_bank_q    <= 1'b0;
     end else begin
       eng_state_q <= eng_state_next;
       if (eng_idle && eng_start) begin
@@ -197,13 +203,14 @@ module hvf_cfg_tbl (
         eng_gain_q    <= tbl_start_gain;
         eng_mask_q    <= tbl_start_mask;
         eng_write_q   <= tbl_write;
-        eng_bank_q    <= tbl_bank;
       end
     end
   end
 
   always @(posedge clk) begin
+    eng_step_q <= eng_state_next;
     if (eng_idle && eng_start) begin
+      eng_bank_q  <= tbl_bank;
       eng_index_q <= tbl_index;
       eng_wdata_q <= tbl_wdata;
     end
@@ -215,7 +222,7 @@ module hvf_cfg_tbl (
   // engine addresses
   wire [ DLY_AW-1:0] eng_dly_addr = eng_index[DLY_AW+1:2];
   wire [  LF_AW-1:0] eng_lf_addr = eng_index[LF_AW+1:2];
-  wire [GAIN_AW-1:0] eng_gain_addr = {eng_index[GAIN_AW-2:0], eng_gain_odd};
+  wire [GAIN_AW-1:0] eng_gain_addr = {eng_index[GAIN_AW-2:0], eng_step_odd};
   wire [MASK_AW-1:0] eng_mask_addr = eng_index[MASK_AW-1:0];
 
   // read port addresses
@@ -227,27 +234,54 @@ module hvf_cfg_tbl (
   wire [LF_AW-1:0] rp_lf_addr = msk_tbl_rd_addr[LF_AW-1:0];
   wire [DLY_AW-1:0] rp_dly_addr = dly_const_rd_addr[DLY_AW-1:0];
 
-  // tables of each bank; the read ports win, which the bank rules make conflict-free
+  // macro pins of each bank
+  wire [        BANKS-1:0] dly_en;
+  wire [        BANKS-1:0] dly_we;
+  wire [ BANKS*DLY_AW-1:0] dly_addr;
+  wire [        BANKS-1:0] lf_en;
+  wire [        BANKS-1:0] lf_we;
+  wire [  BANKS*LF_AW-1:0] lf_addr;
+  wire [        BANKS-1:0] gain_en;
+  wire [        BANKS-1:0] gain_we;
+  wire [BANKS*GAIN_AW-1:0] gain_addr;
+  wire [        BANKS-1:0] mask_en;
+  wire [        BANKS-1:0] mask_we;
+  wire [BANKS*MASK_AW-1:0] mask_addr;
+
+  // tables of each bank; the read ports win, which the bank rules make conflict-free.
+  // a write enable is raised only on the macro that the engine writes, so that a
+  // reset can only lower it
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire rp_dly_hit = dly_const_rd_en & (dly_const_rd_bank == bank);
       wire rp_msk_hit = msk_tbl_rd_en & (msk_tbl_rd_bank == bank);
       wire eng_hit = eng_ram_en & (eng_bank == bank);
+      wire eng_wr = eng_ram_we & (eng_bank == bank);
 
-      wire dly_en = rp_dly_hit | (eng_hit & eng_delay);
-      wire lf_en = rp_msk_hit | (eng_hit & eng_logfreq);
-      wire gain_en = rp_msk_hit | (eng_hit & eng_gain);
-      wire mask_en = rp_msk_hit | (eng_hit & eng_mask);
+      assign dly_en[bank] = rp_dly_hit | (eng_hit & eng_delay);
+      assign lf_en[bank] = rp_msk_hit | (eng_hit & eng_logfreq);
+      assign gain_en[bank] = rp_msk_hit | (eng_hit & eng_gain);
+      assign mask_en[bank] = rp_msk_hit | (eng_hit & eng_mask);
+
+      assign dly_we[bank] = eng_wr & eng_delay & ~rp_dly_hit;
+      assign lf_we[bank] = eng_wr & eng_logfreq & ~rp_msk_hit;
+      assign gain_we[bank] = eng_wr & eng_gain & ~rp_msk_hit;
+      assign mask_we[bank] = eng_wr & eng_mask & ~rp_msk_hit;
+
+      assign dly_addr[bank*DLY_AW+:DLY_AW] = rp_dly_hit ? rp_dly_addr : eng_dly_addr;
+      assign lf_addr[bank*LF_AW+:LF_AW] = rp_msk_hit ? rp_lf_addr : eng_lf_addr;
+      assign gain_addr[bank*GAIN_AW+:GAIN_AW] = rp_msk_hit ? rp_gain_addr : eng_gain_addr;
+      assign mask_addr[bank*MASK_AW+:MASK_AW] = rp_msk_hit ? rp_mask_addr : eng_mask_addr;
 
       hvf_ram_1p #(
           .WIDTH(DLY_WIDTH),
           .DEPTH(DLY_DEPTH)
       ) u_delay_ram (
           .clk  (clk),
-          .en   (dly_en),
-          .we   (eng_ram_we & ~rp_dly_hit),
-          .addr (rp_dly_hit ? rp_dly_addr : eng_dly_addr),
+          .en   (dly_en[bank]),
+          .we   (dly_we[bank]),
+          .addr (dly_addr[bank*DLY_AW+:DLY_AW]),
           .wdata(eng_dly_wdata),
           .rdata(eng_dly_rdata[bank])
       );
@@ -257,9 +291,9 @@ module hvf_cfg_tbl (
           .DEPTH(LF_DEPTH)
       ) u_logfreq_ram (
           .clk  (clk),
-          .en   (lf_en),
-          .we   (eng_ram_we & ~rp_msk_hit),
-          .addr (rp_msk_hit ? rp_lf_addr : eng_lf_addr),
+          .en   (lf_en[bank]),
+          .we   (lf_we[bank]),
+          .addr (lf_addr[bank*LF_AW+:LF_AW]),
           .wdata(eng_lf_wdata),
           .rdata(eng_lf_rdata[bank])
       );
@@ -269,9 +303,9 @@ module hvf_cfg_tbl (
           .DEPTH(GAIN_DEPTH)
       ) u_gain_ram (
           .clk  (clk),
-          .en   (gain_en),
-          .we   (eng_ram_we & ~rp_msk_hit),
-          .addr (rp_msk_hit ? rp_gain_addr : eng_gain_addr),
+          .en   (gain_en[bank]),
+          .we   (gain_we[bank]),
+          .addr (gain_addr[bank*GAIN_AW+:GAIN_AW]),
           .wdata(eng_gain_wdata),
           .rdata(eng_gain_rdata[bank])
       );
@@ -281,9 +315,9 @@ module hvf_cfg_tbl (
           .DEPTH(MASK_DEPTH)
       ) u_mask_ram (
           .clk  (clk),
-          .en   (mask_en),
-          .we   (eng_ram_we & ~rp_msk_hit),
-          .addr (rp_msk_hit ? rp_mask_addr : eng_mask_addr),
+          .en   (mask_en[bank]),
+          .we   (mask_we[bank]),
+          .addr (mask_addr[bank*MASK_AW+:MASK_AW]),
           .wdata(eng_wdata),
           .rdata(eng_mask_rdata[bank])
       );
