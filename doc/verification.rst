@@ -1350,10 +1350,9 @@ formed twice, by the reference model and by ``dv/top/traffic_arrival.py``
 from its own decode of the TAIL and SCALE writes, and the two must agree.
 The admission checks and the spans take the job's ``X_max`` from the
 largest SCALE of the bank's subbands. TABLE must be set exactly on the subbands with a channel that
-meets the TABLE condition, whatever their other flags, except on a token,
-for which the specification does not say whether TABLE is kept. Without a
-vector, TABLE in the result flags is required when a clipped subband cannot
-be a token and allowed when it can. RACE on a subband whose beats were all right is
+meets the TABLE condition, whatever their other flags, tokens included.
+Without a vector, TABLE in the result flags is required when a subband is
+clipped. RACE on a subband whose beats were all right is
 accepted only when, by the record, ``issued`` had passed the burst's oldest
 row by more than ``RING_DEPTH``, ``oldest valid`` had passed it or the
 generation had ended. The fit is compared with a float64 fit of the block's
@@ -1484,6 +1483,9 @@ figures below, which it also appends to ``figures.txt``.
        after the intake allow
    * - ``subbands_exact``
      - subbands compared exactly with the reference model
+   * - ``token_subbands_table_set``, ``token_subbands_table_clear``
+     - tokens whose TABLE was checked, with a channel that meets the TABLE
+       condition and without one
    * - ``tail_subbands_exact_MODE``
      - subbands with a nonzero tail X_j compared exactly, per delay mode
    * - ``scale_writes_above_one``

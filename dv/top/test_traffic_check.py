@@ -319,9 +319,10 @@ class Emulator:
             issued = []
             self.bursts_of[cand.tag].append(issued)
             rows = [m.seq_add(cand.seq, off) for off in range(lo, hi + 1)]
+            table = m.FLAG_TABLE if clipped[j * SB_CHANNELS:(j + 1) * SB_CHANNELS].any() else 0
             if any((cand.beam, r) in self.invalid for r in rows):
                 sb = m.SubbandResult()
-                sb.flags = m.FLAG_GAP
+                sb.flags = m.FLAG_GAP | table
                 sb.t = 0
                 sb.arrival = ta.Arrival()
                 subbands.append(sb)
@@ -359,8 +360,8 @@ class Emulator:
                 plain = m.integrate_subband(bank, cand.beam, cand, WINDOW, delays, j,
                                             lambda r, beam=cand.beam: self.rows[(beam, r)])
                 self.untailed.setdefault(cand.tag, {})[j] = plain.f
-            if clipped[j * SB_CHANNELS:(j + 1) * SB_CHANNELS].any():
-                sb.flags |= m.FLAG_TABLE
+            if table:
+                sb.flags |= table
                 if not race and mode == m.DELAY_NEAREST:
                     # F as a block that ignores C_MAX would find it
                     raw = (cand.dm * bank.delay[:CHANNELS] + (1 << 19)) >> 20
@@ -544,6 +545,10 @@ class Emulator:
         end = self.job(c13, 2, second_issue, returns_after=first_return, record_after=end)
         self.overlap = second_issue < first_return
         self.t = end + 50
+
+        # a job on the short packet's gap, so every subband is a token and the last is clipped
+        c18 = self.candidate(1, SHORT_SEQ, 1, 0, 335, 18)
+        self.t = self.job(c18, 2, self.t + 10) + 50
 
         # a job admitted before its last row is written waits until that row commits
         c14 = self.candidate(1, FIRST_SEQ + PHASE_A_ROWS + PHASE_B_ROWS - 2, 1, 0, 330, 14)
@@ -769,6 +774,19 @@ def fault_table_on_race(lines):
         if flags & m.FLAG_RACE and flags & m.FLAG_TABLE:
             return rewrite_word(lines, index, lambda w: w & ~(m.FLAG_TABLE << 40))
     raise AssertionError("the lapped job has no clipped RACE subband")
+
+
+def token_table(subband, on):
+    """TABLE set or cleared on a token of the job on the short packet's gap, and in its result."""
+    def change(lines):
+        index = subband_word(lines, 18, subband, 2)
+        result = record_lines(lines, 18, m.REC_RESULT)[0]
+        flags = subband_flags(lines, index)
+        assert flags & m.FLAG_GAP and bool(flags & m.FLAG_TABLE) != on, "tag 18 changed"
+        bit = m.FLAG_TABLE
+        rewrite_word(lines, index, lambda w: w | bit << 40 if on else w & ~(bit << 40))
+        return rewrite_word(lines, result[1], lambda w: w | bit << 30 if on else w & ~(bit << 30))
+    return change
 
 
 def unclipped_fluence(run):
@@ -1190,6 +1208,11 @@ def without_vectors(change):
     return ("apb_log.txt", "rec_log.txt"), (vectors_off, edit_records)
 
 
+def token_result_cleared(lines):
+    lines = result_word(18, 1, lambda w: w & ~(m.FLAG_TABLE << 30))(lines)
+    return no_vectors(lines)
+
+
 def arrival_faults(run):
     fit = run.dm_fits[11]
     assert not fit.singular and fit.count >= 2, "tag 11 should have a DM fit"
@@ -1323,6 +1346,10 @@ def faults(run):
         ("irq pulse with no cause enabled", "irq_log.txt", irq_pulse),
         ("TABLE cleared on a clipped subband", "rec_log.txt", fault_table_cleared),
         ("TABLE cleared on a clipped RACE subband", "rec_log.txt", fault_table_on_race),
+        ("TABLE cleared on a clipped token", "rec_log.txt", token_table(3, False)),
+        ("TABLE set on an unclipped token", "rec_log.txt", token_table(0, True)),
+        ("TABLE cleared on a clipped token without vectors", ("apb_log.txt", "rec_log.txt"),
+         (vectors_off_late(run), token_result_cleared)),
         ("F of a clipped subband with its delays unclipped", "rec_log.txt",
          unclipped_fluence(run)),
         ("gap range counted before its row's tlast", "apb_log.txt",
@@ -1345,6 +1372,9 @@ REPORTS = {"overlapping jobs' bursts interleaved": "not the next burst of any jo
            "row refused before a bump with a place free": "spectrum lost",
            "TABLE cleared on a clipped subband": "TABLE clear",
            "TABLE cleared on a clipped RACE subband": "TABLE clear",
+           "TABLE cleared on a clipped token": "TABLE clear",
+           "TABLE set on an unclipped token": "TABLE set",
+           "TABLE cleared on a clipped token without vectors": "expected GAP TABLE",
            "gap range counted before its row's tlast": "COUNTER[1]",
            "long packet's range counted only from its tlast": "COUNTER[1]",
            "T of a clean subband one high": "T",

@@ -30,6 +30,8 @@ class ResultCheck:
         self.config = config
         self.ring = ring
         self.record = job.record
+        for figure in ("token_subbands_table_set", "token_subbands_table_clear"):
+            board.figures.setdefault(figure, 0)
 
     def fail(self, text):
         self.report.error("%s: %s" % (self.job.stimulus(), text))
@@ -279,16 +281,16 @@ class ResultCheck:
                       % (sb.index, flags, flag_names(read & ~sb.allow)))
             return
 
-        # TABLE comes from the delays alone; the specification leaves it open on a token
-        empty = (got["f"], got["q"], got["p"], got["n"], got["x"]) == (0, 0, 0, 0, 0)
-        token = flags & m.FLAG_GAP and not flags & m.FLAG_MASKED and empty
-        if bool(flags & m.FLAG_TABLE) != sb.clipped and not token:
+        if bool(flags & m.FLAG_TABLE) != sb.clipped:
             self.fail("subband %d flags %02x: TABLE %s, but %s channel meets the TABLE "
                       "condition" % (sb.index, flags, "set" if flags & m.FLAG_TABLE else "clear",
                                      "a" if sb.clipped else "no"))
             return
+        empty = (got["f"], got["q"], got["p"], got["n"], got["x"]) == (0, 0, 0, 0, 0)
         if read:
             if flags & m.FLAG_GAP and not sb.bursts:
+                figure = "token_subbands_table_" + ("set" if sb.clipped else "clear")
+                self.board.figures[figure] += 1
                 if not empty or flags & m.FLAG_MASKED or got["t"]:
                     self.fail("subband %d: token with F %d Q %d P %d T %d n %d x %d flags %02x"
                               % (sb.index, got["f"], got["q"], got["p"], got["t"], got["n"],
@@ -379,10 +381,7 @@ class ResultCheck:
             model = sb.model
             allow |= sb.allow
             if sb.clipped:
-                if (sb.need | sb.allow) & m.FLAG_GAP:
-                    allow |= m.FLAG_TABLE
-                else:
-                    need |= m.FLAG_TABLE
+                need |= m.FLAG_TABLE
             if sb.need:
                 need |= m.FLAG_GAP if sb.need & m.FLAG_GAP else sb.need & m.FLAG_RDERR
                 choices.append([False])
