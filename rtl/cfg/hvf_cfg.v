@@ -490,8 +490,6 @@ module hvf_cfg (
               if (!ap_write_q) begin
                 ap_prdata_q <= bk_rd_data;
               end
-            end else if (eng_done) begin
-              ap_pready_q <= 1'b1;
             end else begin
               ap_state_q <= APB_TABLE;
             end

@@ -127,7 +127,9 @@ module hvf_cfg_tbl (
   reg [1:0] eng_state_next;
 
   // delay and log-frequency writes merge into the word read in the cycle before,
-  // because the macros have no write mask
+  // because the macros have no write mask. every write waits for the cycle after
+  // the access is accepted, because the accept decision holds terms that a reset
+  // raises and must not reach a write enable
   always @(*) begin
     eng_ram_en                                        = 1'b0;
     eng_ram_we                                        = 1'b0;
@@ -144,13 +146,8 @@ module hvf_cfg_tbl (
     case (eng_state_q)
       ENG_IDLE: begin
         if (eng_start) begin
-          eng_ram_en = 1'b1;
-          eng_ram_we = eng_write & (eng_gain | eng_mask);
-          if (eng_mask && eng_write) begin
-            tbl_done = 1'b1;
-          end else begin
-            eng_state_next = ENG_STEP1;
-          end
+          eng_ram_en     = 1'b1;
+          eng_state_next = ENG_STEP1;
         end
       end
       ENG_STEP1: begin
@@ -168,18 +165,21 @@ module hvf_cfg_tbl (
           eng_ram_en   = 1'b1;
           eng_ram_we   = eng_write;
           eng_gain_odd = 1'b1;
-          tbl_done     = eng_write;
         end else begin
-          tbl_rdata = eng_mask_rdata[eng_bank];
-          tbl_done  = 1'b1;
+          eng_ram_en = eng_write;
+          eng_ram_we = eng_write;
+          tbl_rdata  = eng_mask_rdata[eng_bank];
+          tbl_done   = 1'b1;
         end
         if (!tbl_done) begin
           eng_state_next = ENG_STEP2;
         end
       end
       default: begin
-        tbl_rdata = {eng_gain_rdata[eng_bank], eng_gain_even_q};
-        tbl_done  = 1'b1;
+        eng_ram_en = eng_write;
+        eng_ram_we = eng_write;
+        tbl_rdata  = {eng_gain_rdata[eng_bank], eng_gain_even_q};
+        tbl_done   = 1'b1;
       end
     endcase
     if (tbl_done) begin
