@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind hvf_cfg hvf_cfg_chk #(
     .BP_W           (HVF_BP_W),
     .BP_DMODE_LSB   (HVF_BP_DMODE_LSB),
@@ -100,7 +102,16 @@ bind hvf_cfg hvf_cfg_chk #(
     .cfg_bank_scale(cfg_bank_scale)
 );
 
-bind hvf_cfg_tbl hvf_cfg_tbl_chk u_hvf_cfg_tbl_chk (
+bind hvf_cfg_tbl hvf_cfg_tbl_chk #(
+    .DLY_AW (DLY_AW),
+    .DLY_W  (DLY_WIDTH),
+    .LF_AW  (LF_AW),
+    .LF_W   (LF_WIDTH),
+    .GAIN_AW(GAIN_AW),
+    .GAIN_W (HVF_GAIN_W),
+    .MASK_AW(MASK_AW),
+    .MASK_W (MASK_BITS)
+) u_hvf_cfg_tbl_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .dly_const_rd_en  (dly_const_rd_en),
@@ -109,5 +120,24 @@ bind hvf_cfg_tbl hvf_cfg_tbl_chk u_hvf_cfg_tbl_chk (
     .msk_tbl_rd_bank  (msk_tbl_rd_bank),
     .eng_ram_en       (eng_ram_en),
     .eng_bank         (eng_bank),
-    .eng_delay        (eng_delay)
+    .eng_delay        (eng_delay),
+    .eng_idle         (eng_idle),
+    .dly_en           (dly_en),
+    .dly_we           (dly_we),
+    .dly_addr         (dly_addr),
+    .dly_wdata        (eng_dly_wdata),
+    .lf_en            (lf_en),
+    .lf_we            (lf_we),
+    .lf_addr          (lf_addr),
+    .lf_wdata         (eng_lf_wdata),
+    .gain_en          (gain_en),
+    .gain_we          (gain_we),
+    .gain_addr        (gain_addr),
+    .gain_wdata       (eng_gain_wdata),
+    .mask_en          (mask_en),
+    .mask_we          (mask_we),
+    .mask_addr        (mask_addr),
+    .mask_wdata       (eng_wdata)
 );
+
+`default_nettype wire

@@ -1,13 +1,39 @@
-module hvf_cfg_tbl_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic dly_const_rd_en,
-    input logic dly_const_rd_bank,
-    input logic msk_tbl_rd_en,
-    input logic msk_tbl_rd_bank,
-    input logic eng_ram_en,
-    input logic eng_bank,
-    input logic eng_delay
+module hvf_cfg_tbl_chk #(
+    parameter integer DLY_AW  = 10,
+    parameter integer DLY_W   = 96,
+    parameter integer LF_AW   = 9,
+    parameter integer LF_W    = 128,
+    parameter integer GAIN_AW = 9,
+    parameter integer GAIN_W  = 16,
+    parameter integer MASK_AW = 7,
+    parameter integer MASK_W  = 32
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 dly_const_rd_en,
+    input logic                 dly_const_rd_bank,
+    input logic                 msk_tbl_rd_en,
+    input logic                 msk_tbl_rd_bank,
+    input logic                 eng_ram_en,
+    input logic                 eng_bank,
+    input logic                 eng_delay,
+    input logic                 eng_idle,
+    input logic [          1:0] dly_en,
+    input logic [          1:0] dly_we,
+    input logic [ 2*DLY_AW-1:0] dly_addr,
+    input logic [    DLY_W-1:0] dly_wdata,
+    input logic [          1:0] lf_en,
+    input logic [          1:0] lf_we,
+    input logic [  2*LF_AW-1:0] lf_addr,
+    input logic [     LF_W-1:0] lf_wdata,
+    input logic [          1:0] gain_en,
+    input logic [          1:0] gain_we,
+    input logic [2*GAIN_AW-1:0] gain_addr,
+    input logic [   GAIN_W-1:0] gain_wdata,
+    input logic [          1:0] mask_en,
+    input logic [          1:0] mask_we,
+    input logic [2*MASK_AW-1:0] mask_addr,
+    input logic [   MASK_W-1:0] mask_wdata
 );
 
   // the read ports win the ram, so they must never meet a register access on one bank
@@ -26,5 +52,131 @@ module hvf_cfg_tbl_chk (
       {dly_const_rd_en, msk_tbl_rd_en}
   ))
   else $error("%m: read port enable unknown");
+
+  // a macro write enable only rides on its chip enable
+  a_write_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((dly_we & ~dly_en) | (lf_we & ~lf_en) | (gain_we & ~gain_en) | (mask_we & ~mask_en)) == 2'b00)
+  else $error("%m: table write enable without its chip enable");
+
+  // writes come from the engine's steps after an access is accepted, never from the
+  // accept cycle, whose terms a reset can raise
+  a_write_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dly_we | lf_we | gain_we | mask_we) != 2'b00 |-> !eng_idle)
+  else $error("%m: table write in the engine's accept cycle");
+
+  // the tables keep their contents over a reset, so a reset that falls between two
+  // edges must leave the address and data of a macro whose write enable is high
+  // as they were until the edge, when the macro may still see the enable
+  logic [          1:0] fall_dly_we;
+  logic [ 2*DLY_AW-1:0] fall_dly_addr;
+  logic [    DLY_W-1:0] fall_dly_wdata;
+  logic [          1:0] fall_lf_we;
+  logic [  2*LF_AW-1:0] fall_lf_addr;
+  logic [     LF_W-1:0] fall_lf_wdata;
+  logic [          1:0] fall_gain_we;
+  logic [2*GAIN_AW-1:0] fall_gain_addr;
+  logic [   GAIN_W-1:0] fall_gain_wdata;
+  logic [          1:0] fall_mask_we;
+  logic [2*MASK_AW-1:0] fall_mask_addr;
+  logic [   MASK_W-1:0] fall_mask_wdata;
+  time                  fall_time;
+  time                  edge_time;
+
+  // pins as they stood before the reset cleared any register
+  always @(negedge rst_n) begin
+    fall_time       = $time;
+    fall_dly_we     = dly_we;
+    fall_dly_addr   = dly_addr;
+    fall_dly_wdata  = dly_wdata;
+    fall_lf_we      = lf_we;
+    fall_lf_addr    = lf_addr;
+    fall_lf_wdata   = lf_wdata;
+    fall_gain_we    = gain_we;
+    fall_gain_addr  = gain_addr;
+    fall_gain_wdata = gain_wdata;
+    fall_mask_we    = mask_we;
+    fall_mask_addr  = mask_addr;
+    fall_mask_wdata = mask_wdata;
+  end
+
+  always @(posedge clk) begin
+    edge_time <= $time;
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    a_delay_held_at_reset :
+    assert property (@(posedge clk) $fell(rst_n) && (fall_time > edge_time) && fall_dly_we[bank]
+        |-> !$isunknown(fall_dly_addr[bank*DLY_AW+:DLY_AW]) &&
+        dly_addr[bank*DLY_AW+:DLY_AW] === fall_dly_addr[bank*DLY_AW+:DLY_AW] &&
+        dly_wdata === fall_dly_wdata)
+    else
+      $error(
+          "%m: delay table of bank %0d moved under its write enable at a reset: address %h data %h, before %h %h",
+          bank,
+          $sampled(dly_addr[bank*DLY_AW+:DLY_AW]),
+          $sampled(dly_wdata),
+          fall_dly_addr[bank*DLY_AW+:DLY_AW],
+          fall_dly_wdata
+      );
+
+    a_logfreq_held_at_reset :
+    assert property (@(posedge clk) $fell(rst_n) && (fall_time > edge_time) && fall_lf_we[bank]
+        |-> !$isunknown(fall_lf_addr[bank*LF_AW+:LF_AW]) &&
+        lf_addr[bank*LF_AW+:LF_AW] === fall_lf_addr[bank*LF_AW+:LF_AW] &&
+        lf_wdata === fall_lf_wdata)
+    else
+      $error(
+          "%m: log-frequency table of bank %0d moved under its write enable at a reset: address %h data %h, before %h %h",
+          bank,
+          $sampled(lf_addr[bank*LF_AW+:LF_AW]),
+          $sampled(lf_wdata),
+          fall_lf_addr[bank*LF_AW+:LF_AW],
+          fall_lf_wdata
+      );
+
+    a_gain_held_at_reset :
+    assert property (@(posedge clk) $fell(rst_n) && (fall_time > edge_time) && fall_gain_we[bank]
+        |-> !$isunknown(fall_gain_addr[bank*GAIN_AW+:GAIN_AW]) &&
+        gain_addr[bank*GAIN_AW+:GAIN_AW] === fall_gain_addr[bank*GAIN_AW+:GAIN_AW] &&
+        gain_wdata === fall_gain_wdata)
+    else
+      $error(
+          "%m: gain table of bank %0d moved under its write enable at a reset: address %h data %h, before %h %h",
+          bank,
+          $sampled(gain_addr[bank*GAIN_AW+:GAIN_AW]),
+          $sampled(gain_wdata),
+          fall_gain_addr[bank*GAIN_AW+:GAIN_AW],
+          fall_gain_wdata
+      );
+
+    a_mask_held_at_reset :
+    assert property (@(posedge clk) $fell(rst_n) && (fall_time > edge_time) && fall_mask_we[bank]
+        |-> !$isunknown(fall_mask_addr[bank*MASK_AW+:MASK_AW]) &&
+        mask_addr[bank*MASK_AW+:MASK_AW] === fall_mask_addr[bank*MASK_AW+:MASK_AW] &&
+        mask_wdata === fall_mask_wdata)
+    else
+      $error(
+          "%m: mask table of bank %0d moved under its write enable at a reset: address %h data %h, before %h %h",
+          bank,
+          $sampled(mask_addr[bank*MASK_AW+:MASK_AW]),
+          $sampled(mask_wdata),
+          fall_mask_addr[bank*MASK_AW+:MASK_AW],
+          fall_mask_wdata
+      );
+  end
+
+  // resets that met a table write, counted for the testbench
+  int unsigned resets_in_write;
+  logic        rst_seen_q;
+  initial resets_in_write = 0;
+  always @(posedge clk) begin
+    rst_seen_q <= rst_n;
+    if (rst_seen_q === 1'b1 && rst_n === 1'b0 && fall_time > edge_time &&
+        (fall_dly_we | fall_lf_we | fall_gain_we | fall_mask_we) != 2'b00) begin
+      resets_in_write <= resets_in_write + 1;
+    end
+  end
 
 endmodule
