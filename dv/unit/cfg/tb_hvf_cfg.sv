@@ -4,7 +4,7 @@ module tb_hvf_cfg;
   `include "hvf_defs.vh"
   `include "hvf_regs.vh"
 
-  localparam int CYCLE_LIMIT = 2_000_000;
+  localparam int CYCLE_LIMIT = 3_000_000;
   localparam int G = HVF_GAINS_PER_BEAM;
   localparam int GAIN_ENTRIES = HVF_BEAMS * G;
   localparam int GAIN_WORDS = GAIN_ENTRIES / 2;
@@ -1859,6 +1859,375 @@ module tb_hvf_cfg;
     check_exports();
   endtask
 
+  // channel tables by number: delay constants, log-frequencies, gains, static masks
+  localparam int TABLES = 4;
+
+  function automatic string table_name(input int tbl);
+    case (tbl)
+      0: return "delay";
+      1: return "log-frequency";
+      2: return "gain";
+      default: return "mask";
+    endcase
+  endfunction
+
+  function automatic int table_words(input int tbl);
+    case (tbl)
+      0: return HVF_CH_MAX;
+      1: return LF_WORDS;
+      2: return GAIN_WORDS;
+      default: return MASK_WORDS;
+    endcase
+  endfunction
+
+  // apb words that the block stores as one table word
+  function automatic int table_group(input int tbl);
+    return tbl < 2 ? 4 : 1;
+  endfunction
+
+  function automatic logic [17:0] table_addr(input int bank, input int tbl, input int index);
+    case (tbl)
+      0: return bank_addr(bank, HVF_TBL_DELAY + 4 * index);
+      1: return bank_addr(bank, HVF_TBL_LOGFREQ + 4 * index);
+      2: return bank_addr(bank, HVF_TBL_GAIN + 4 * index);
+      default: return bank_addr(bank, HVF_TBL_MASK + 4 * index);
+    endcase
+  endfunction
+
+  function automatic logic [31:0] stored_word(input int tbl, input logic [31:0] data);
+    return tbl == 0 ? {8'd0, data[HVF_CONST_W-1:0]} : data;
+  endfunction
+
+  function automatic logic [31:0] shadow_word(input int bank, input int tbl, input int index);
+    case (tbl)
+      0: return {8'd0, sh_delay[bank][index]};
+      1: return {sh_lf[bank][2*index+1], sh_lf[bank][2*index]};
+      2: return {sh_gain[bank][2*index+1], sh_gain[bank][2*index]};
+      default: return sh_mask[bank][index];
+    endcase
+  endfunction
+
+  function automatic bit shadow_known(input int bank, input int tbl, input int index);
+    case (tbl)
+      0: return sh_delay_ok[bank][index];
+      1: return sh_lf_ok[bank][2*index] && sh_lf_ok[bank][2*index+1];
+      2: return sh_gain_ok[bank][2*index] && sh_gain_ok[bank][2*index+1];
+      default: return sh_mask_ok[bank][index];
+    endcase
+  endfunction
+
+  task automatic shadow_set(input int bank, input int tbl, input int index, input logic [31:0] data,
+                            input bit known);
+    case (tbl)
+      0: begin
+        sh_delay[bank][index]    = data[HVF_CONST_W-1:0];
+        sh_delay_ok[bank][index] = known;
+      end
+      1: begin
+        sh_lf[bank][2*index]      = data[15:0];
+        sh_lf[bank][2*index+1]    = data[31:16];
+        sh_lf_ok[bank][2*index]   = known;
+        sh_lf_ok[bank][2*index+1] = known;
+      end
+      2: begin
+        sh_gain[bank][2*index]      = data[15:0];
+        sh_gain[bank][2*index+1]    = data[31:16];
+        sh_gain_ok[bank][2*index]   = known;
+        sh_gain_ok[bank][2*index+1] = known;
+      end
+      default: begin
+        sh_mask[bank][index]    = data;
+        sh_mask_ok[bank][index] = known;
+      end
+    endcase
+  endtask
+
+  task automatic tbl_write(input int bank, input int tbl, input int index, input logic [31:0] data);
+    case (tbl)
+      0: tbl_write_delay(bank, index, data);
+      1: tbl_write_lf(bank, index, data);
+      2: tbl_write_gain(bank, index, data);
+      default: tbl_write_mask(bank, index, data);
+    endcase
+  endtask
+
+  // fresh values never repeat in a table, because an odd multiplier gives 2^24 distinct low
+  // 24 bits
+  int unsigned fresh_serial = 0;
+
+  function automatic logic [31:0] fresh_value();
+    logic [31:0] value;
+    do begin
+      fresh_serial++;
+      value = (fresh_serial * 32'h9E37_79B1) ^ 32'h5A3C_96E1;
+    end while (value[15:0] == 0 || value[31:16] == 0 || value[23:0] == 0);
+    return value;
+  endfunction
+
+  task automatic fill_tables();
+    back_to_back = 1;
+    for (int bank = 0; bank < 2; bank++)
+      for (int tbl = 0; tbl < TABLES; tbl++)
+        for (int index = 0; index < table_words(tbl); index++)
+          tbl_write(bank, tbl, index, fresh_value());
+    back_to_back = 0;
+  endtask
+
+  // both ports over both banks with every enable high. The mask port makes one pass per eight
+  // beams so that every gain entry is read.
+  localparam int GAIN_PASSES = HVF_BEAMS / 8;
+
+  task automatic sweep_all_ports();
+    int delay_order[$];
+    int mask_order[$];
+    int checks_before = port_checks;
+    for (int a = 0; a < 2 * DLY_ADDRS; a++) delay_order.push_back(a);
+    for (int a = 0; a < 2 * GAIN_PASSES * MSK_ADDRS; a++) mask_order.push_back(a);
+    delay_order.shuffle();
+    mask_order.shuffle();
+    sweeping = 1;
+    for (int step = 0; step < mask_order.size() + 3; step++) begin
+      @(negedge clk);
+      dly_const_rd_en = step < delay_order.size();
+      msk_tbl_rd_en   = step < mask_order.size();
+      if (dly_const_rd_en) begin
+        dly_const_rd_bank = 1'(delay_order[step] / DLY_ADDRS);
+        dly_const_rd_addr = (HVF_CH_W - 2)'(delay_order[step] % DLY_ADDRS);
+      end
+      if (msk_tbl_rd_en) begin
+        int addr;
+        int pass;
+        addr            = mask_order[step] % MSK_ADDRS;
+        pass            = (mask_order[step] / MSK_ADDRS) % GAIN_PASSES;
+        msk_tbl_rd_bank = 1'(mask_order[step] / (GAIN_PASSES * MSK_ADDRS));
+        msk_tbl_rd_addr = (HVF_CH_W - 3)'(addr);
+        msk_tbl_rd_beam = HVF_BEAM_W'(8 * pass + addr % 8);
+      end
+    end
+    @(negedge clk);
+    sweeping = 0;
+
+    // a step checks four constants, or eight log-frequencies, eight mask bits and a gain. An
+    // unknown target word can skip up to 32 of these checks.
+    if (port_checks - checks_before < 12 * HVF_CH_MAX - 32)
+      fail($sformatf(
+           "port sweep checked %0d entries, expected at least %0d",
+           port_checks - checks_before,
+           12 * HVF_CH_MAX - 32
+           ));
+  endtask
+
+  task automatic check_word(input int bank, input int tbl, input int index);
+    if (index >= 0 && index < table_words(tbl) && shadow_known(bank, tbl, index))
+      rd_expect(table_addr(bank, tbl, index), shadow_word(bank, tbl, index));
+  endtask
+
+  // one table access with rst_n falling 2 ns into cycle point, counted from the setup phase as
+  // cycle 0. A negative point gives no reset, and read_bank >= 0 keeps both read ports busy.
+  task automatic table_access(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                              input int point, input int read_bank, output int ready_cycle,
+                              output logic [31:0] rdata, output logic err);
+    ready_cycle = -1;
+    rdata = 'x;
+    err = 1'b0;
+    sweeping = 1;
+    @(posedge clk);
+    for (int c = 0; c < 8; c++) begin
+      if (c == point) begin
+        #2;
+        rst_n           = 1'b0;
+        psel            = 1'b0;
+        penable         = 1'b0;
+        dly_const_rd_en = 1'b0;
+        msk_tbl_rd_en   = 1'b0;
+        break;
+      end
+      @(negedge clk);
+      if (c == 0) begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = write;
+        paddr   = addr;
+        pwdata  = data;
+        pstrb   = write ? 4'hF : 4'h0;
+        pprot   = 3'($urandom);
+      end else if (ready_cycle < 0) begin
+        penable = 1'b1;
+      end else begin
+        psel    = 1'b0;
+        penable = 1'b0;
+      end
+      if (read_bank >= 0) begin
+        dly_const_rd_en   = 1'($urandom_range(0, 1));
+        dly_const_rd_bank = 1'(read_bank);
+        dly_const_rd_addr = (HVF_CH_W - 2)'($urandom_range(0, DLY_ADDRS - 1));
+        msk_tbl_rd_en     = 1'($urandom_range(0, 1));
+        msk_tbl_rd_bank   = 1'(read_bank);
+        msk_tbl_rd_addr   = (HVF_CH_W - 3)'($urandom_range(0, MSK_ADDRS - 1));
+        msk_tbl_rd_beam   = HVF_BEAM_W'($urandom);
+      end
+      #1;
+      if (psel && penable && pready && ready_cycle < 0) begin
+        ready_cycle = c;
+        rdata       = prdata;
+        err         = pslverr;
+      end
+      @(posedge clk);
+      if (point < 0 && ready_cycle >= 0 && c > ready_cycle) break;
+    end
+    if (point < 0 && ready_cycle < 0) begin
+      psel    = 1'b0;
+      penable = 1'b0;
+      fail($sformatf("table access to %h not complete", addr));
+    end
+    dly_const_rd_en = 1'b0;
+    msk_tbl_rd_en   = 1'b0;
+    sweeping = 0;
+  endtask
+
+  int reset_runs = 0;
+  int cut_old[TABLES] = '{default: 0};
+  int cut_new[TABLES] = '{default: 0};
+  int cut_other[TABLES] = '{default: 0};
+
+  task automatic table_reset_run(input int bank, input int tbl, input bit write, input int index,
+                                 input int point, input int ready_expected, input bit reads);
+    int          size = table_group(tbl);
+    int          first = index / size * size;
+    int          other = 1 - bank;
+    logic [31:0] old_words[4];
+    logic [31:0] new_words[4];
+    logic [31:0] got[4];
+    logic [31:0] data;
+    logic [31:0] rdata;
+    logic        err;
+    int          ready;
+    bit          cut;
+    string       run;
+
+    for (int i = 0; i < size; i++) old_words[i] = shadow_word(bank, tbl, first + i);
+    new_words = old_words;
+    data = fresh_value();
+    if (write) new_words[index-first] = stored_word(tbl, data);
+    run = $sformatf(
+        "%s %s of bank %0d word %0d (data %h), reset in cycle %0d%s",
+        table_name(tbl),
+        write ? "write" : "read",
+        bank,
+        index,
+        data,
+        point,
+        reads ? " with reads of the other bank" : ""
+    );
+    reset_runs++;
+
+    table_access(write, table_addr(bank, tbl, index), data, point, reads ? other : -1, ready, rdata,
+                 err);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    counts_reset();
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    if (ready >= 0 && ready != ready_expected)
+      fail($sformatf("%s: pready in cycle %0d, expected %0d", run, ready, ready_expected));
+    if (point > ready_expected && ready < 0) fail($sformatf("%s: access not complete", run));
+    if (ready >= 0 && err) fail($sformatf("%s: refused", run));
+    if (!write && ready >= 0 && rdata !== old_words[index-first])
+      fail($sformatf("%s: read %h, expected %h", run, rdata, old_words[index-first]));
+
+    // the written word may hold anything once the access has started and not completed
+    cut = write && point > 0 && ready < 0;
+    if (write && ready >= 0) shadow_set(bank, tbl, index, data, 1);
+    for (int i = 0; cut && i < size; i++) shadow_set(bank, tbl, first + i, old_words[i], 0);
+
+    sweep_all_ports();
+    for (int b = 0; b < 2; b++) for (int t = 0; t < TABLES; t++) check_word(b, t, 0);
+    for (int i = first - size; i < first + 2 * size; i++) check_word(bank, tbl, i);
+    for (int i = first; i < first + size; i++) check_word(other, tbl, i);
+
+    if (cut) begin
+      bit is_old = 1;
+      bit is_new = 1;
+      for (int i = 0; i < size; i++) begin
+        rd(table_addr(bank, tbl, first + i), got[i]);
+        if (got[i] !== old_words[i]) is_old = 0;
+        if (got[i] !== new_words[i]) is_new = 0;
+      end
+      if (is_old) cut_old[tbl]++;
+      else if (is_new) cut_new[tbl]++;
+      else cut_other[tbl]++;
+      for (int i = 0; i < size; i++) tbl_write(bank, tbl, first + i, fresh_value());
+    end
+
+    check_exports();
+    rd_expect(HVF_REG_STATUS, ex_status());
+  endtask
+
+  // resets in every cycle of table writes and reads on both banks. Only the word of an
+  // unfinished write may change.
+  task automatic test_reset_table_access();
+    int targets[3];
+    int ready_cycle;
+    logic [31:0] data;
+    logic [31:0] rdata;
+    logic        err;
+    int unsigned writes_met = dut.u_tbl.u_hvf_cfg_tbl_chk.resets_in_write;
+    $display("reset in table accesses");
+    fill_tables();
+    sweep_all_ports();
+
+    for (int tbl = 0; tbl < TABLES; tbl++) begin
+      int size;
+      int groups;
+      size = table_group(tbl);
+      groups = table_words(tbl) / size;
+      targets[0] = size == 1 ? 1 : $urandom_range(1, size - 1);
+      targets[1] = (groups / 2 + $urandom_range(0, groups / 4)) * size +
+          $urandom_range(0, size - 1);
+      targets[2] = table_words(tbl) - size + $urandom_range(0, size - 1);
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int write = 1; write >= 0; write--) begin
+          data = fresh_value();
+          table_access(write, table_addr(bank, tbl, targets[0]), data, -1, -1, ready_cycle, rdata,
+                       err);
+          if (err) fail($sformatf("%s access to bank %0d refused", table_name(tbl), bank));
+          if (write) begin
+            shadow_set(bank, tbl, targets[0], data, 1);
+            sh_written[bank] = 1;
+          end else if (rdata !== shadow_word(bank, tbl, targets[0]))
+            fail($sformatf(
+                 "%s word %0d of bank %0d read %h, expected %h",
+                 table_name(tbl),
+                 targets[0],
+                 bank,
+                 rdata,
+                 shadow_word(bank, tbl, targets[0])
+                 ));
+          if (ready_cycle > 4)
+            fail($sformatf("%s access complete in cycle %0d", table_name(tbl), ready_cycle));
+
+          // writes take every target at every point, reads one target per point
+          for (int n = 0; n < 3; n++)
+            for (int point = 0; point <= ready_cycle + 1; point++)
+              if (write || point % 3 == n)
+                table_reset_run(bank, tbl, write, targets[n], point, ready_cycle,
+                                (point + n + bank) % 2 == 1);
+        end
+      end
+      $display("%s words %0d, %0d and %0d: %0d resets in unfinished writes left the old word,",
+               table_name(tbl), targets[0], targets[1], targets[2], cut_old[tbl],
+               " %0d the new, %0d another", cut_new[tbl], cut_other[tbl]);
+    end
+    $display("%0d resets in table accesses, %0d of them in a table macro write", reset_runs,
+             dut.u_tbl.u_hvf_cfg_tbl_chk.resets_in_write - writes_met);
+
+    // at least one reset per target must have met the macro write
+    if (dut.u_tbl.u_hvf_cfg_tbl_chk.resets_in_write - writes_met < 2 * TABLES * 3)
+      fail("too few resets met a table macro write");
+    check_registers();
+  endtask
+
   initial begin
     model_reset();
     ex_bumps = 0;
@@ -1880,6 +2249,7 @@ module tb_hvf_cfg;
     test_random();
     test_reset();
     test_reset_slow();
+    test_reset_table_access();
 
     // reload after reset and check the read ports again
     $display("reload after reset");
