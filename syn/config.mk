@@ -42,12 +42,11 @@ export MACRO_PLACE_HALO = $(or $(HVF_HALO_$(DESIGN_NAME)),2 2)
 # 25% once its pool words carried the centred moment
 HVF_UTILIZATION_hvf_mask = 18
 
-# the whole top holds more macro tiles since the integrator's state words
-# and the mask's pool words carry the centred moment; at 40% and a 2 um halo
-# the power grid found channels between macros too narrow for its straps, and
-# again at a 4 um halo once the tail tables had grown the die
+# the whole top holds many macro tiles, and at smaller halos a small change of
+# the die leaves rows in channels between macros too narrow for the straps of
+# the power grid
 HVF_UTILIZATION_hvf_top = 30
-HVF_HALO_hvf_top = 5 5
+HVF_HALO_hvf_top = 6 6
 
 # hold repair aims above zero where register outputs feed the write pins of
 # the pool macros, whose clock arrives later than that of the registers, and
