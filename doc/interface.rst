@@ -211,12 +211,12 @@ Let s be the sequence of an arriving packet and E the beam's expected sequence, 
      - the row is taken, E becomes s + 1
    * - 0 < d < ``RING_DEPTH``
      - rows E to s - 1 are recorded as one invalid range, the row is taken and E becomes s + 1
-   * - d < 0 or d >= ``RING_DEPTH``, first such packet
-     - the packet is dropped and counted (``PKT_SEQ``), and s + 1 is remembered as the beam's restart point
+   * - d < 0 or d >= ``RING_DEPTH``, and s is not the remembered restart point
+     - the packet is dropped and counted (``PKT_SEQ``), and s + 1 becomes the beam's restart point
    * - same, and s equals the remembered restart point
      - the beam restarts at s (see below) and the row is taken
-   * - any other packet
-     - the remembered restart point is cleared
+   * - a packet that is taken
+     - the restart point is cleared
 
 A restart increments the beam's generation, sets expected to s + 1 and issued, committed, oldest valid and gen_start to s, retires the beam's invalid ranges and is counted (``RESTART``). The ranges are retired in the following cycles, after the new generation is announced, and until then a row of the new generation that falls in an old range is treated as invalid (this can only flag rows, never pass an invalid one). The same holds for the ranges retired at a generation bump. Every job of the beam under the old generation is then dropped with reason GENERATION wherever it is found. A single corrupt sequence number therefore costs one row, and a spectrometer that restarts its counter loses two rows.
 
@@ -253,7 +253,7 @@ These times hold when nothing waits in the ring pointer unit. Earlier rows and w
 Generation
 ~~~~~~~~~~
 
-The ring layout (``RING_BASE``, ``BEAM_STRIDE``, ``RING_DEPTH``, and the channel count, subband count and channels per subband of the active bank) is latched at a generation bump. A bump happens at the first switch after reset, at a switch to a bank whose channel count, subband count or channels per subband differ from the latched layout, and when ingest is enabled after a ring geometry register was written. At a bump every beam, in the same cycle, increments its generation and sets gen_start, issued, committed and oldest valid to its expected sequence, and every invalid range is retired. A beam that is not started stays not started, and a started beam stays started. A packet whose sequence is decided in the cycle of the bump belongs to the old generation, and a remembered restart point is kept across the bump. Rows accepted before the bump are still written, in the layout they were accepted under, and are never readable afterwards. Admissions are held from the bump until every beam's new pointers are visible to the whole block, and the invalid ranges are retired in one event at the end of that hold. The hold lasts at least 35 cycles and, under any input, at most 80, because rows decided during it wait in the ring pointer unit for one cycle each.
+The ring layout (``RING_BASE``, ``BEAM_STRIDE``, ``RING_DEPTH``, and the channel count, subband count and channels per subband of the active bank) is latched at a generation bump. A bump happens at the first switch after reset, at a switch to a bank whose channel count, subband count or channels per subband differ from the latched layout, and when ingest is enabled after a ring geometry register was written. At a bump every beam, in the same cycle, increments its generation and sets gen_start, issued, committed and oldest valid to its expected sequence, and every invalid range is retired. A beam that is not started stays not started, and a started beam stays started. At a bump started by a switch, a packet whose sequence beat is accepted at the second edge before the edge at which the switch takes effect, or earlier, belongs to the old generation and its layout, and one whose sequence beat is accepted at the edge before that edge, or later, belongs to the new generation. At the first switch after reset, a packet whose sequence beat is accepted at the edge at which the switch takes effect, or earlier, is discarded because no ring layout is set. A write of ``CTRL`` takes effect, like a switch, one edge before the edge at which ``pready`` is seen high. At a bump started by an ingest enable, a packet whose sequence beat is accepted at the edge at which that write takes effect, or later, belongs to the new generation, and an earlier one is discarded because ingest is disabled. An ingest enable that takes effect during the hold of an earlier bump starts its bump only when that hold ends, and packets accepted until then belong to the old generation and its layout. A remembered restart point is kept across the bump. Rows accepted before the bump are still written, in the layout they were accepted under, and are never readable afterwards. Admissions are held from the bump until every beam's new pointers are visible to the whole block, and the invalid ranges are retired in one event at the end of that hold. The hold lasts at least 35 cycles and, under any input, at most 80, because rows decided during it wait in the ring pointer unit for one cycle each.
 
 Candidates
 ----------
@@ -459,7 +459,7 @@ Masking
 
 For each channel of a subband the variance numerator is ``V_k = N * S_2 - S_1^2`` and the fluence numerator is ``X_k = N * S_on - 256 * W * S_1``.
 
-Channels set in the bank's static mask are excluded first. The remaining n0 channels are sorted into 64 bins by V. With ``e = floor(log2 V)`` and h the bit of V below its leading one (0 when e is 0), the bin is ``min(63, max(0, 2e + h - 12))`` for V >= 1 and 0 for V = 0. The median bin is the lowest bin m whose cumulative count reaches ``ceil(n0 / 2)``. Its value is ``M = (2 + b mod 2) * 2^(floor(b / 2) - 1)`` with ``b = m + 12``. A channel is masked when ``256 * V_k > MASK_MULT * M``. The unmasked count is n. A subband with n = 0 is flagged MASKED and has x = 0. A subband that was not read (a token) has F = Q = P = 0, n = 0 and x = 0, keeps its read flags and is not flagged MASKED.
+Channels set in the bank's static mask are excluded first. The remaining n0 channels are sorted into 64 bins by V. With ``e = floor(log2 V)`` and h the bit of V below its leading one (0 when e is 0), the bin is ``min(63, max(0, 2e + h - 12))`` for V >= 1 and 0 for V = 0. The median bin is the lowest bin m whose cumulative count reaches ``ceil(n0 / 2)``. Its value is ``M = (2 + b mod 2) * 2^(floor(b / 2) - 1)`` with ``b = m + 12``. A channel is masked when ``256 * V_k > MASK_MULT * M``. The unmasked count is n. A subband with n = 0 is flagged MASKED and has x = 0. A subband that was not read (a token) has F = Q = P = 0, n = 0 and x = 0, keeps its read flags and is not flagged MASKED. A token keeps TABLE.
 
 With ``g_k`` the bank's gain of channel k's 64-channel gain group for the job's beam, the subband results are the exact integers
 
@@ -745,7 +745,7 @@ Records are emitted in job completion order with drop records interleaved. Their
 Registers
 ---------
 
-All registers are 32 bits wide at word-aligned addresses. Writes must have ``pstrb`` all ones. A write with any other ``pstrb``, an access to an undefined address, a write to a read-only register, and the other cases listed below complete with ``pslverr`` high and change nothing. Every access completes in at most 4 cycles after its setup phase. An access whose setup phase falls in reset completes in at most 5 cycles after reset ends.
+All registers are 32 bits wide at word-aligned addresses. Bits outside the listed fields read 0 and are ignored on writes. Writes must have ``pstrb`` all ones. A write with any other ``pstrb``, an access to an undefined address, a write to a read-only register, and the other cases listed below complete with ``pslverr`` high and change nothing. Every access completes in at most 4 cycles after its setup phase. An access whose setup phase falls in reset completes in at most 5 cycles after reset ends.
 
 .. list-table::
    :header-rows: 1
@@ -861,7 +861,7 @@ All registers are 32 bits wide at word-aligned addresses. Writes must have ``pst
      - 0
      - event counter i, 32 bits, wrapping
 
-A write to RING_BASE_LO/HI, BEAM_STRIDE_LO/HI or RING_DEPTH while ``CTRL.INGEST_EN`` is 1, or of a RING_DEPTH that is not a multiple of 8 from 8 to 32,768, is refused with ``pslverr``.
+A write to RING_BASE_LO/HI, BEAM_STRIDE_LO/HI or RING_DEPTH while ``CTRL.INGEST_EN`` is 1, or of a RING_DEPTH whose 32-bit value is not a multiple of 8 from 8 to 32,768, is refused with ``pslverr``.
 
 Counters
 ~~~~~~~~
@@ -919,7 +919,7 @@ Each of the two banks holds its own tables and parameters in a 64 KiB window, ba
    * - 0x8000 + 4i
      - log-frequency of channels 2i ([15:0]) and 2i + 1 ([31:16]), signed, 14 fractional bits, log2 of the channel frequency over the reference frequency
    * - 0xC000 + 4i
-     - gains 2i ([15:0]) and 2i + 1 ([31:16]); gain e applies to beam ``e / G`` and channels ``64 (e mod G)`` to ``64 (e mod G) + 63``, with G = ``HVF_CHANNELS / 64``
+     - gains 2i ([15:0]) and 2i + 1 ([31:16]), unsigned integers; gain e applies to beam ``e / G`` and channels ``64 (e mod G)`` to ``64 (e mod G) + 63``, with G = ``HVF_CHANNELS / 64``
    * - 0xE000 + 4i
      - static mask of channels 32i to 32i + 31, bit n for channel 32i + n, 1 = masked
    * - 0xF000
