@@ -49,7 +49,7 @@ The block has one clock, ``clk`` (425 MHz target), and one active-low asynchrono
 
 While the block is in reset every port is idle: ``s_axis_spec_tready``, ``s_axis_cand_tready``, ``pready`` and ``pslverr`` are low, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready`` and ``m_axis_rec_tvalid`` are low, and ``irq`` is low. No transfer is accepted on any port. In the first cycle after reset ends, ``s_axis_spec_tready``, ``m_axi_bready`` and ``m_axi_rready`` are high, and an APB access that is in its access phase completes normally. A beat or access presented in that cycle is accepted. ``s_axis_cand_tready`` is registered and is still low in that cycle. It is high in the second cycle after reset ends, and a candidate beat presented in the first cycle is accepted in the second.
 
-Reset clears every register to the reset value given in the register map, marks both table banks unwritten, makes neither bank active, empties the queue, the ring pointers and the invalid-range table, and sets every generation to zero. The channel tables (delay constants, log-frequencies, gains and static masks) keep their contents, and the bank parameters, window entries, edge margins, tails, REF_DELAY and SCALE entries read 0. After reset the host must load a bank, switch to it and enable the block.
+Reset clears every register to the reset value given in the register map, marks both table banks unwritten, makes neither bank active, empties the queue, the ring pointers and the invalid-range table, and sets every generation to zero. The channel tables (delay constants, log-frequencies, gains and static masks) keep their contents. A reset that falls during a table write can leave a wrong value in the part of the table that the write addresses (the aligned group of four delay constants or of eight log-frequencies that holds the written entry, both gains of the written register, or the 32 written mask bits), and every other entry of both banks keeps its value. The bank parameters, window entries, edge margins, tails, REF_DELAY and SCALE entries read 0. After reset the host must load a bank, switch to it and enable the block.
 
 A reset in mid-traffic abandons every job without a record, discards the partial spectrum packet and candidate in flight, and forgets the ring, so DRAM contents written before the reset are never used. The reset of this block must also reset the AXI interconnect and memory port attached to ``m_axi``, discarding open bursts, W beats not yet sent and pending responses. A system that resets only this block while its memory port holds an open write burst will see that burst completed with the first W beats of the next row. The testbench resets its memory model together with the block.
 

@@ -320,14 +320,16 @@ The address, direction, write data and strobes are decoded in the setup phase in
 
    * - access
      - ``pready`` high in access cycle
-   * - refused, own register, forwarded write, bank parameter, window entry, edge margin, tail, REF_DELAY or SCALE entry, mask table write
+   * - refused, own register, forwarded write, bank parameter, window entry, edge margin, tail, REF_DELAY or SCALE entry
      - 2
-   * - delay or log-frequency table, mask table read, gain table write
+   * - delay, log-frequency or mask table
      - 3
-   * - forwarded read, gain table read
+   * - forwarded read, gain table
      - 4
 
 An access whose setup phase falls in reset has no decode captured. It is decoded in its first access cycle and everything above happens one cycle later. Reset clears the bank registers, so a switch made this way is always refused.
+
+The channel tables keep their contents over a reset. The registers that hold the bank, index and write data of a table access have no reset, and the table engine selects the bank, address and data of its macros by a copy of its state that has no reset either, so a reset that falls between two edges leaves them as they were until the next edge. A macro is written only in the engine's steps after the access is accepted, from registers that a reset only clears, and its write enable is raised only on the macro that the engine writes. The accept cycle only reads, because its decision holds terms that a reset raises. A reset can therefore lower a write enable but never raise one, and only the word that an interrupted write addresses can take a wrong value, when the reset falls within the setup time of its edge. The read ports of the delay and mask units can move their addresses as the reset clears their counters, on macros that are only read. The bound checker asserts that a reset leaves the address and data of every macro whose write enable is high unchanged until the next edge, and that no macro is written in the accept cycle.
 
 The bank parameters, window entries, edge margins, tails, REF_DELAY and SCALE entries are flops in ``hvf_cfg_bank`` and leave the unit as they are held. A SCALE write above ``HVF_SCALE_ONE`` is refused in the access cycle from the registered write data, as the RING_DEPTH range is. The validity flag of each window entry is registered every cycle from the full 16-bit fields, so it is correct one cycle after a write of either the entry's on-pulse or its tail. An invalid entry leaves with ``on`` 0.
 
