@@ -111,15 +111,12 @@ Results
 -------
 
 The routed netlists and the gate-level runs below were checked on the RTL
-with the tail of the window, the reference retirement from a register and
-the register slices that take their words in turn, by the same commands
-that ``make pnr`` runs, issued one by one: ``make equiv-TOP EQ_FROM=routed``
-after each layout given in the layout document, on a loaded machine, and
-``make gate-test`` and ``make gate-reset`` on the ``hvf_top`` netlist of
-``make synth``. The routed netlists of ``hvf_out``, ``hvf_fetch`` and
-``hvf_ingest``, the three units that hold register slices, were checked on
-their layouts after the slice change, and the other seven on layouts of the
-same RTL made just before it.
+whose channel-table writes follow the accept cycle, by the commands that
+``make pnr`` runs, on a machine of eight cores shared with the whole-top
+layout and the CI run. ``hvf_cfg`` was laid out and checked on this RTL. The
+other nine units were laid out and checked by ``make pnr`` in a tree whose
+RTL differed from this one only in ``hvf_cfg``. ``make gate-test`` and ``make gate-reset`` ran on the
+``hvf_top`` netlist of ``make synth`` of this RTL.
 
 .. list-table::
    :header-rows: 1
@@ -129,34 +126,34 @@ same RTL made just before it.
      - Time (s)
    * - ``hvf_out``
      - proved
-     - 5
+     - 10
    * - ``hvf_delay``
      - proved
-     - 11
+     - 10
    * - ``hvf_integ``
      - proved
-     - 31
+     - 63
    * - ``hvf_log``
      - proved
-     - 35
+     - 59
    * - ``hvf_cfg``
      - proved
-     - 32
+     - 19
    * - ``hvf_fetch``
      - proved
-     - 9
+     - 93
    * - ``hvf_fit``
      - proved
-     - 74
+     - 201
    * - ``hvf_ingest``
      - proved
-     - 22
+     - 53
    * - ``hvf_mask``
      - proved
-     - 40
+     - 90
    * - ``hvf_cand``
      - proved
-     - 38
+     - 80
 
 .. list-table::
    :header-rows: 1
@@ -166,16 +163,16 @@ same RTL made just before it.
      - Time (s)
    * - ``make gate-test`` (``basic``)
      - passed, the records equal to those of the reference model
-     - 162
+     - 337
    * - ``make gate-reset``, netlist
      - passed, no unknown sample in 315 checked cycles
-     - 5
+     - 20
    * - ``make gate-reset``, RTL
      - passed, no unknown sample in 315 checked cycles
-     - 1
+     - 3
    * - ``make gate-reset``, RTL without reset
      - failed as required
-     - 2
+     - 9
 
 The synthesized unit netlists of ``make synth-TOP`` of the release RTL were
 checked by ``make equiv``, two checks at a time while the layout ran. That

@@ -55,7 +55,7 @@ Settings
      - 0.60
      - Global placement target density
    * - ``MACRO_PLACE_HALO``
-     - 2 2 (4 4 for the whole top)
+     - 2 2 (6 6 for the whole top)
      - Keep-out around each macro (um)
    * - ``HOLD_SLACK_MARGIN``
      - 0 (30 for ``hvf_mask``, 50 for the whole top)
@@ -137,14 +137,15 @@ Outputs
 Results
 -------
 
-Measured by ``make pnr-TOP`` for every unit, one unit after another, with
-``JOBS=3`` and ``PNR_THREADS=3``, on the RTL with the tail of the window and
-the reference retirement from a register, on a shared machine of eight cores
-that ran the whole-top layout and simulations at the same time.
-``hvf_out``, ``hvf_fetch`` and ``hvf_ingest`` were laid out once more after
-their register slices took entries in turn (see Whole top), and their rows
-give those runs. The other seven units hold no register slice. Every routed
-netlist was proved equal to its RTL with ``make equiv-TOP EQ_FROM=routed``.
+Measured by ``make pnr``, one unit after another, with ``JOBS=3`` and
+``PNR_THREADS=3``, on a shared machine of eight cores that ran the whole-top
+layout and simulations at the same time. ``hvf_cfg`` was laid out by
+``make pnr-TOP`` on the RTL whose channel-table writes follow the accept
+cycle, with ``JOBS=2`` and ``PNR_THREADS=2``. The other nine units were laid
+out in a tree whose RTL differed from this one only in ``hvf_cfg``, and each
+gave the figures of its run before, which was made before the constants of
+the fit moved into an include file. Every routed netlist was proved equal
+to its RTL with ``make equiv-TOP EQ_FROM=routed``.
 The target of each figure is given in its heading. Cells are the standard cells
 after layout, buffers and tap cells included, without fill. Area is that of
 the standard cells and macros. Violations are those of the detailed router,
@@ -204,15 +205,15 @@ and the minutes are the flow's wall time. Every unit passed.
      - 0
      - 4.7
    * - ``hvf_cfg``
-     - 77,173
-     - 26,733
-     - 155
-     - 846
-     - 75.2
-     - 34.6
+     - 85,357
+     - 27,588
+     - 369
+     - 907
+     - 65.3
+     - 30.4
      - 0
      - 0
-     - 4.3
+     - 3.7
    * - ``hvf_fetch``
      - 67,707
      - 13,111
@@ -600,6 +601,84 @@ path from a stream port is among the smallest margins.
      - 4.2
      - 12.1
      - 11.1
+     -
+
+The RTL whose channel-table writes follow the accept cycle took two runs of
+``make pnr-whole``, with ``JOBS=4`` and ``PNR_THREADS=4`` while the CI run
+and unit layouts shared the machine. The first, at the 5 um halo of the run
+before, stopped in the floorplan, where the power grid cut off 16 edge cells
+of a sliver of rows between two macros. The second, with a 6 um halo,
+passed. Its smallest margin at WC is 82.8 ps from ``s_axis_spec_tvalid`` to
+the last-beat register of the spectrum receiver in ``hvf_ingest``, and the
+next are 84.7 ps from ``paddr`` to the refusal register of the APB decode
+and 98.2 ps from ``penable`` to the write data register of the APB decode,
+all port paths within their budgets. A run of the layout on the RTL before
+the writes moved, with the first part of the mend only, passed the
+floorplan at 5 um and was stopped before its end when the second part
+was made, so it gave no figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - First run
+     - Second run
+     - Target
+   * - Cells after layout
+     - stopped in the floorplan
+     - 1,001,726
+     -
+   * - Area (um\ :sup:`2`)
+     -
+     - 192,534
+     -
+   * - Setup WC, all paths (ps)
+     -
+     - 82.8
+     - >= 0
+   * - Setup BC, all paths (ps)
+     -
+     - 841
+     - >= 0
+   * - Hold WC, all paths (ps)
+     -
+     - 65.6
+     - >= 0
+   * - Hold BC, all paths (ps)
+     -
+     - 31.4
+     - >= 0
+   * - Setup WC, between units (ps)
+     -
+     - 421
+     - >= 0
+   * - Setup BC, between units (ps)
+     -
+     - 1,432
+     - >= 0
+   * - Hold WC, between units (ps)
+     -
+     - 80.5
+     - >= 0
+   * - Hold BC, between units (ps)
+     -
+     - 37.5
+     - >= 0
+   * - Router violations
+     -
+     - 0
+     - 0
+   * - Open nets
+     -
+     - 0
+     - 0
+   * - Minutes of the flow
+     - 1.5
+     - 33.1
+     -
+   * - Peak memory of a flow step (GB)
+     -
+     - 10.7
      -
 
 Not run

@@ -315,7 +315,7 @@ chooses from.
 Results
 -------
 
-The table holds 81 rows, and every row is marked for CI. Rows m01 to m30
+The table holds 83 rows, and every row is marked for CI. Rows m01 to m30
 were the first draw of three rows per unit, and m31 and m32 were drawn for
 ``integ`` and ``log`` after m17 and m24 had left. Rows m33 to m47 were drawn by
 ``draw-changed`` from the lines that the linear delay mode added or
@@ -355,6 +355,15 @@ on ``hvf_log_slice_sum``, because the loop assigns every slice of the sum
 before it is read. m70 and m84 change reset values that are never used and
 are proved by induction, m70 with the settle flag guarded by the written
 flags of the banks and m84 with the bank flop guarded by the release flop.
+
+Rows m85 and m86 were drawn by ``draw-changed`` from the lines that keep the
+reset off the bank, address and data of the channel-table macros, two rows
+in ``cfg`` from 14 changed candidate lines, 13 of them control. m85 makes a
+macro's write enable compare the wrong bank and is killed by
+``a_write_enabled`` in ``tb_hvf_cfg``. m86 never captures the even half of
+a gain read and is killed by ``tb_hvf_cfg``. The same change moved m03,
+m48, m49, m55 and m66 to the lines where their statements now stand, and
+the writes that followed the accept cycle moved m86 before it was run.
 
 When the fit's two solves came to share one engine, the line of m62, the
 outstanding count of the DM solve, went into the engine, and m62 followed
@@ -465,10 +474,9 @@ average of about ten on eight cores: m55 took 135 s, m65 3 s and m27 649 s,
 each with its test, and all three were proved.
 
 The counts below are those of ``make mutants`` in a rehearsal of the CI
-run on a clean clone of the RTL with the tail, the reference retirement
-from a register and the register slices that take their words in turn, on
-eight cores. The longest proofs took 355 s (m49), 340 s (m27), 232 s
-(m44), 202 s (m63) and 156 s (m55).
+run on a clean clone of the RTL whose channel-table writes follow the accept
+cycle, on eight cores shared with the whole-top layout. The longest proofs
+took 467 s (m49), 443 s (m27), 275 s (m44), 246 s (m63) and 196 s (m55).
 
 .. list-table::
    :header-rows: 1
@@ -477,10 +485,10 @@ eight cores. The longest proofs took 355 s (m49), 340 s (m27), 232 s
      - Count
      - Rows
    * - ``KILLED``
-     - 64
+     - 66
      - m02 to m07, m10, m11, m15, m16, m18 to m23, m25, m26, m28, m29,
        m31 to m38, m40 to m43, m45 to m48, m50 to m54, m56 to m59, m61,
-       m62, m64, m66 to m69, m71 to m80, m82, m83
+       m62, m64, m66 to m69, m71 to m80, m82, m83, m85, m86
    * - ``PROVED``
      - 15
      - m09, m12, m13, m27, m30, m39, m44, m49, m55, m60, m63, m65, m70,

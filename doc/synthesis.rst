@@ -25,8 +25,9 @@ Measured at the slow corner on the RTL with the linear delay mode,
 ``hvf_top`` by ``make synth`` and the units by the synthesis step of
 ``make pnr-TOP``, which runs the same command as ``make synth-TOP``.
 ``hvf_top``, ``hvf_cfg``, ``hvf_cand``, ``hvf_ingest`` and ``hvf_fetch`` were
-synthesized again on the RTL whose ports are registered. The other units
-have the same RTL as before.
+synthesized again on the RTL whose ports are registered, and ``hvf_top``
+and ``hvf_cfg`` once more on the RTL whose channel-table writes follow the
+accept cycle. The other units have the same RTL as before.
 
 .. list-table::
    :header-rows: 1
@@ -37,10 +38,10 @@ have the same RTL as before.
      - Worst setup slack (ps)
      - Latest path
    * - ``hvf_cfg``
-     - 43,790
-     - 23,103
-     - 57
-     - record reference release to a word of the static mask RAM of bank 0
+     - 55,842
+     - 24,962
+     - 16
+     - SUBBANDS of bank 1 to the bank's consistency flag
    * - ``hvf_ingest``
      - 81,285
      - 18,347
@@ -87,19 +88,20 @@ have the same RTL as before.
      - 55
      - ``cnd_drop_valid`` to ``fit_res_ready``
    * - ``hvf_top``
-     - 693,691
-     - 168,981
-     - 3.5
-     - delayed regressor to the lower partial product of the regressor and
-       arrival product of the DM moments of ``hvf_fit``
+     - 695,647
+     - 169,082
+     - 49.5
+     - forwarding select of the integrator to its state word
 
 ``make synth`` took 2 to 10 minutes on a loaded machine. The ``hvf_top`` row
-is the run on the RTL with the tail of the window, the reference retirement
-from a register and the register slices that take their words in turn. Its
-smallest margin is 3.5 ps, on the product of the regressor and the arrival
-in the DM moments of the fit, and the next is the integrator's forwarding
-select to its state word (22.2 ps). The run on the same RTL before the
-register slice change gave 10.5 ps and 692,964 cells. The run before the
+is the run on the RTL whose channel-table writes follow the accept cycle.
+Its smallest margin is 49.5 ps, on the integrator's forwarding select to
+its state word, and the next is a weighted moment product of the spectral
+fit (50.9 ps). The runs on the RTL with the tail of the window, the
+reference retirement from a register and the register slices that take
+their words in turn gave 3.5 ps and 693,691 cells, on the product of the
+regressor and the arrival in the DM moments of the fit, and 10.5 ps and
+692,964 cells before the register slice change. The run before the
 tail gave 30.6 ps, described below. The unit rows are those of the RTL
 before the arrival unless the text below says otherwise. The ``hvf_cand`` row is that of the RTL whose intake keeps a
 refused candidate's reason. Before the tail, the smallest margin of ``hvf_top`` was 30.6 ps, on a weighted

@@ -1376,9 +1376,9 @@ and a determinant within 0.1% of ``DET_THRESH`` may go either way. In
 nearest mode every DM field, the DM count and DM_SINGULAR must be 0. Without a vector, the DM fit is tried with every combination of read
 flags that the subbands may carry, as the spectral fit is, and ARRIVAL in
 the result flags is required only from subbands that cannot carry a read
-flag. On the block, ``top-traffic-mixed`` checks the arrival of 3,904
-subbands (1,013 of them ARRIVAL, 1,861 with a nonzero tail), the DM fields
-of 841 results and 89 linear-mode DM fits, whose DM offsets lie within
+flag. On the block, ``top-traffic-mixed`` checks the arrival of 3,957
+subbands (1,029 of them ARRIVAL, 1,843 with a nonzero tail), the DM fields
+of 840 results and 90 linear-mode DM fits, whose DM offsets lie within
 0.001 of their errors of the float64 fit.
 Drop reasons are checked against the admission order at intake and, for
 queue drops, against the pointers, ``MARGIN``, ``TIMEOUT`` and the possible
