@@ -69,103 +69,74 @@ module hvf_cfg_tbl_chk #(
   // the tables keep their contents over a reset, so a reset that falls between two
   // edges must leave the address and data of a macro whose write enable is high
   // as they were until the edge, when the macro may still see the enable
-  logic [          1:0] fall_dly_we;
-  logic [ 2*DLY_AW-1:0] fall_dly_addr;
-  logic [    DLY_W-1:0] fall_dly_wdata;
-  logic [          1:0] fall_lf_we;
-  logic [  2*LF_AW-1:0] fall_lf_addr;
-  logic [     LF_W-1:0] fall_lf_wdata;
-  logic [          1:0] fall_gain_we;
-  logic [2*GAIN_AW-1:0] fall_gain_addr;
-  logic [   GAIN_W-1:0] fall_gain_wdata;
-  logic [          1:0] fall_mask_we;
-  logic [2*MASK_AW-1:0] fall_mask_addr;
-  logic [   MASK_W-1:0] fall_mask_wdata;
-  time                  fall_time;
-  time                  edge_time;
+  time  fall_time;
+  time  edge_time;
+  logic fall_writing;
 
-  // pins as they stood before the reset cleared any register
   always @(negedge rst_n) begin
-    fall_time       = $time;
-    fall_dly_we     = dly_we;
-    fall_dly_addr   = dly_addr;
-    fall_dly_wdata  = dly_wdata;
-    fall_lf_we      = lf_we;
-    fall_lf_addr    = lf_addr;
-    fall_lf_wdata   = lf_wdata;
-    fall_gain_we    = gain_we;
-    fall_gain_addr  = gain_addr;
-    fall_gain_wdata = gain_wdata;
-    fall_mask_we    = mask_we;
-    fall_mask_addr  = mask_addr;
-    fall_mask_wdata = mask_wdata;
+    fall_time    = $time;
+    fall_writing = (dly_we | lf_we | gain_we | mask_we) != 2'b00;
   end
 
   always @(posedge clk) begin
     edge_time <= $time;
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    a_delay_held_at_reset :
-    assert property (@(posedge clk) $fell(rst_n) && (fall_time > edge_time) && fall_dly_we[bank]
-        |-> !$isunknown(fall_dly_addr[bank*DLY_AW+:DLY_AW]) &&
-        dly_addr[bank*DLY_AW+:DLY_AW] === fall_dly_addr[bank*DLY_AW+:DLY_AW] &&
-        dly_wdata === fall_dly_wdata)
-    else
-      $error(
-          "%m: delay table of bank %0d moved under its write enable at a reset: address %h data %h, before %h %h",
-          bank,
-          $sampled(dly_addr[bank*DLY_AW+:DLY_AW]),
-          $sampled(dly_wdata),
-          fall_dly_addr[bank*DLY_AW+:DLY_AW],
-          fall_dly_wdata
-      );
+  hvf_cfg_tbl_hold_chk #(
+      .TABLE("delay"),
+      .AW   (DLY_AW),
+      .DW   (DLY_W)
+  ) u_delay_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .we       (dly_we),
+      .addr     (dly_addr),
+      .wdata    (dly_wdata),
+      .fall_time(fall_time),
+      .edge_time(edge_time)
+  );
 
-    a_logfreq_held_at_reset :
-    assert property (@(posedge clk) $fell(rst_n) && (fall_time > edge_time) && fall_lf_we[bank]
-        |-> !$isunknown(fall_lf_addr[bank*LF_AW+:LF_AW]) &&
-        lf_addr[bank*LF_AW+:LF_AW] === fall_lf_addr[bank*LF_AW+:LF_AW] &&
-        lf_wdata === fall_lf_wdata)
-    else
-      $error(
-          "%m: log-frequency table of bank %0d moved under its write enable at a reset: address %h data %h, before %h %h",
-          bank,
-          $sampled(lf_addr[bank*LF_AW+:LF_AW]),
-          $sampled(lf_wdata),
-          fall_lf_addr[bank*LF_AW+:LF_AW],
-          fall_lf_wdata
-      );
+  hvf_cfg_tbl_hold_chk #(
+      .TABLE("log-frequency"),
+      .AW   (LF_AW),
+      .DW   (LF_W)
+  ) u_logfreq_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .we       (lf_we),
+      .addr     (lf_addr),
+      .wdata    (lf_wdata),
+      .fall_time(fall_time),
+      .edge_time(edge_time)
+  );
 
-    a_gain_held_at_reset :
-    assert property (@(posedge clk) $fell(rst_n) && (fall_time > edge_time) && fall_gain_we[bank]
-        |-> !$isunknown(fall_gain_addr[bank*GAIN_AW+:GAIN_AW]) &&
-        gain_addr[bank*GAIN_AW+:GAIN_AW] === fall_gain_addr[bank*GAIN_AW+:GAIN_AW] &&
-        gain_wdata === fall_gain_wdata)
-    else
-      $error(
-          "%m: gain table of bank %0d moved under its write enable at a reset: address %h data %h, before %h %h",
-          bank,
-          $sampled(gain_addr[bank*GAIN_AW+:GAIN_AW]),
-          $sampled(gain_wdata),
-          fall_gain_addr[bank*GAIN_AW+:GAIN_AW],
-          fall_gain_wdata
-      );
+  hvf_cfg_tbl_hold_chk #(
+      .TABLE("gain"),
+      .AW   (GAIN_AW),
+      .DW   (GAIN_W)
+  ) u_gain_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .we       (gain_we),
+      .addr     (gain_addr),
+      .wdata    (gain_wdata),
+      .fall_time(fall_time),
+      .edge_time(edge_time)
+  );
 
-    a_mask_held_at_reset :
-    assert property (@(posedge clk) $fell(rst_n) && (fall_time > edge_time) && fall_mask_we[bank]
-        |-> !$isunknown(fall_mask_addr[bank*MASK_AW+:MASK_AW]) &&
-        mask_addr[bank*MASK_AW+:MASK_AW] === fall_mask_addr[bank*MASK_AW+:MASK_AW] &&
-        mask_wdata === fall_mask_wdata)
-    else
-      $error(
-          "%m: mask table of bank %0d moved under its write enable at a reset: address %h data %h, before %h %h",
-          bank,
-          $sampled(mask_addr[bank*MASK_AW+:MASK_AW]),
-          $sampled(mask_wdata),
-          fall_mask_addr[bank*MASK_AW+:MASK_AW],
-          fall_mask_wdata
-      );
-  end
+  hvf_cfg_tbl_hold_chk #(
+      .TABLE("mask"),
+      .AW   (MASK_AW),
+      .DW   (MASK_W)
+  ) u_mask_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .we       (mask_we),
+      .addr     (mask_addr),
+      .wdata    (mask_wdata),
+      .fall_time(fall_time),
+      .edge_time(edge_time)
+  );
 
   // resets that met a table write, counted for the testbench
   int unsigned resets_in_write;
@@ -173,8 +144,7 @@ module hvf_cfg_tbl_chk #(
   initial resets_in_write = 0;
   always @(posedge clk) begin
     rst_seen_q <= rst_n;
-    if (rst_seen_q === 1'b1 && rst_n === 1'b0 && fall_time > edge_time &&
-        (fall_dly_we | fall_lf_we | fall_gain_we | fall_mask_we) != 2'b00) begin
+    if (rst_seen_q === 1'b1 && rst_n === 1'b0 && fall_time > edge_time && fall_writing) begin
       resets_in_write <= resets_in_write + 1;
     end
   end
