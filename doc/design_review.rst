@@ -246,7 +246,7 @@ The findings below came up while the units, the protocol models and the tests we
      - Bank 0 held its tables and the host wrote a static-mask word of bank 1 at a nonzero index. ``rst_n`` fell in the setup window of the edge at which the write reached the macro. The reset cleared the APB decode registers of the bank, index and write data and the engine state that selects them, and these reached the macro pins ahead of the write enable, which all eight table macros shared. The macro could take the write with bank 0, address 0 and data 0, so channels 0 to 31 of the bank in use became unmasked with no flag. Delay, log-frequency and gain writes had the same exposure. Static timing does not cover it, because ``rst_n`` is a false path, and zero-delay simulation clears the enable in the same instant.
      - high
      - The bank, index and write data registers of a table access and the engine's bank register have no reset, and the engine selects its bank, address and data by a copy of its state without a reset, so a reset lowers only macro enables. Each macro's write enable is raised only on the macro that the engine writes. The specification states that only the addressed part of a table can take a wrong value.
-     - ``hvf_cfg_tbl_chk`` (``a_*_held_at_reset`` per table and bank, ``a_write_enabled``), which fires on the RTL before the change; ``test-tb_hvf_cfg`` (reset in every cycle of a read and a write of each table of each bank); ``make pnr-hvf_cfg``, ``make pnr-whole``, ``make gate-reset``
+     - ``hvf_cfg_tbl_chk`` (``a_held_at_reset`` of ``hvf_cfg_tbl_hold_chk`` per table and bank, ``a_write_enabled``, ``a_write_after_accept``), which fires on the RTL before the change; ``test-tb_hvf_cfg`` (reset in every cycle of a read and a write of each table of each bank); ``make pnr-hvf_cfg``, ``make pnr-whole``, ``make gate-reset``
 
 Delay interpolation
 -------------------

@@ -69,8 +69,8 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | the same in linear delay mode, pulses at their exact arrival | 0.9999995 or more (printed as 1) | at least 0.85 | `make top-long` (top-throughput-linear) |
 | read-data use, survey configuration, 128-row ring, window entry (32, 32, 32, 4) | 0.99997, no integrator stall | at least 0.85 | `make top-long` (top-throughput-full) |
 | read-data use at the survey configuration with a tail of 512 rows on an entry of on 512 (`on + TAIL` at the largest window), every SCALE 1.0; integrator stalls; rows lost | 0.999999; 0 cycles; 0 | at least 0.85; 0; 0 | `make top-long` (top-throughput-tail) |
-| read-data use, 512 channels in 16 subbands of 32, 64-row ring, window entry (8, 8, 8, 2) | 0.903 | at least 0.85 | `make top-throughput-16x32` |
-| the same in linear delay mode | 0.913 | at least 0.85 | `make top-throughput-16x32-linear` |
+| read-data use, 512 channels in 16 subbands of 32, 64-row ring, window entry (8, 8, 8, 2) | 0.904 (0.905 in Verilator) | at least 0.85 | `make top-throughput-16x32` |
+| the same in linear delay mode | 0.912 (0.912 in Verilator) | at least 0.85 | `make top-throughput-16x32-linear` |
 | read-data use for back-to-back DM 0 jobs with the shortest window (on 1, pre 1, post 1): 16 subbands of 32 channels; the narrow build (32 subbands of 32) in nearest mode, and in linear mode with on 3 | 0.190; 0.260 and 0.451 | at least 0.85 (missed, see the known issues) | `make top-throughput-short`, `make top-throughput-short-narrow`, `make top-throughput-short-narrow-linear` |
 | change of every read-data use above without tails against the RTL before the tail (1, 1, 0.99997, 0.903, 0.913, 0.190, 0.260, 0.451), all in Verilator | under 0.1% for every figure (1, 1, 0.999973, 0.9033, 0.9127, 0.1904, 0.2597, 0.4506) | within 2% | the same targets, before and after the change |
 | integrator stalls of the fetch | 0 cycles | 0 | `make top-throughput-16x32`, `make top-long` (top-throughput, top-throughput-linear) |
@@ -82,7 +82,7 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | exp2 worst relative error | 0.25 x 2^-16 | 2^-16 | `make test-tb_hvf_exp2` |
 | arrival tau against `T / (2F)`, log unit, over the whole log-add range and at the largest subband S/N of the weight format | 0.50 of its tolerance | `2^-18 |tau| + 2^-16` rows | `make test-tb_hvf_log` |
 | arrival weight `w_tau` and arrival error against float64, the same stimulus | 0.69 x 2^-16 relative; 0.50 of its tolerance | 2^-12 relative; 2^-12 relative + 2^-16 rows | `make test-tb_hvf_log` |
-| DM offset, arrival offset, their errors and the DM chi-square, fit unit, against a float64 fit of the same arrivals | 2e-5 relative worst | 2% of the error; 2%; 2% + 0.01 | `make test-tb_hvf_fit` |
+| DM offset, arrival offset, their errors and the DM chi-square, fit unit, against a float64 fit of the same arrivals | 6e-5 relative worst | 2% of the error; 2%; 2% + 0.01 | `make test-tb_hvf_fit` |
 | index against the float64 fit, 2,000 injected bursts at the survey configuration, 1,000 in each delay mode, both fit modes, without tails | 1.6e-5 worst | 0.005 | `make top-long` (top-accuracy) |
 | index error against the float64 fit, the same 2,000 bursts | 9.2e-5 worst relative | 2% | `make top-long` (top-accuracy) |
 | index and index error, the same stimulus with a tail of 2 rows on the window entries and SCALE following f^-4 | 1.6e-5 and 7.3e-5 relative worst | 0.005 and 2% | `make top-long` (top-accuracy-tail) |
@@ -104,48 +104,48 @@ Figures are measured on the default build unless the test says otherwise. The ta
 | index, fit unit at the worst accepted case of the y-error bound (2 GHz reference, index -10, curvature +20, S/N 5) | 0.0037 worst | 0.005 | `make test-tb_hvf_fit` |
 | noise-free phase sweep, 32 phases: captured fluence of a Gaussian of FWHM 2 rows in a window of 3 | linear 0.870 to 0.923, mean 0.889; nearest 0.870 to 0.923, mean 0.905 | reported; the specification gives 0.871 to 0.923 and means 0.889 and 0.906 | `make top-phase-sweep` |
 | the same sweep: a box as wide as the window, F against the specification's formula | equal at every phase in both modes (mean 2.667 of 3 rows linear, 2.750 nearest) | equal | `make top-phase-sweep` |
-| full-traffic random runs of `make test` (eight seeds on the three builds, three with a reset in mid-traffic, delay mode, TAIL and SCALE drawn per bank load, 40% of bursts scattered, half the bank loads with a `C_MAX` below the largest delay constant): records checked, epochs matched | 17,894 and 17,894 (8,882 of linear jobs) | every record | `make top-traffic-NAME` for `mixed`, `reset`, `reset-b`, `stall`, `bump`, `bump-b`, `narrow`, `wide` |
-| the same runs: results, and subbands compared exactly with the model in F, Q, P, n and x; of them with a tail | 4,763 (2,269 linear) and 22,759 (11,867 linear); 13,505 (8,021 linear) | every unflagged subband | the same |
+| full-traffic random runs of `make test` (eight seeds on the three builds, three with a reset in mid-traffic, delay mode, TAIL and SCALE drawn per bank load, 40% of bursts scattered, half the bank loads with a `C_MAX` below the largest delay constant): records checked, epochs matched | 17,895 and 17,895 (8,871 of linear jobs) | every record | `make top-traffic-NAME` for `mixed`, `reset`, `reset-b`, `stall`, `bump`, `bump-b`, `narrow`, `wide` |
+| the same runs: results, and subbands compared exactly with the model in F, Q, P, n and x; of them with a tail | 4,865 (2,285 linear) and 23,442 (11,906 linear); 13,777 (8,013 linear) | every unflagged subband | the same |
 | the same runs: SCALE writes above 1.0, each refused with `pslverr`; switches checked against the references held on their target at their edge | 77; 251 | every write refused; every switch | the same |
-| the same runs: subbands whose T and ARRIVAL were compared exactly and whose tau and arrival error were held to their tolerances, of them flagged ARRIVAL; results whose DM fields were checked, and DM fits among them; worst DM offset against its float64 error | 22,759 (11,867 linear), 6,203 flagged; 4,763, 710 fits; 0.00065 | every subband and result; 0.02 | the same |
-| the same runs: jobs and subbands with delays clipped to `C_MAX` and flagged TABLE, and clipped subbands compared exactly | nearest 630 and 815, linear 1,267 and 2,924; 657 and 2,243 compared | TABLE on every clipped subband, F exact | the same |
+| the same runs: subbands whose T and ARRIVAL were compared exactly and whose tau and arrival error were held to their tolerances, of them flagged ARRIVAL; results whose DM fields were checked, and DM fits among them; worst DM offset against its float64 error | 23,442 (11,906 linear), 6,293 flagged; 4,865, 704 fits; 0.00086 | every subband and result; 0.02 | the same |
+| the same runs: jobs and subbands with delays clipped to `C_MAX` and flagged TABLE, and clipped subbands compared exactly; subbands not read (tokens) whose TABLE was checked, with a clipped channel and without | nearest 636 and 823, linear 1,279 and 2,951; 646 and 2,244 compared; 855 and 5,892 tokens | TABLE on every clipped subband, tokens included, F exact | the same |
 | the same runs: accepted rows lost | 0 | 0 | the same |
-| the same runs: switch completion after the last old-epoch record, upper bound from the host's STATUS reads | 71 cycles worst | 2,000 cycles | the same |
+| the same runs: switch completion after the last old-epoch record, upper bound from the host's STATUS reads | 69 cycles worst | 2,000 cycles | the same |
 | the same runs: read bursts outstanding | 32 worst | at most 32 | the same |
-| the bump seed: results, and GENERATION drops of jobs that had issued reads | 113 and 19 | at least 65 and 9 | `make top-traffic-bump` |
-| long full-traffic runs (two seeds, both delay modes, TAIL and SCALE drawn per bank load, clipped bank loads): records checked and epochs matched, rows lost, worst switch completion | 37,327 and 37,327, 0, 71 cycles | every record, 0, 2,000 cycles | `make top-long` (top-traffic-long-a, top-traffic-long-b) |
+| the bump seed: results, and GENERATION drops of jobs that had issued reads | 118 and 16 | at least 65 and 9 | `make top-traffic-bump` |
+| long full-traffic runs (two seeds, both delay modes, TAIL and SCALE drawn per bank load, clipped bank loads): records checked and epochs matched, rows lost, worst switch completion | 37,327 and 37,327, 0, 69 cycles | every record, 0, 2,000 cycles | `make top-long` (top-traffic-long-a, top-traffic-long-b) |
 | switch-done after the last old-epoch record, counted from the retirement edge | 7 cycles | 2,000 cycles | `make top-switch` |
 | admission hold at a generation bump, bumps back to back under a flood of 3-beat packets | 52 cycles | at most 80 cycles | `make test-tb_hvf_ingest` |
 | 14 bumps back to back with failed writes waiting: longest completion wait, and latest invalid range after its stated edge | 327 cycles, 37 cycles | ranges within 64 cycles of their edge | `make test-tb_hvf_ingest` |
 | candidates at every edge from 20 before to 20 after each bound of a beam's start: taken before, between and after the bounds | 40, 41 and 42, every outcome within its bound | every outcome within its bound, 41 offsets around each bound | `make top-beam-start` |
 | row-buffer places swept across the band of the specification: packets surely free, in the band and surely held | 8, 15 and 8, every outcome within its bound | at least 1 in each class | `make top-rowbuf-place` |
 | candidate intake interval | 4 cycles | 4 cycles | `make test-tb_hvf_cand` |
-| line and branch coverage of the RTL, default build, with the six short default-build traffic seeds | 99.7% lines, 99.3% branches (lowest: `hvf_fit` 98.9% and 98.1%, `hvf_out` 98.9% of branches) | 90% | `make coverage` |
-| worst setup slack at the slow corner, whole design before placement | +3.5 ps at 2.353 ns (a multiplier of the DM moments) | 0 or more | `make synth` |
+| line and branch coverage of the RTL, default build, with the six short default-build traffic seeds | 99.7% lines, 99.4% branches (lowest: `hvf_fit` 99.0% and 98.3%, `hvf_out` 98.9% of branches) | 90% | `make coverage` |
+| worst setup slack at the slow corner, whole design before placement | +49.5 ps at 2.353 ns (the integrator's forwarding select) | 0 or more | `make synth` |
 | worst setup slack after routing, every unit, slow (WC) and fast (BC) corners | +114 ps WC (hvf_log), +369 ps BC (hvf_cand) | 0 or more | `make pnr-TOP` for every unit |
 | worst hold slack after routing, every unit, both corners | +4.0 ps (hvf_fetch, BC) | 0 or more | `make pnr-TOP` for every unit |
 | router violations and open nets after routing, every unit | 0 and 0 | 0 | `make pnr-TOP` for every unit |
-| routed unit netlists proved equal to their RTL | 10 of 10 | 10 of 10 | `make equiv EQ_FROM=routed` |
+| routed unit netlists proved equal to their RTL | 10 of 10 | 10 of 10 | `make pnr` (`make equiv EQ_FROM=routed`) |
 | synthesized top, top-level test `basic` without timing | records equal to the reference model | pass | `make gate-test` |
 | synthesized top started from unknown values, control outputs unknown in or after reset | 0 of 315 cycles | 0 | `make gate-reset` |
-| whole top laid out in one run, every path between two units, WC and BC: worst setup and hold | +416 ps and +1,424 ps setup, +78 ps and +34 ps hold | 0 or more | `make pnr-whole` |
-| the same run, all paths including ports: worst setup at WC and BC, worst hold at WC and BC | +71 ps (`penable` to the table index register of `hvf_cfg`) and +816 ps, +71 ps and +34 ps | 0 or more | `make pnr-whole` |
+| whole top laid out in one run, every path between two units, WC and BC: worst setup and hold | +421 ps and +1,432 ps setup, +80 ps and +37 ps hold | 0 or more | `make pnr-whole` |
+| the same run, all paths including ports: worst setup at WC and BC, worst hold at WC and BC | +83 ps (`s_axis_spec_tvalid` to the last-beat register of `hvf_ingest`) and +841 ps, +66 ps and +31 ps | 0 or more | `make pnr-whole` |
 | the same run, router violations and open nets | 0 and 0 | 0 | `make pnr-whole` |
 
-The synthesis figure is the synthesis tool's estimate before placement ([doc/synthesis.rst](doc/synthesis.rst)). The unit layout figures are for the ten units laid out one by one, and the whole-top figures for `hvf_top` laid out in one run, which times every path between units and every port against its budget ([doc/layout.rst](doc/layout.rst)). Every port of `hvf_top` is driven from a register or lands on one, with at most a short decode between, as the microarchitecture lists. The narrow and wide builds were not laid out. The layouts, the routed equivalence and the gate-level runs were made before the constants of the fit's solve engine moved into an include file and were not run again. That change leaves every output of `tb_hvf_fit` cycle for cycle the same in all five of its builds, and `make synth` on this RTL gives the slack of the run before it (+3.5 ps, with 693,691 cells).
+The synthesis figure is the synthesis tool's estimate before placement ([doc/synthesis.rst](doc/synthesis.rst)). The unit layout figures are for the ten units laid out one by one, and the whole-top figures for `hvf_top` laid out in one run, which times every path between units and every port against its budget ([doc/layout.rst](doc/layout.rst)). Every port of `hvf_top` is driven from a register or lands on one, with at most a short decode between, as the microarchitecture lists. The narrow and wide builds were not laid out. Every synthesis, layout, equivalence and gate-level figure above was measured on this RTL, `hvf_cfg` and the whole top in their own runs and the other nine units by `make pnr` in a tree whose RTL differed from this one only in `hvf_cfg`.
 
 ## Known issues
 
 Each line is a missed target, a weakness or a feature not yet built, with its reason. Tests and mutants listed in `dv/known_issues.txt` still run in `make ci` and are reported there without failing it.
 
-- Read-data use for back-to-back DM 0 jobs with the shortest window is 0.19 (`make top-throughput-short`), below the 0.85 target, which is met at the largest DM and window (printed as 1 at the survey configuration in both delay modes, 0.903 with 32-channel subbands). Short jobs are limited by the delay unit (four channels per cycle, 1,024 cycles for a 4,096-channel job) and by the mask's per-subband passes.
+- Read-data use for back-to-back DM 0 jobs with the shortest window is 0.19 (`make top-throughput-short`), below the 0.85 target, which is met at the largest DM and window (printed as 1 at the survey configuration in both delay modes, 0.904 with 32-channel subbands). Short jobs are limited by the delay unit (four channels per cycle, 1,024 cycles for a 4,096-channel job) and by the mask's per-subband passes.
 - The index stays within 0.005 of the float64 fit against the log2 error and the rounding of y (bound 0.0040) for bursts whose weights follow their spectrum on the tested tables. A running power law referenced far outside its band with a curvature above 20 (0.0083 at 2 GHz with curvature 30), or weights concentrated on a few adjacent subbands, can exceed it ([doc/fixed_point.rst](doc/fixed_point.rst)).
-- The 250-burst accuracy runs of `make test` (`top-accuracy-survey` without tails and `top-accuracy-survey-tail` with them) hold 50 bursts in nearest mode and 200 in linear mode. The 2,000-burst runs, the survey throughput runs and the long full-traffic seeds are in `make top-long` only, which runs outside `make ci`, in Verilator unless `TOP_LONG_SIM` says otherwise, with two hours for each case. Every figure of these runs in the table above was measured on this RTL, on a machine of eight cores shared with other builds and tests: `top-throughput`, `top-throughput-linear` and `top-throughput-tail` passed in Verilator in 112, 113 and 117 minutes, within 3 to 9 minutes of their limit, `top-throughput-full` in 18, `top-accuracy-8x32` in 28 (index within 1.6e-5 and error within 6.8e-5 relative of the float64 fit), the long traffic seeds in 58 and 52, and `top-accuracy`, `top-accuracy-linear`, `top-accuracy-tail` and `top-accuracy-linear-tail` in the event simulator (`TOP_LONG_SIM=sim`) in 73 to 80 minutes each. The throughput runs need a less loaded machine, or a longer `TOP_LONG_TIMEOUT`, to finish with room to spare.
+- The 250-burst accuracy runs of `make test` (`top-accuracy-survey` without tails and `top-accuracy-survey-tail` with them) hold 50 bursts in nearest mode and 200 in linear mode. The 2,000-burst runs, the survey throughput runs and the long full-traffic seeds are in `make top-long` only, which runs outside `make ci`, in Verilator unless `TOP_LONG_SIM` says otherwise, with two hours for each case. The long traffic seeds were run again on this RTL in Verilator, in 15 and 12 minutes. The other figures of these runs in the table above were measured on the RTL before the channel-table writes moved after the accept cycle, a change that delays a mask or gain table write by one cycle and touches no data path, and were not run again. On that RTL, on a machine of eight cores shared with other builds and tests, `top-throughput`, `top-throughput-linear` and `top-throughput-tail` passed in Verilator in 112, 113 and 117 minutes, within 3 to 9 minutes of their limit, `top-throughput-full` in 18, `top-accuracy-8x32` in 28 (index within 1.6e-5 and error within 6.8e-5 relative of the float64 fit), and `top-accuracy`, `top-accuracy-linear`, `top-accuracy-tail` and `top-accuracy-linear-tail` in the event simulator (`TOP_LONG_SIM=sim`) in 73 to 80 minutes each. The throughput runs need a less loaded machine, or a longer `TOP_LONG_TIMEOUT`, to finish with room to spare.
 - The tolerance of tau (`2^-18 |tau| + 2^-16` rows) does not by itself keep the DM offset within 2% of its error once the arrival errors of the subbands fall below about 0.003 rows (an S/N several times that of the tests): taus that all sit at their bound, with the sign of their lever arm, could move the offset by more than that. The block's taus stay within half their bound, and the worst DM offset of every run is within 0.2% of its error.
 - A running-power-law job with exactly two usable subbands, which the spectral fit ends at once as SINGULAR, now runs the passes of the DM fit in linear mode, about 240 cycles. On the fit unit's stream of random flags this costs the narrow build's shortest jobs 4.5% of the fit's rate. The throughput cases of the README, whose jobs use both fits or neither, are within 2% of their earlier figures.
 - The host's edge margin is about half the boxcar width plus a row in linear mode, so a window no wider than its pulse flags every measured subband ARRIVAL and leaves the DM fit empty. Most older directed tests place boxes as wide as the window, so they check ARRIVAL and DM_SINGULAR only; the DM fit itself is checked by the `arrival-*` cases, the accuracy runs and the full-traffic seeds, whose edge margins are drawn smaller.
 - The retention proof of the fetch reorder buffer is bounded at 11 cycles, and the limit of 32 outstanding read bursts is checked only by simulation assertions and the full-traffic scoreboard (`make formal`, [doc/formal.rst](doc/formal.rst)).
-- One path from a stream port reaches `hvf_cfg` in its acceptance cycle, from `s_axis_cand_tvalid` to the reference counts, because the specification takes a candidate's bank reference in the cycle it is accepted and the bank isolation proof relies on it. A record's reference now retires from a register, and the smallest margin of the whole-top layout is +71 ps from `penable` at WC. The whole-top layout of the tail passed on its third run: the first stopped in the floorplan on a power-grid channel, and the second missed setup at WC by 130 ps on the write address slice behind `m_axi_awready`, which led to the register slices that take their words in turn ([doc/layout.rst](doc/layout.rst)). The narrow and wide builds were not laid out, and KLayout DRC and LVS of the merged GDS, IR drop and the equivalence and gate-level run of the whole routed top were not run ([doc/layout.rst](doc/layout.rst)).
+- One path from a stream port reaches `hvf_cfg` in its acceptance cycle, from `s_axis_cand_tvalid` to the reference counts, because the specification takes a candidate's bank reference in the cycle it is accepted and the bank isolation proof relies on it. A record's reference retires from a register, and the smallest margins of the whole-top layout are +83 ps from `s_axis_spec_tvalid` and +85 ps from `paddr` at WC. The whole-top layout of this RTL passed on its second run: the first, at the 5 um macro halo of the run before, stopped in the floorplan, where the power grid cut off a sliver of rows between two macros, and the halo is now 6 um ([doc/layout.rst](doc/layout.rst)). The narrow and wide builds were not laid out, and KLayout DRC and LVS of the merged GDS, IR drop and the equivalence and gate-level run of the whole routed top were not run ([doc/layout.rst](doc/layout.rst)).
 - The top-level tests of `make test` run in Verilator only inside `make coverage` or with `TOP_SIM=verilator`; those of `make top-long` run in Verilator unless `TOP_LONG_SIM` says otherwise. `make coverage` runs the default build without the random-initial-state test and the long runs. Of the full-traffic seeds it runs the six short seeds of the default build, and the narrow and wide seeds only with `COVERAGE_ALL=1`.
 - The block model of the testbench (`dv/model/hvf_block.py`) takes no invalid-range entry for a row whose packet falls in the band where the specification allows the row buffer either to take it or to refuse it, unless a gap comes directly before it, while the block takes an entry when it refuses such a row. Its range table can then hold fewer entries than the block's and retire a range later. `top-rowbuf-place` keeps its refusals within the table's 32 entries, so no test has met it.
 - The full-traffic scoreboard counts an event in a counter read only from 5 cycles before the read completes, as the specification states. It treats a candidate whose `s_axis_cand_tready` is high again at the fourth edge after its acceptance as one that did not wait, because a wait that ends within the three cycles in which tready is low after every intake is not seen at the ports (a candidate seen to wait is checked against the pointers of every edge up to the return of tready, as `top-intake-wait` shows). A job dropped with GENERATION from the queue can still claim bursts that returned within 4 cycles before its generation changed, because the specification gives no latency for the return check, and a row that is never written near a bump is placed by cycle order when none of the next four packets of its beam is written. None of these occurred in the runs.
