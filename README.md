@@ -149,3 +149,5 @@ Each line is a missed target, a weakness or a feature not yet built, with its re
 - The top-level tests of `make test` run in Verilator only inside `make coverage` or with `TOP_SIM=verilator`; those of `make top-long` run in Verilator unless `TOP_LONG_SIM` says otherwise. `make coverage` runs the default build without the random-initial-state test and the long runs. Of the full-traffic seeds it runs the six short seeds of the default build, and the narrow and wide seeds only with `COVERAGE_ALL=1`.
 - The block model of the testbench (`dv/model/hvf_block.py`) takes no invalid-range entry for a row whose packet falls in the band where the specification allows the row buffer either to take it or to refuse it, unless a gap comes directly before it, while the block takes an entry when it refuses such a row. Its range table can then hold fewer entries than the block's and retire a range later. `top-rowbuf-place` keeps its refusals within the table's 32 entries, so no test has met it.
 - The full-traffic scoreboard counts an event in a counter read only from 5 cycles before the read completes, as the specification states. It treats a candidate whose `s_axis_cand_tready` is high again at the fourth edge after its acceptance as one that did not wait, because a wait that ends within the three cycles in which tready is low after every intake is not seen at the ports (a candidate seen to wait is checked against the pointers of every edge up to the return of tready, as `top-intake-wait` shows). A job dropped with GENERATION from the queue can still claim bursts that returned within 4 cycles before its generation changed, because the specification gives no latency for the return check, and a row that is never written near a bump is placed by cycle order when none of the next four packets of its beam is written. None of these occurred in the runs.
+- A reset can change a channel table only in the word that an interrupted write addresses, for an APB master that keeps the protocol. A master that starts a new setup phase while a table access is still in its engine steps can, if a reset falls in that cycle, have the old access's data written into the table that the new request names.
+- The clipped-subband minimum of `top-traffic-bump` is close to its seed's yield (10 clipped linear subbands against a minimum of 9), so a change of timing alone can make that case fail on its count without a fault.
